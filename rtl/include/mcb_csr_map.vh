@@ -6,6 +6,7 @@ localparam integer MCB_APB_DATA_W = 32;
 // Register offsets
 localparam [11:0] MCB_CSR_ID = 12'h000;
 localparam [11:0] MCB_CSR_SOCKET = 12'h004;
+localparam [11:0] MCB_CSR_LINK_CTRL = 12'h008;
 localparam [11:0] MCB_CSR_LINK_STATUS = 12'h00C;
 localparam [11:0] MCB_CSR_REPLAY_TIMER = 12'h010;
 localparam [11:0] MCB_CSR_REPLAY_LIMIT = 12'h014;

@@ -9,6 +9,9 @@ localparam integer MCB_LINE_W = 512;
 localparam integer MCB_STATE_W = 2;
 localparam integer MCB_SOCKET_W = 2;
 
+// dbid of an error completion; its CompAck is dropped
+localparam [9:0] MCB_ERR_DBID = 10'd1023;
+
 // Cache states
 localparam [1:0] MCB_STATE_I = 2'd0;
 localparam [1:0] MCB_STATE_S = 2'd1;

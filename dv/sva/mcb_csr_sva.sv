@@ -1,0 +1,76 @@
+// CSR checker
+
+module mcb_csr_sva #(
+    parameter integer NUM_LINKS = 1
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   apb_psel,
+    input logic                   apb_penable,
+    input logic                   apb_pwrite,
+    input logic [           11:0] apb_paddr,
+    input logic [           31:0] apb_pwdata,
+    input logic                   apb_pready,
+    input logic                   apb_pslverr,
+    input logic [  NUM_LINKS-1:0] link_up,
+    input logic [NUM_LINKS*8-1:0] cfg_req_credits
+);
+
+  logic [9:0] credit_sum;
+
+  always_comb begin
+    credit_sum = 10'd0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      credit_sum = credit_sum + 10'(cfg_req_credits[l*8+:8]);
+    end
+  end
+
+  // Follow the APB phases
+  a_penable_needs_psel :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> $past(
+      apb_psel && !apb_penable
+  ));
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && (!apb_pwrite || $stable(
+      apb_pwdata
+  )));
+
+  // Answer without wait states
+  a_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable);
+
+  // Keep the credit split legal
+  a_credit_total :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_sum <= 10'd128);
+  a_credit_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      |link_up
+  ) |-> $stable(
+      cfg_req_credits
+  ));
+
+endmodule
+
+bind mcb_csr mcb_csr_sva #(
+    .NUM_LINKS(NUM_LINKS)
+) u_mcb_csr_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apb_psel       (apb_psel),
+    .apb_penable    (apb_penable),
+    .apb_pwrite     (apb_pwrite),
+    .apb_paddr      (apb_paddr),
+    .apb_pwdata     (apb_pwdata),
+    .apb_pready     (apb_pready),
+    .apb_pslverr    (apb_pslverr),
+    .link_up        (link_up),
+    .cfg_req_credits(cfg_req_credits)
+);

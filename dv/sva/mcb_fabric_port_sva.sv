@@ -1,0 +1,148 @@
+// Fabric port checker
+
+module mcb_fabric_port_sva #(
+    parameter integer NUM_LINKS = 1
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         die_req_in_ready,
+    input logic         die_snp_in_ready,
+    input logic         die_rsp_in_ready,
+    input logic         die_dat_in_ready,
+    input logic         die_req_out_valid,
+    input logic         die_req_out_ready,
+    input logic [ 60:0] die_req_out_payload,
+    input logic         die_snp_out_valid,
+    input logic         die_snp_out_ready,
+    input logic [ 59:0] die_snp_out_payload,
+    input logic         die_rsp_out_valid,
+    input logic         die_rsp_out_ready,
+    input logic [ 24:0] die_rsp_out_payload,
+    input logic         die_dat_out_valid,
+    input logic         die_dat_out_ready,
+    input logic [537:0] die_dat_out_payload,
+    input logic         req_valid_s1,
+    input logic [ 15:0] dec_first_s1,
+    input logic         dec_remote_s1,
+    input logic         dec_local_s1,
+    input logic         dec_miss_s1,
+    input logic         trk_req_valid,
+    input logic [  1:0] trk_req_link,
+    input logic         fab_err_valid,
+    input logic [  3:0] fab_err_kind,
+    input logic         shadow_push,
+    input logic         shadow_pop,
+    input logic [  1:0] shadow_valid
+);
+
+  localparam logic [3:0] KindDecodeMiss = 4'd1;
+  localparam logic [3:0] KindDecodeLocal = 4'd2;
+  localparam logic [3:0] KindProtocol = 4'd5;
+
+  // Hold die outputs until taken
+  a_req_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_req_out_valid && !die_req_out_ready |=> die_req_out_valid && $stable(
+      die_req_out_payload
+  ));
+  a_snp_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_snp_out_valid && !die_snp_out_ready |=> die_snp_out_valid && $stable(
+      die_snp_out_payload
+  ));
+  a_rsp_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_rsp_out_valid && !die_rsp_out_ready |=> die_rsp_out_valid && $stable(
+      die_rsp_out_payload
+  ));
+  a_dat_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      die_dat_out_valid && !die_dat_out_ready |=> die_dat_out_valid && $stable(
+      die_dat_out_payload
+  ));
+
+  // Refuse die inputs in reset
+  a_req_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !die_req_in_ready);
+  a_snp_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !die_snp_in_ready);
+  a_rsp_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !die_rsp_in_ready);
+  a_dat_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !die_dat_in_ready);
+  a_out_valid_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !die_req_out_valid && !die_snp_out_valid && !die_rsp_out_valid && !die_dat_out_valid);
+
+  // Keep the decode result one-hot
+  a_first_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_first_s1));
+  a_result_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid_s1 |-> $onehot(
+      {dec_remote_s1, dec_local_s1, dec_miss_s1}
+  ));
+  a_remote_has_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_remote_s1 |-> (dec_first_s1 != 16'd0));
+  a_link_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> (32'(trk_req_link) < NUM_LINKS));
+
+  // Report only known kinds
+  a_err_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fab_err_valid |-> (fab_err_kind == KindDecodeMiss) || (fab_err_kind == KindDecodeLocal) ||
+      (fab_err_kind == KindProtocol));
+
+  // Keep the skid shadow within two entries
+  a_shadow_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_push && !shadow_pop |-> (shadow_valid != 2'b11));
+  a_shadow_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_pop |-> (shadow_valid != 2'b00));
+
+endmodule
+
+bind mcb_fabric_port mcb_fabric_port_sva #(
+    .NUM_LINKS(NUM_LINKS)
+) u_mcb_fabric_port_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .die_req_in_ready(die_req_in_ready),
+    .die_snp_in_ready(die_snp_in_ready),
+    .die_rsp_in_ready(die_rsp_in_ready),
+    .die_dat_in_ready(die_dat_in_ready),
+    .die_req_out_valid(die_req_out_valid),
+    .die_req_out_ready(die_req_out_ready),
+    .die_req_out_payload({die_req_out_opcode, die_req_out_addr, die_req_out_txnid}),
+    .die_snp_out_valid(die_snp_out_valid),
+    .die_snp_out_ready(die_snp_out_ready),
+    .die_snp_out_payload({die_snp_out_opcode, die_snp_out_addr, die_snp_out_txnid}),
+    .die_rsp_out_valid(die_rsp_out_valid),
+    .die_rsp_out_ready(die_rsp_out_ready),
+    .die_rsp_out_payload({
+      die_rsp_out_opcode, die_rsp_out_txnid, die_rsp_out_dbid, die_rsp_out_state, die_rsp_out_err
+    }),
+    .die_dat_out_valid(die_dat_out_valid),
+    .die_dat_out_ready(die_dat_out_ready),
+    .die_dat_out_payload({
+      die_dat_out_opcode,
+      die_dat_out_txnid,
+      die_dat_out_dbid,
+      die_dat_out_state,
+      die_dat_out_dirty,
+      die_dat_out_err,
+      die_dat_out_data
+    }),
+    .req_valid_s1(req_valid_s1),
+    .dec_first_s1(dec_first_s1),
+    .dec_remote_s1(dec_remote_s1),
+    .dec_local_s1(dec_local_s1),
+    .dec_miss_s1(dec_miss_s1),
+    .trk_req_valid(trk_req_valid),
+    .trk_req_link(trk_req_link),
+    .fab_err_valid(fab_err_valid),
+    .fab_err_kind(fab_err_kind),
+    .shadow_push(die_req_in_valid && die_req_in_ready),
+    .shadow_pop(req_valid_s1 && req_ready_s1),
+    .shadow_valid(u_error.shadow_valid_q)
+);

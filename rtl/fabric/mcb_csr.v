@@ -1,0 +1,420 @@
+// Bridge control and status registers
+
+module mcb_csr #(
+    parameter integer NUM_LINKS   = 1,
+    parameter integer ERR_SOURCES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    output reg  [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+    output wire        irq,
+
+    // Configuration
+    output wire [            1:0] cfg_socket_id,
+    output wire [           15:0] cfg_range_valid,
+    output wire [      16*42-1:0] cfg_range_base,
+    output wire [      16*42-1:0] cfg_range_limit,
+    output wire [       16*2-1:0] cfg_range_home,
+    output wire [           15:0] cfg_replay_timer,
+    output wire [            7:0] cfg_replay_limit,
+    output wire [NUM_LINKS*8-1:0] cfg_req_credits,
+
+    // Link status
+    input wire [NUM_LINKS-1:0] link_up,
+    input wire [NUM_LINKS-1:0] link_down,
+    input wire [NUM_LINKS-1:0] link_init_seen,
+    input wire [NUM_LINKS-1:0] link_replay_req,
+
+    // Counted events
+    input wire [NUM_LINKS-1:0] ev_crc_error,
+    input wire [NUM_LINKS-1:0] ev_seq_error,
+    input wire [NUM_LINKS-1:0] ev_replay,
+    input wire [NUM_LINKS-1:0] ev_replay_timeout,
+    input wire [NUM_LINKS-1:0] ev_proto_error,
+    input wire                 ev_decode_error,
+
+    // Error reports
+    input wire [ERR_SOURCES-1:0] err_valid,
+    input wire [ERR_SOURCES*4-1:0] err_kind,
+    input wire [ERR_SOURCES*48-1:0] err_addr,
+    input wire [ERR_SOURCES*10-1:0] err_id,
+    input wire [ERR_SOURCES*2-1:0] err_link
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_csr_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DATA_W = MCB_APB_DATA_W;
+  localparam integer RANGES = MCB_RANGE_ENTRIES;
+  localparam integer LINE_W = MCB_LINE_ADDR_W;
+  localparam integer ADDR_W = MCB_ADDR_W;
+  localparam integer TXNID_W = MCB_TXNID_W;
+  localparam integer SOCKET_W = MCB_SOCKET_W;
+  localparam integer KIND_W = MCB_ERR_KIND_W;
+  localparam integer KINDS = 1 << KIND_W;
+  localparam integer CNT_W = MCB_CNT_W;
+  localparam integer LINK_CNTS = 5;
+  localparam integer CNT_SLOTS = 4;
+  localparam integer CREDIT_W = 8;
+  localparam integer LINE_LO_W = 32 - MCB_LINE_OFFSET_W;
+  localparam integer LINE_HI_W = LINE_W - LINE_LO_W;
+  localparam integer FOUR_SOCKET = (NUM_LINKS > 1) ? 1 : 0;
+  localparam [9:0] CREDIT_TOTAL = 10'd128;
+  localparam integer CNT_WORDS = (MCB_CNT_DECODE + 1) * CNT_SLOTS;
+  localparam [23:0] CREDIT_RESET_4S = {
+    MCB_REQ_CREDITS_4S_LINK2[7:0], MCB_REQ_CREDITS_4S_LINK1[7:0], MCB_REQ_CREDITS_4S_LINK0[7:0]
+  };
+  localparam [23:0] CREDIT_RESET_ALL = (NUM_LINKS > 1) ? CREDIT_RESET_4S :
+      {16'd0, MCB_REQ_CREDITS_2S[7:0]};
+  localparam [NUM_LINKS*CREDIT_W-1:0] CREDIT_RESET = CREDIT_RESET_ALL[NUM_LINKS*CREDIT_W-1:0];
+  localparam [11:0] CNT_END = MCB_CSR_CNT_BASE + CNT_WORDS[9:0] * 3'd4;
+
+  // Register state
+  reg [SOCKET_W-1:0] socket_id_q;
+  reg [15:0] replay_timer_q;
+  reg [7:0] replay_limit_q;
+  reg [NUM_LINKS*CREDIT_W-1:0] credit_q;
+  reg [KINDS-1:0] irq_status_q;
+  reg [KINDS-1:0] irq_enable_q;
+  reg [KINDS-1:0] err_status_q;
+  reg [KIND_W-1:0] err_kind_q;
+  reg [1:0] err_link_q;
+  reg [ADDR_W-1:0] err_addr_q;
+  reg [TXNID_W-1:0] err_id_q;
+  reg [RANGES-1:0] range_valid_q;
+  reg [RANGES*LINE_W-1:0] range_base_q;
+  reg [RANGES*LINE_W-1:0] range_limit_q;
+  reg [RANGES*SOCKET_W-1:0] range_home_q;
+  reg [LINK_CNTS*NUM_LINKS*CNT_W-1:0] cnt_link_q;
+  reg [CNT_W-1:0] cnt_decode_q;
+
+  // Decode the APB access
+  wire apb_access = apb_psel && apb_penable;
+  wire apb_aligned = (apb_paddr[1:0] == 2'b00);
+  wire [11:0] apb_word = {apb_paddr[11:2], 2'b00};
+
+  wire hit_id = (apb_word == MCB_CSR_ID);
+  wire hit_socket = (apb_word == MCB_CSR_SOCKET);
+  wire hit_link_status = (apb_word == MCB_CSR_LINK_STATUS);
+  wire hit_replay_timer = (apb_word == MCB_CSR_REPLAY_TIMER);
+  wire hit_replay_limit = (apb_word == MCB_CSR_REPLAY_LIMIT);
+  wire hit_credit = (apb_word == MCB_CSR_REQ_CREDIT_SPLIT);
+  wire hit_irq_status = (apb_word == MCB_CSR_IRQ_STATUS);
+  wire hit_irq_enable = (apb_word == MCB_CSR_IRQ_ENABLE);
+  wire hit_err_kind = (apb_word == MCB_CSR_ERR_KIND);
+  wire hit_err_addr_lo = (apb_word == MCB_CSR_ERR_ADDR_LO);
+  wire hit_err_addr_hi = (apb_word == MCB_CSR_ERR_ADDR_HI);
+  wire hit_err_id = (apb_word == MCB_CSR_ERR_ID);
+  wire hit_err_status = (apb_word == MCB_CSR_ERR_STATUS);
+  wire hit_cnt = (apb_word >= MCB_CSR_CNT_BASE) && (apb_word < CNT_END);
+  wire hit_range = (apb_word >= MCB_CSR_RANGE_BASE) && (apb_word <= MCB_CSR_RANGE_END);
+
+  wire hit_any = hit_id || hit_socket || hit_link_status || hit_replay_timer || hit_replay_limit ||
+      hit_credit || hit_irq_status || hit_irq_enable || hit_err_kind || hit_err_addr_lo ||
+      hit_err_addr_hi || hit_err_id || hit_err_status || hit_cnt || hit_range;
+  wire hit_read_only = hit_id || hit_link_status || hit_err_kind || hit_err_addr_lo ||
+      hit_err_addr_hi || hit_err_id;
+
+  // Check a credit split write
+  wire [9:0] credit_sum = {2'b00, apb_pwdata[7:0]} + {2'b00, apb_pwdata[15:8]} +
+      {2'b00, apb_pwdata[23:16]};
+  wire credit_refused = hit_credit && ((credit_sum > CREDIT_TOTAL) || (|link_up));
+
+  wire apb_error = apb_access &&
+      (!apb_aligned || !hit_any || (apb_pwrite && (hit_read_only || credit_refused)));
+  wire apb_write = apb_access && apb_pwrite && !apb_error;
+  wire apb_read = apb_access && !apb_pwrite && !apb_error;
+
+  assign apb_pready  = 1'b1;
+  assign apb_pslverr = apb_error;
+
+  wire [3:0] range_index = apb_paddr[7:4];
+  wire [1:0] range_word = apb_paddr[3:2];
+  wire [2:0] cnt_index = apb_paddr[6:4];
+  wire [1:0] cnt_link = apb_paddr[3:2];
+
+  // Gather error reports
+  reg [KINDS-1:0] report_set;
+  reg report_any;
+  reg [KIND_W-1:0] first_kind;
+  reg [1:0] first_link;
+  reg [ADDR_W-1:0] first_addr;
+  reg [TXNID_W-1:0] first_id;
+  reg [LINK_CNTS*CNT_SLOTS-1:0] report_cnt;
+  reg report_decode;
+  reg [KIND_W-1:0] source_kind;
+  reg [1:0] source_link;
+  integer source_slot;
+
+  always @* begin : gather
+    integer s;
+    report_set = {KINDS{1'b0}};
+    report_any = 1'b0;
+    first_kind = MCB_ERR_NONE;
+    first_link = 2'd0;
+    first_addr = {ADDR_W{1'b0}};
+    first_id = {TXNID_W{1'b0}};
+    report_cnt = {(LINK_CNTS * CNT_SLOTS) {1'b0}};
+    report_decode = 1'b0;
+    for (s = ERR_SOURCES - 1; s >= 0; s = s - 1) begin
+      source_kind = err_kind[s*KIND_W+:KIND_W];
+      source_link = err_link[s*2+:2];
+      source_slot = {30'd0, source_link};
+      if (err_valid[s]) begin
+        report_any = 1'b1;
+        report_set[source_kind] = 1'b1;
+        first_kind = source_kind;
+        first_link = source_link;
+        first_addr = err_addr[s*ADDR_W+:ADDR_W];
+        first_id = err_id[s*TXNID_W+:TXNID_W];
+        case (source_kind)
+          MCB_ERR_CRC: report_cnt[MCB_CNT_CRC*CNT_SLOTS+source_slot] = 1'b1;
+          MCB_ERR_SEQUENCE: report_cnt[MCB_CNT_SEQUENCE*CNT_SLOTS+source_slot] = 1'b1;
+          MCB_ERR_REPLAY_TIMEOUT: report_cnt[MCB_CNT_REPLAY_TIMEOUT*CNT_SLOTS+source_slot] = 1'b1;
+          MCB_ERR_PROTOCOL: report_cnt[MCB_CNT_PROTOCOL*CNT_SLOTS+source_slot] = 1'b1;
+          MCB_ERR_DECODE_MISS, MCB_ERR_DECODE_LOCAL: report_decode = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Update the error log
+  wire [KINDS-1:0] w1c_err = (apb_write && hit_err_status) ? apb_pwdata[KINDS-1:0] : {KINDS{1'b0}};
+  wire [KINDS-1:0] w1c_irq = (apb_write && hit_irq_status) ? apb_pwdata[KINDS-1:0] : {KINDS{1'b0}};
+  wire err_held = |err_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= {KINDS{1'b0}};
+      irq_status_q <= {KINDS{1'b0}};
+      err_kind_q <= MCB_ERR_NONE;
+      err_link_q <= 2'd0;
+      err_addr_q <= {ADDR_W{1'b0}};
+      err_id_q <= {TXNID_W{1'b0}};
+    end else begin
+      err_status_q <= (err_status_q & ~w1c_err) | report_set;
+      irq_status_q <= (irq_status_q & ~w1c_irq) | report_set;
+      if (report_any && !err_held) begin
+        err_kind_q <= first_kind;
+        err_link_q <= first_link;
+        err_addr_q <= first_addr;
+        err_id_q   <= first_id;
+      end
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // Count events
+  wire cnt_clear = apb_write && hit_cnt;
+  wire [NUM_LINKS-1:0] ev_link[0:LINK_CNTS-1];
+
+  assign ev_link[MCB_CNT_CRC] = ev_crc_error;
+  assign ev_link[MCB_CNT_SEQUENCE] = ev_seq_error;
+  assign ev_link[MCB_CNT_REPLAY] = ev_replay;
+  assign ev_link[MCB_CNT_REPLAY_TIMEOUT] = ev_replay_timeout;
+  assign ev_link[MCB_CNT_PROTOCOL] = ev_proto_error;
+
+  genvar gc;
+  genvar gl;
+  generate
+    for (gc = 0; gc < LINK_CNTS; gc = gc + 1) begin : g_cnt
+      for (gl = 0; gl < NUM_LINKS; gl = gl + 1) begin : g_link
+        wire cnt_inc = ev_link[gc][gl] || report_cnt[gc*CNT_SLOTS+gl];
+        wire [CNT_W-1:0] cnt_now = cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+          end else if (cnt_clear) begin
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, cnt_inc};
+          end else if (cnt_inc && !(&cnt_now)) begin
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= cnt_now + 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  wire decode_inc = ev_decode_error || report_decode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_decode_q <= {CNT_W{1'b0}};
+    end else if (cnt_clear) begin
+      cnt_decode_q <= {{(CNT_W - 1) {1'b0}}, decode_inc};
+    end else if (decode_inc && !(&cnt_decode_q)) begin
+      cnt_decode_q <= cnt_decode_q + 1'b1;
+    end
+  end
+
+  // Write configuration registers
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      socket_id_q <= {SOCKET_W{1'b0}};
+      replay_timer_q <= MCB_REPLAY_TIMER_RESET;
+      replay_limit_q <= MCB_REPLAY_LIMIT_RESET;
+      irq_enable_q <= {KINDS{1'b0}};
+      credit_q <= CREDIT_RESET;
+    end else if (apb_write) begin
+      if (hit_socket) begin
+        socket_id_q <= apb_pwdata[SOCKET_W-1:0];
+      end
+      if (hit_replay_timer) begin
+        replay_timer_q <= apb_pwdata[15:0];
+      end
+      if (hit_replay_limit) begin
+        replay_limit_q <= apb_pwdata[7:0];
+      end
+      if (hit_irq_enable) begin
+        irq_enable_q <= apb_pwdata[KINDS-1:0];
+      end
+      if (hit_credit) begin
+        credit_q <= apb_pwdata[NUM_LINKS*CREDIT_W-1:0];
+      end
+    end
+  end
+
+
+  // Write the range table
+  genvar gr;
+  generate
+    for (gr = 0; gr < RANGES; gr = gr + 1) begin : g_range
+      wire range_write = apb_write && hit_range && (range_index == gr);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          range_valid_q[gr] <= 1'b0;
+          range_base_q[gr*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
+          range_limit_q[gr*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
+          range_home_q[gr*SOCKET_W+:SOCKET_W] <= {SOCKET_W{1'b0}};
+        end else if (range_write) begin
+          case (range_word)
+            2'd0: range_base_q[gr*LINE_W+:LINE_LO_W] <= apb_pwdata[31:32-LINE_LO_W];
+            2'd1: range_base_q[gr*LINE_W+LINE_LO_W+:LINE_HI_W] <= apb_pwdata[LINE_HI_W-1:0];
+            2'd2: range_limit_q[gr*LINE_W+:LINE_LO_W] <= apb_pwdata[31:32-LINE_LO_W];
+            default: begin
+              range_limit_q[gr*LINE_W+LINE_LO_W+:LINE_HI_W] <= apb_pwdata[LINE_HI_W-1:0];
+              range_home_q[gr*SOCKET_W+:SOCKET_W] <= apb_pwdata[MCB_RANGE_HOME_LSB+:SOCKET_W];
+              range_valid_q[gr] <= apb_pwdata[MCB_RANGE_VALID_BIT];
+            end
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  // Read mux
+  reg [DATA_W-1:0] read_cnt;
+  reg [DATA_W-1:0] read_range;
+  reg [DATA_W-1:0] read_credit;
+  reg [DATA_W-1:0] read_link_status;
+  reg [LINE_W-1:0] sel_base;
+  reg [LINE_W-1:0] sel_limit;
+
+  always @* begin : read_link
+    integer l;
+    read_link_status = {DATA_W{1'b0}};
+    read_credit = {DATA_W{1'b0}};
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      read_link_status[4*l+0] = link_up[l];
+      read_link_status[4*l+1] = link_down[l];
+      read_link_status[4*l+2] = link_init_seen[l];
+      read_link_status[4*l+3] = link_replay_req[l];
+      read_credit[l*CREDIT_W+:CREDIT_W] = credit_q[l*CREDIT_W+:CREDIT_W];
+    end
+  end
+
+  always @* begin : read_counter
+    integer c;
+    integer l;
+    read_cnt = {DATA_W{1'b0}};
+    for (c = 0; c < LINK_CNTS; c = c + 1) begin
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        if ((cnt_index == c[2:0]) && (cnt_link == l[1:0])) begin
+          read_cnt = cnt_link_q[(c*NUM_LINKS+l)*CNT_W+:CNT_W];
+        end
+      end
+    end
+    if ((cnt_index == MCB_CNT_DECODE[2:0]) && (cnt_link == 2'd0)) begin
+      read_cnt = cnt_decode_q;
+    end
+  end
+
+  always @* begin : read_range_entry
+    integer r;
+    sel_base   = {LINE_W{1'b0}};
+    sel_limit  = {LINE_W{1'b0}};
+    read_range = {DATA_W{1'b0}};
+    for (r = 0; r < RANGES; r = r + 1) begin
+      if (range_index == r[3:0]) begin
+        sel_base = range_base_q[r*LINE_W+:LINE_W];
+        sel_limit = range_limit_q[r*LINE_W+:LINE_W];
+        read_range[MCB_RANGE_HOME_LSB+:SOCKET_W] = range_home_q[r*SOCKET_W+:SOCKET_W];
+        read_range[MCB_RANGE_VALID_BIT] = range_valid_q[r];
+      end
+    end
+    case (range_word)
+      2'd0: read_range = {sel_base[LINE_LO_W-1:0], {(DATA_W - LINE_LO_W) {1'b0}}};
+      2'd1: read_range = {{(DATA_W - LINE_HI_W) {1'b0}}, sel_base[LINE_W-1:LINE_LO_W]};
+      2'd2: read_range = {sel_limit[LINE_LO_W-1:0], {(DATA_W - LINE_LO_W) {1'b0}}};
+      default: read_range[LINE_HI_W-1:0] = sel_limit[LINE_W-1:LINE_LO_W];
+    endcase
+  end
+
+  always @* begin
+    apb_prdata = {DATA_W{1'b0}};
+    if (apb_read) begin
+      case (1'b1)
+        hit_id: apb_prdata = MCB_CSR_ID_VALUE;
+        hit_socket: begin
+          apb_prdata[SOCKET_W-1:0] = socket_id_q;
+          apb_prdata[8] = (FOUR_SOCKET != 0);
+        end
+        hit_link_status: apb_prdata = read_link_status;
+        hit_replay_timer: apb_prdata[15:0] = replay_timer_q;
+        hit_replay_limit: apb_prdata[7:0] = replay_limit_q;
+        hit_credit: apb_prdata = read_credit;
+        hit_irq_status: apb_prdata[KINDS-1:0] = irq_status_q;
+        hit_irq_enable: apb_prdata[KINDS-1:0] = irq_enable_q;
+        hit_err_kind: begin
+          apb_prdata[KIND_W-1:0] = err_kind_q;
+          apb_prdata[5:4] = err_link_q;
+          apb_prdata[31] = err_held;
+        end
+        hit_err_addr_lo: apb_prdata = err_addr_q[31:0];
+        hit_err_addr_hi: apb_prdata[ADDR_W-33:0] = err_addr_q[ADDR_W-1:32];
+        hit_err_id: apb_prdata[TXNID_W-1:0] = err_id_q;
+        hit_err_status: apb_prdata[KINDS-1:0] = err_status_q;
+        hit_cnt: apb_prdata = read_cnt;
+        hit_range: apb_prdata = read_range;
+        default: ;
+      endcase
+    end
+  end
+
+  // Drive configuration
+  assign cfg_socket_id = socket_id_q;
+  assign cfg_range_valid = range_valid_q;
+  assign cfg_range_base = range_base_q;
+  assign cfg_range_limit = range_limit_q;
+  assign cfg_range_home = range_home_q;
+  assign cfg_replay_timer = replay_timer_q;
+  assign cfg_replay_limit = replay_limit_q;
+  assign cfg_req_credits = credit_q;
+
+endmodule
