@@ -1,0 +1,56 @@
+# Maunder-CCB build and check targets
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD ?= build
+export TMPDIR ?= /tmp
+
+INCLUDES := -Irtl/include -Irtl/common
+FILELIST_2S := rtl/mcb_2s.f
+FILELIST_4S := rtl/mcb_4s.f
+
+# Top modules linted and elaborated from each file list
+TOPS_2S ?= mcb_fabric_port mcb_csr
+TOPS_4S ?=
+
+.PHONY: all ci lint lint-verilator lint-slang elab test model clean
+
+all: ci
+
+ci: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for top in $(TOPS_2S); do \
+	  echo "lint: verilator -Wall $(FILELIST_2S) top $$top"; \
+	  verilator --lint-only -Wall $(INCLUDES) -f $(FILELIST_2S) --top-module $$top; \
+	done; for top in $(TOPS_4S); do \
+	  echo "lint: verilator -Wall $(FILELIST_4S) top $$top"; \
+	  verilator --lint-only -Wall $(INCLUDES) -f $(FILELIST_4S) --top-module $$top; \
+	done
+
+lint-slang:
+	@set -e; for top in $(TOPS_2S); do \
+	  echo "lint: slang $(FILELIST_2S) top $$top"; \
+	  slang -q $(INCLUDES) -f $(FILELIST_2S) --top $$top; \
+	done; for top in $(TOPS_4S); do \
+	  echo "lint: slang $(FILELIST_4S) top $$top"; \
+	  slang -q $(INCLUDES) -f $(FILELIST_4S) --top $$top; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for top in $(TOPS_2S); do \
+	  scripts/elab.sh $(FILELIST_2S) $$top $(BUILD)/elab; \
+	done; for top in $(TOPS_4S); do \
+	  scripts/elab.sh $(FILELIST_4S) $$top $(BUILD)/elab; \
+	done
+
+test:
+	$(PYTHON) -m pytest -p no:cacheprovider dv/tests
+
+-include dv/protocol/model.mk
+
+clean:
+	rm -rf $(BUILD)
