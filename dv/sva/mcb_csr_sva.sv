@@ -12,7 +12,7 @@ module mcb_csr_sva #(
     input logic [           31:0] apb_pwdata,
     input logic                   apb_pready,
     input logic                   apb_pslverr,
-    input logic [  NUM_LINKS-1:0] link_up,
+    input logic [  NUM_LINKS-1:0] cfg_link_enable,
     input logic [NUM_LINKS*8-1:0] cfg_req_credits
 );
 
@@ -52,7 +52,7 @@ module mcb_csr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) credit_sum <= 10'd128);
   a_credit_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      |link_up
+      |cfg_link_enable
   ) |-> $stable(
       cfg_req_credits
   ));
@@ -71,6 +71,6 @@ bind mcb_csr mcb_csr_sva #(
     .apb_pwdata     (apb_pwdata),
     .apb_pready     (apb_pready),
     .apb_pslverr    (apb_pslverr),
-    .link_up        (link_up),
+    .cfg_link_enable(cfg_link_enable),
     .cfg_req_credits(cfg_req_credits)
 );

@@ -27,6 +27,7 @@ module mcb_csr #(
     output wire [           15:0] cfg_replay_timer,
     output wire [            7:0] cfg_replay_limit,
     output wire [NUM_LINKS*8-1:0] cfg_req_credits,
+    output wire [  NUM_LINKS-1:0] cfg_link_enable,
 
     // Link status
     input wire [NUM_LINKS-1:0] link_up,
@@ -86,6 +87,7 @@ module mcb_csr #(
   reg [15:0] replay_timer_q;
   reg [7:0] replay_limit_q;
   reg [NUM_LINKS*CREDIT_W-1:0] credit_q;
+  reg [NUM_LINKS-1:0] link_enable_q;
   reg [KINDS-1:0] irq_status_q;
   reg [KINDS-1:0] irq_enable_q;
   reg [KINDS-1:0] err_status_q;
@@ -107,6 +109,7 @@ module mcb_csr #(
 
   wire hit_id = (apb_word == MCB_CSR_ID);
   wire hit_socket = (apb_word == MCB_CSR_SOCKET);
+  wire hit_link_ctrl = (apb_word == MCB_CSR_LINK_CTRL);
   wire hit_link_status = (apb_word == MCB_CSR_LINK_STATUS);
   wire hit_replay_timer = (apb_word == MCB_CSR_REPLAY_TIMER);
   wire hit_replay_limit = (apb_word == MCB_CSR_REPLAY_LIMIT);
@@ -121,7 +124,7 @@ module mcb_csr #(
   wire hit_cnt = (apb_word >= MCB_CSR_CNT_BASE) && (apb_word < CNT_END);
   wire hit_range = (apb_word >= MCB_CSR_RANGE_BASE) && (apb_word <= MCB_CSR_RANGE_END);
 
-  wire hit_any = hit_id || hit_socket || hit_link_status || hit_replay_timer || hit_replay_limit ||
+  wire hit_any = hit_id || hit_socket || hit_link_ctrl || hit_link_status || hit_replay_timer || hit_replay_limit ||
       hit_credit || hit_irq_status || hit_irq_enable || hit_err_kind || hit_err_addr_lo ||
       hit_err_addr_hi || hit_err_id || hit_err_status || hit_cnt || hit_range;
   wire hit_read_only = hit_id || hit_link_status || hit_err_kind || hit_err_addr_lo ||
@@ -130,7 +133,7 @@ module mcb_csr #(
   // Check a credit split write
   wire [9:0] credit_sum = {2'b00, apb_pwdata[7:0]} + {2'b00, apb_pwdata[15:8]} +
       {2'b00, apb_pwdata[23:16]};
-  wire credit_refused = hit_credit && ((credit_sum > CREDIT_TOTAL) || (|link_up));
+  wire credit_refused = hit_credit && ((credit_sum > CREDIT_TOTAL) || (|link_enable_q));
 
   wire apb_error = apb_access &&
       (!apb_aligned || !hit_any || (apb_pwrite && (hit_read_only || credit_refused)));
@@ -270,6 +273,7 @@ module mcb_csr #(
       replay_limit_q <= MCB_REPLAY_LIMIT_RESET;
       irq_enable_q <= {KINDS{1'b0}};
       credit_q <= CREDIT_RESET;
+      link_enable_q <= {NUM_LINKS{1'b0}};
     end else if (apb_write) begin
       if (hit_socket) begin
         socket_id_q <= apb_pwdata[SOCKET_W-1:0];
@@ -285,6 +289,11 @@ module mcb_csr #(
       end
       if (hit_credit) begin
         credit_q <= apb_pwdata[NUM_LINKS*CREDIT_W-1:0];
+      end
+
+      // Enable bits stay set until reset
+      if (hit_link_ctrl) begin
+        link_enable_q <= link_enable_q | apb_pwdata[NUM_LINKS-1:0];
       end
     end
   end
@@ -385,6 +394,7 @@ module mcb_csr #(
           apb_prdata[SOCKET_W-1:0] = socket_id_q;
           apb_prdata[8] = (FOUR_SOCKET != 0);
         end
+        hit_link_ctrl: apb_prdata[NUM_LINKS-1:0] = link_enable_q;
         hit_link_status: apb_prdata = read_link_status;
         hit_replay_timer: apb_prdata[15:0] = replay_timer_q;
         hit_replay_limit: apb_prdata[7:0] = replay_limit_q;
@@ -416,5 +426,6 @@ module mcb_csr #(
   assign cfg_replay_timer = replay_timer_q;
   assign cfg_replay_limit = replay_limit_q;
   assign cfg_req_credits = credit_q;
+  assign cfg_link_enable = link_enable_q;
 
 endmodule
