@@ -1,0 +1,210 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and were given only the requirements and the plan. They tried to break it
+by working concrete cases through it step by step (operations meeting on the
+same line or table entry, full queues, errors and resets in mid-operation) and
+by recomputing its latency and throughput budgets, and they reported only
+faults they could show with a failing case. The plan was fixed as shown. A
+second pass worked further cases through the fixed plan, and its rows are
+numbered D1 to D6. The last column names the test or run that covers each
+row, as it is named in ``dv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - Socket A is granted line V, but the CompData waits behind DAT traffic
+       with no credits. V is then picked as a victim, and the SnpBackInv
+       overtakes the CompData. A answers I, the filter drops V, and A then
+       installs V with no filter entry. A 4S remote-phase snoop fails the
+       same way.
+     - critical
+     - Every snoop to socket S for line L, whatever its origin, waits while
+       the grant table holds L for S. A transaction's own snoops are exempt
+       from the line holds only.
+     - ``test_bridge_2s.py::test_backinv_grant_unacked`` and
+       ``test_bridge_4s.py::test_remote_phase_grant_unacked``, not yet
+       written
+   * - 2
+     - A local core holds L in M. A remote ReadShared is answered with dirty
+       data to CA-B and granted S. The remote socket drops its clean copy,
+       and the modification is lost.
+     - critical
+     - The local home must answer a CA-B ReadShared with clean data only. A
+       dirty answer is logged as MCB_ERR_DIRTY_SHARED.
+     - ``test_bridge_2s.py::test_dirty_shared``, not yet written
+   * - 3
+     - 4S. Q and R share L with U = 0 and both send CleanUnique. Q wins and
+       writes (M, U = 1). R's CleanUnique then sends a SnpUnique that does
+       not forward, Q's dirty data reaches the home with nowhere to go, and
+       R gets Comp without data.
+     - critical
+     - With U = 1 every request's remote phase is a SnpUnique with the
+       lowest holder forwarding. Dirty data that reaches the home in a
+       remote phase goes to the requester as CompData (M), and a CleanUnique
+       may be answered with CompData.
+     - ``test_bridge_4s.py::test_clean_unique_race``, not yet written
+   * - 4
+     - 4S. R holds L in M (U = 1). Q's ReadShared sends a forwarding
+       SnpShared, so R keeps S with the dirty data while Q is granted M.
+     - critical
+     - Forwarding SnpShared is used only when U = 0. With U = 1 the forward
+       invalidates, and Q gets M for dirty data, else E.
+     - ``test_bridge_4s.py::test_read_shared_of_modified``, not yet written
+   * - 5
+     - 4S. One home's 43 REQ credits over a credit loop of about 155 cycles
+       carry only 0.28 lines per cycle of sequential reads, while the other
+       proxy entries sit idle.
+     - major
+     - None in the design. The 128 proxy entries are fixed across three
+       links, and sharing them needs a credit give-back protocol. The split
+       is a CSR set before link-up, the throughput targets apply to 2S, and
+       the README states the 4S figure.
+     - ``test_perf.py::test_4s_per_home_reads``, not yet written
+   * - 6
+     - A local snoop that misses in a set with a read-modify-write in flight
+       stalls two cycles and is answered in 6 cycles against the 4-cycle
+       target.
+     - critical
+     - A snoop lookup never stalls. It has priority at the filter banks and
+       reads the newest set contents from a write in flight or in the write
+       buffer.
+     - ``test_bridge_2s.py::test_snoop_miss_during_update``, not yet
+       written
+   * - 7
+     - A remote cache that evicts one line per read sends an Evict per read.
+       Each Evict's home phase held a proxy entry, needing 1.44 REQ credits
+       per cycle against 0.83, and 32 SNP credits did not match the 64-entry
+       snoop table.
+     - major
+     - Evict and the back-invalidation of a clean victim need no home phase,
+       because the local home's record of CA-B may be a superset. SNP credits
+       are 64. Streaming with an evicting remote cache stays bounded (about
+       0.47 lines per cycle), and the README states it.
+     - ``test_perf.py::test_reads_with_evictions``, not yet written
+   * - 8
+     - The home-side path from a remote REQ flit to die REQ valid needs the
+       proxy CAM and a filter read and compare, 7 to 8 cycles, not 6.
+     - major
+     - In 2S the request is presented at once with the filter allocation in
+       parallel (6 cycles). In 4S the budget is 8 cycles.
+     - ``test_perf.py::test_idle_latency``, not yet written
+   * - 9
+     - The 2S build with full tables is about 95,000 cells, with about 68,000
+       in CAM flops, and does not route within 24 GB.
+     - critical
+     - Every table size is a parameter. ``make pnr`` reduces sizes or places
+       units separately from the same configuration and SDC, as decided at
+       closure and stated in the README.
+     - ``make pnr`` and ``make synth`` reports, not yet run
+   * - 10
+     - Both sides send init flits for L/2 cycles. After link-up the peer's
+       init flits still in flight look like a peer reset, so every bring-up
+       ends with the link DOWN.
+     - critical
+     - Init flits carry init-seen. A side starts on an init with init-seen or
+       on any non-init flit, and takes an init as a peer reset only after the
+       peer's first non-init flit.
+     - ``test_link_pair.py::test_bringup``
+   * - 11
+     - A's WriteBack (D1) reaches B's proxy while a local-home snoop of B is
+       out to A. A answers D1 from its writeback buffer, the local home grants
+       a local core, which writes D2, and then the proxy presents the old
+       WriteBack, so D1 overwrites D2.
+     - critical
+     - The proxy starts no transaction on a line with a local-home snoop in
+       the snoop table, so the crossing WriteBack then finds A no longer
+       present and is dropped as stale.
+     - ``test_bridge_2s.py::test_writeback_crosses_snoop`` (both arrival
+       orders), not yet written
+   * - 12
+     - One bridge is reset alone. The other stops using the link, and its
+       local home's snoops and its outstanding reads never complete, so its
+       die hangs.
+     - major
+     - On link-down every transaction that needs the link completes with
+       ``err``, die snoops for lines that socket may hold are answered I with
+       ``err``, and the filter drops its presence. The link forms again once
+       this bridge is reset too.
+     - ``test_link_pair.py::test_peer_reset`` for the link, and
+       ``test_reset.py::test_reset_each_alone`` for the die, not yet
+       written
+   * - 13
+     - It was unclear whether a proxy entry that only waits behind a
+       same-line transaction keeps its socket's presence from being cleared.
+     - minor
+     - Only the active transaction on a line counts. Waiting entries set no
+       presence until they become active.
+     - ``make model`` (message protocol model) and
+       ``test_bridge_4s.py::test_random_same_line``, not yet written
+   * - D1
+     - Q holds L in S and sends CleanUnique. Before it reaches the home, a
+       snoop invalidates Q's copy. The home presents CleanUnique to the local
+       home, which answers Comp without data, so Q owns a line it has no data
+       for.
+     - critical
+     - Every CleanUnique home phase is presented as ReadUnique, and the
+       requester always receives CompData (E or M), never a dataless Comp.
+     - ``test_bridge_2s.py::test_clean_unique_after_snoop``, not yet written
+   * - D2
+     - The pseudo-LRU victim has an active proxy transaction in its home
+       phase. The back-invalidation waits for it, so the new request waits
+       on the local home while holding its proxy entry, and the local home
+       may wait on CA-B.
+     - critical
+     - Each filter way has a busy bit while a transaction or
+       back-invalidation is on its line. Victims are chosen only among ways
+       neither busy nor reserved, and with none eligible the request waits
+       in its proxy entry and retries when a transaction in that set ends.
+     - ``test_bridge_2s.py::test_backinv_busy_set``, not yet written
+   * - D3
+     - A local-home snoop is answered from an unpresented proxy WriteBack
+       whose sender had already answered a crossing snoop from its writeback
+       buffer. The local home receives old data for a line that has been
+       written since.
+     - critical
+     - The WriteBack's line buffer answers a local-home snoop only while its
+       sender is still present in the filter for the line. Otherwise the
+       WriteBack is ignored and the present sockets are snooped.
+     - ``test_bridge_2s.py::test_snoop_stale_writeback``, not yet written
+   * - D4
+     - 4S. After a line's exclusive holder has written it back, U stays 1.
+       Every later ReadShared of the line takes the exclusive path and
+       invalidates the earlier readers, so the line is never shared again
+       until the local home snoops CA-B.
+     - minor
+     - U is written on every grant to a remote socket, 1 for E or M and 0 for
+       S, and is also cleared when the local home downgrades CA-B.
+     - ``test_bridge_4s.py::test_sharing_after_writeback``, not yet written
+   * - D5
+     - A bridge reset alone receives its peer's sequenced flits, still in
+       flight, before any init flit and starts the link on them. The peer
+       then takes the reset bridge's init flits as a peer reset and goes
+       DOWN, while the reset bridge is UP and sends requests that are never
+       answered.
+     - critical
+     - Non-init flits are ignored for the start rule and the peer-reset rule
+       until an init flit has been received, and init flits are sent until
+       the link is UP. A DOWN link sends idle flits, so a bridge reset alone
+       waits in INIT until its peer is reset too.
+     - ``test_link_pair.py::test_peer_reset``
+   * - D6
+     - Local-home snoops take all 64 snoop-table entries and wait on lines
+       whose proxy transactions are in a remote phase or back-invalidation.
+       Those transactions need a snoop-table entry to send their own snoops,
+       so nothing moves.
+     - critical
+     - Eight of the 64 entries, with their line buffers, are reserved for
+       proxy remote phases and back-invalidations. Local-home snoops use the
+       other 56 and wait at the SNP input when those are full.
+     - ``test_bridge_4s.py::test_snoop_table_full``, not yet written, and
+       ``make model`` (pipeline model), not yet written

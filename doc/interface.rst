@@ -1,0 +1,1568 @@
+===================================
+Maunder-CCB interface specification
+===================================
+
+Overview
+========
+
+Maunder-CCB joins the coherent mesh of one socket to the other sockets of a
+two- or four-socket server. The bridge plays two roles at the same time.
+
+* For lines homed on another socket it is the home that your local requesters
+  talk to. It carries their requests over a link to the bridge of the home
+  socket and returns the answers.
+* For lines homed on its own socket it is one caching agent, called CA-B, seen
+  by the local home node. CA-B stands for every remote socket. The bridge
+  keeps an inclusive filter of the local lines that remote sockets hold, so
+  the local home never has to know which remote socket holds a line.
+
+Two builds are delivered. They have the same ports apart from the PHY width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Property
+     - 2S build (``mcb_bridge_2s``)
+     - 4S build (``mcb_bridge_4s``)
+   * - Links (``NUM_LINKS``)
+     - 1
+     - 3, fully connected
+   * - Link *k* faces
+     - the other socket
+     - the *k*-th other socket in ascending socket-ID order
+   * - Filter state per line
+     - one presence bit
+     - three presence bits (bit *k* for the socket behind link *k*) and a
+       domain-unique bit U
+   * - REQ credits advertised per link
+     - 128
+     - from REQ_CREDIT_SPLIT, 43, 43 and 42 after reset
+   * - Three-hop forwarding
+     - no
+     - yes
+
+With socket ID *s*, the link that faces socket *h* is *h* when *h* < *s* and
+*h* − 1 otherwise. In the 2S build the socket IDs in use are 0 and 1.
+
+The block has one clock, ``clk`` (400 MHz). The PHY interface and the APB port
+are synchronous to it. The asynchronous active-low reset ``rst_n`` is released
+through a two-stage synchronizer. The reset behaviour is given under `Reset`_.
+
+Die-side ports
+==============
+
+Port list
+---------
+
+Every die channel is a valid/ready channel. A transfer takes place at a rising
+edge of ``clk`` at which both valid and ready are high. You must hold valid and
+the payload stable from the cycle valid rises until the transfer, and the
+bridge does the same on its outputs. Valid never depends combinationally on
+ready. Addresses are byte addresses. The bridge ignores address bits [5:0] on
+its inputs and drives them as zero on its outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``die_req_in_valid``, ``die_req_in_ready``
+     - in, out
+     - 1, 1
+     - requests from local requesters for remote-homed lines
+   * - ``die_req_in_opcode``
+     - in
+     - 3
+     - request opcode (die REQ opcodes below)
+   * - ``die_req_in_addr``
+     - in
+     - 48
+     - line address
+   * - ``die_req_in_txnid``
+     - in
+     - 10
+     - requester's transaction ID
+   * - ``die_snp_in_valid``, ``die_snp_in_ready``
+     - in, out
+     - 1, 1
+     - snoops from the local home to CA-B
+   * - ``die_snp_in_opcode``, ``die_snp_in_addr``, ``die_snp_in_txnid``
+     - in
+     - 2, 48, 10
+     - snoop opcode, line address, home's transaction ID
+   * - ``die_rsp_in_valid``, ``die_rsp_in_ready``
+     - in, out
+     - 1, 1
+     - responses into the bridge
+   * - ``die_rsp_in_opcode``, ``die_rsp_in_txnid``, ``die_rsp_in_dbid``,
+       ``die_rsp_in_state``, ``die_rsp_in_err``
+     - in
+     - 2, 10, 10, 2, 1
+     - response fields
+   * - ``die_dat_in_valid``, ``die_dat_in_ready``
+     - in, out
+     - 1, 1
+     - data beats into the bridge, one 64-byte line per beat
+   * - ``die_dat_in_opcode``, ``die_dat_in_txnid``, ``die_dat_in_dbid``,
+       ``die_dat_in_state``, ``die_dat_in_dirty``, ``die_dat_in_err``,
+       ``die_dat_in_data``
+     - in
+     - 2, 10, 10, 2, 1, 1, 512
+     - data fields
+   * - ``die_req_out_valid``, ``die_req_out_ready``
+     - out, in
+     - 1, 1
+     - CA-B requests to the local home
+   * - ``die_req_out_opcode``, ``die_req_out_addr``, ``die_req_out_txnid``
+     - out
+     - 3, 48, 10
+     - request fields
+   * - ``die_snp_out_valid``, ``die_snp_out_ready``
+     - out, in
+     - 1, 1
+     - remote snoops to the die's caching agent
+   * - ``die_snp_out_opcode``, ``die_snp_out_addr``, ``die_snp_out_txnid``
+     - out
+     - 2, 48, 10
+     - snoop fields
+   * - ``die_rsp_out_valid``, ``die_rsp_out_ready``
+     - out, in
+     - 1, 1
+     - responses from the bridge
+   * - ``die_rsp_out_opcode``, ``die_rsp_out_txnid``, ``die_rsp_out_dbid``,
+       ``die_rsp_out_state``, ``die_rsp_out_err``
+     - out
+     - 2, 10, 10, 2, 1
+     - response fields
+   * - ``die_dat_out_valid``, ``die_dat_out_ready``
+     - out, in
+     - 1, 1
+     - data beats from the bridge
+   * - ``die_dat_out_opcode``, ``die_dat_out_txnid``, ``die_dat_out_dbid``,
+       ``die_dat_out_state``, ``die_dat_out_dirty``, ``die_dat_out_err``,
+       ``die_dat_out_data``
+     - out
+     - 2, 10, 10, 2, 1, 1, 512
+     - data fields
+   * - ``phy_tx_valid``
+     - out
+     - ``NUM_LINKS``
+     - a flit is driven on link *k* (high every cycle once out of reset)
+   * - ``phy_tx_flit``
+     - out
+     - ``NUM_LINKS`` × 576
+     - link *k* at bits [576k+575:576k]
+   * - ``phy_rx_valid``
+     - in
+     - ``NUM_LINKS``
+     - a flit is present on link *k*
+   * - ``phy_rx_flit``
+     - in
+     - ``NUM_LINKS`` × 576
+     - link *k* at bits [576k+575:576k]
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, word aligned
+   * - ``apb_pwdata``, ``apb_prdata``
+     - in, out
+     - 32, 32
+     - APB data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1, 1
+     - ``apb_pready`` is always 1
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of the set and enabled IRQ_STATUS bits
+
+Opcodes and cache states
+------------------------
+
+.. list-table:: Cache states (``state`` fields)
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - I
+     - invalid
+   * - 1
+     - S
+     - shared, clean
+   * - 2
+     - E
+     - exclusive, clean
+   * - 3
+     - M
+     - exclusive, modified
+
+.. list-table:: Die opcodes and the direction in which each flows
+   :header-rows: 1
+   :widths: 12 22 8 29 29
+
+   * - Channel
+     - Opcode
+     - Value
+     - Into the bridge (``die_*_in``)
+     - Out of the bridge (``die_*_out``)
+   * - REQ
+     - ReadShared
+     - 0
+     - from requesters
+     - from CA-B to the local home
+   * - REQ
+     - ReadUnique
+     - 1
+     - from requesters
+     - from CA-B to the local home
+   * - REQ
+     - CleanUnique
+     - 2
+     - from requesters
+     - never (CA-B presents it as ReadUnique)
+   * - REQ
+     - WriteBack
+     - 3
+     - from requesters
+     - from CA-B to the local home
+   * - REQ
+     - Evict
+     - 4
+     - from requesters
+     - never (CA-B drops clean lines silently)
+   * - SNP
+     - SnpShared
+     - 0
+     - from the local home
+     - remote snoop to the die
+   * - SNP
+     - SnpUnique
+     - 1
+     - from the local home
+     - remote snoop to the die
+   * - SNP
+     - SnpBackInv
+     - 2
+     - from the local home (handled as SnpUnique)
+     - remote snoop to the die
+   * - RSP
+     - Comp
+     - 0
+     - from the local home to CA-B
+     - to requesters
+   * - RSP
+     - SnpResp
+     - 1
+     - from die caches answering remote snoops
+     - from CA-B to the local home
+   * - RSP
+     - CompAck
+     - 2
+     - from requesters
+     - from CA-B to the local home
+   * - DAT
+     - CompData
+     - 0
+     - from the local home to CA-B
+     - to requesters
+   * - DAT
+     - SnpRespData
+     - 1
+     - from die caches answering remote snoops
+     - from CA-B to the local home
+   * - DAT
+     - WriteData
+     - 2
+     - from requesters, after a WriteBack
+     - from CA-B, after its WriteBack
+
+REQ opcodes 5 to 7 and SNP opcode 3 are reserved and must not be sent. A RSP or
+DAT beat with opcode 3 is dropped and logged as a protocol error.
+
+ID routing
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Message
+     - IDs
+   * - Request from a requester
+     - ``txnid`` is the requester's ID. IDs of requests outstanding at the
+       bridge must be unique.
+   * - Comp or CompData to a requester
+     - ``txnid`` is the request's ``txnid``. ``dbid`` is the bridge's tracker
+       entry (0 to 127), or 1023 for a decode error.
+   * - CompAck from a requester
+     - ``txnid`` is the ``dbid`` it received. ReadShared, ReadUnique and
+       CleanUnique need a CompAck. WriteBack and Evict do not.
+   * - WriteData from a requester
+     - ``txnid`` is the WriteBack's ``txnid`` and ``dirty`` is 1.
+   * - CA-B request to the local home
+     - ``txnid`` is the proxy entry (0 to 127). The WriteBack of a dirty
+       back-invalidation victim uses 128 plus the proxy entry.
+   * - Comp or CompData from the local home to CA-B
+     - ``txnid`` is the CA-B request's ``txnid``. ``dbid`` is the home's own
+       ID.
+   * - CompAck from CA-B
+     - ``txnid`` is the home's ``dbid``.
+   * - WriteData from CA-B
+     - ``txnid`` is its WriteBack's ``txnid``.
+   * - Snoop from the local home to CA-B
+     - ``txnid`` is the home's ID. The bridge's SnpResp or SnpRespData echoes
+       it.
+   * - Remote snoop to the die
+     - ``txnid`` is link × 64 + remote-snoop table entry (0 to 191). The
+       die's SnpResp or SnpRespData echoes it.
+
+Fields that a message does not use are driven as zero by the bridge and ignored
+by it on input. These are ``dbid`` and ``state`` of CompAck and WriteData, and
+``dbid`` of SnpResp and SnpRespData. The bridge drives ``dirty`` as 0 in its
+CompData to requesters.
+
+Incoming RSP and DAT beats are routed by opcode. CompAck and SnpResp go to the
+outbound side, and Comp goes to CA-B. WriteData and SnpRespData go to the
+outbound side, and CompData goes to CA-B. A beat that matches no transaction
+in the bridge (for example a CompAck for a free tracker entry) is dropped and
+logged as a protocol error.
+
+The ``state`` of a SnpResp or SnpRespData is the state the snooped agent keeps
+(I or S). Its ``dirty`` says that the returned data was modified. The
+``state`` of a Comp or CompData is the granted state. ``err`` marks an error
+completion, which is a CompData of zeros or a Comp.
+
+Requirements on the die (mesh rules)
+------------------------------------
+
+The bridge is correct only on a die that obeys these rules. The testbench's
+caching agents and home node must obey them too.
+
+#. RSP and DAT beats offered to the die are always accepted in the end,
+   whatever REQ and SNP do. The bridge gives the same guarantee on its RSP and
+   DAT inputs.
+#. A requester has at most one outstanding request per line.
+#. Remote-homed lines are cached through one caching agent per line (the
+   die's LLC slice), so a remote snoop is sent to the die once and gets one
+   answer.
+#. A WriteBack is followed, after its REQ transfer, by exactly one WriteData
+   beat with the WriteBack's ``txnid``. WriteBack is used for modified lines
+   and Evict for clean ones. After issuing Evict or WriteBack the agent no
+   longer holds the line.
+#. Every snoop sent to the die gets exactly one answer. An agent that holds
+   the line in M answers with SnpRespData, ``dirty`` = 1. An agent that holds
+   it clean may answer with or without data. An agent that does not hold it
+   answers SnpResp I. After SnpUnique or SnpBackInv the agent keeps I. After
+   SnpShared it keeps S or I.
+#. An agent whose WriteBack for the line is issued but not yet completed
+   answers a snoop of that line with SnpRespData (I, ``dirty`` = 1) and still
+   sends the WriteData beat.
+#. An agent that receives CompData installs the line in the granted state,
+   and then sends CompAck. A ReadShared may be granted S, E or M (E and M occur
+   in 4S when the line was held exclusively elsewhere). A CleanUnique may be
+   answered with CompData (E or M), and the agent then installs that data.
+
+Local home rules
+----------------
+
+The local home node must obey these rules towards CA-B.
+
+#. It accepts any request from CA-B, whatever state it records for CA-B. Its
+   record of CA-B may be a superset of what the remote sockets hold, because
+   CA-B drops clean lines without telling it.
+#. It answers a ReadShared or ReadUnique from CA-B with CompData and a
+   WriteBack with Comp.
+#. It answers a ReadShared from CA-B with clean data only. A CompData for a
+   CA-B ReadShared with ``dirty`` = 1 or state M is logged as
+   MCB_ERR_DIRTY_SHARED. The bridge still grants the requester S with that
+   data.
+#. It sends CA-B no snoop for a line until CA-B has sent its CompAck for its
+   last grant of that line.
+#. It accepts a WriteBack from CA-B while its other transactions wait for
+   CA-B's snoop answers.
+#. A snoop it sends to CA-B for a line on which a CA-B WriteBack is under way
+   is answered as usual, and the home uses the WriteBack's data.
+
+PHY interface and flit
+======================
+
+Each link drives one flit per cycle on ``phy_tx_flit`` with ``phy_tx_valid``
+high, from the first cycle after reset. It takes a flit in every cycle in
+which ``phy_rx_valid`` is high and ignores ``phy_rx_flit`` otherwise. The PHY
+carries flits in order and may corrupt them. It has no backpressure.
+
+Flit layout
+-----------
+
+A flit is 576 bits. Byte *i* of a flit is bits [8i+7:8i].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Bits
+     - Bytes
+     - Content
+   * - [31:0]
+     - 0 to 3
+     - control field
+   * - [32+128k+127:32+128k]
+     - 4+16k to 19+16k
+     - slot *k*, *k* = 0 to 3
+   * - [575:544]
+     - 68 to 71
+     - CRC-32
+
+.. list-table:: Control field
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - seq
+     - sequence number of a sequenced flit, 0 otherwise
+   * - [15:8]
+     - ack
+     - last sequence number the sender's receiver accepted in order
+   * - [18:16]
+     - REQ credits
+     - REQ credits returned, 0 to 7
+   * - [21:19]
+     - SNP credits
+     - SNP credits returned, 0 to 7
+   * - [24:22]
+     - RSP credits
+     - RSP credits returned, 0 to 7
+   * - [27:25]
+     - DAT credits
+     - DAT credits returned, 0 to 7
+   * - [29:28]
+     - kind
+     - 0 idle, 1 sequenced, 2 init, 3 reserved
+   * - [30]
+     - flag
+     - replay request in idle and sequenced flits, init-seen in init flits
+   * - [31]
+     - epoch
+     - replay epoch in idle and sequenced flits, 0 in init flits
+
+.. list-table:: Flit kinds
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Kind
+     - Content
+   * - Idle
+     - seq 0, credit fields 0, every slot 0. It carries the current ack,
+       replay request and epoch.
+   * - Sequenced
+     - at least one slot or one non-zero credit return, numbered 0, 1, 2 and
+       so on (modulo 256) from link-up. It carries the current ack, replay
+       request and epoch.
+   * - Init
+     - flag = init-seen, every other field and slot 0.
+
+Idle and init flits take no sequence number and are never replayed.
+
+Header slots
+------------
+
+A message takes one header slot. Unused bits are zero when sent and ignored
+when received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [4:0]
+     - opcode
+     - link opcode, with the class in opcode[4:3] (0 is NOP)
+   * - [5]
+     - err
+     - error completion
+   * - [7:6]
+     - state
+     - granted or kept state
+   * - [8]
+     - dirty
+     - data modified
+   * - [9]
+     - fwd
+     - forwarding (snoops), forwarded (responses and data)
+   * - [11:10]
+     - src
+     - source socket
+   * - [13:12]
+     - fwd socket
+     - socket to forward to
+   * - [23:14]
+     - txnid
+     - transaction ID
+   * - [33:24]
+     - dbid
+     - data buffer ID
+   * - [87:40]
+     - addr
+     - byte address, bits [45:40] (address [5:0]) zero
+
+.. list-table:: Link messages and the header fields each uses
+   :header-rows: 1
+   :widths: 16 9 8 67
+
+   * - Message
+     - Opcode
+     - Class
+     - Fields
+   * - ReadShared
+     - 1
+     - REQ
+     - txnid = requester's tracker entry, src = requester socket, addr
+   * - ReadUnique
+     - 2
+     - REQ
+     - as ReadShared
+   * - CleanUnique
+     - 3
+     - REQ
+     - as ReadShared
+   * - WriteBack
+     - 4
+     - REQ
+     - as ReadShared, followed by four data slots
+   * - Evict
+     - 5
+     - REQ
+     - as ReadShared
+   * - SnpShared
+     - 8
+     - SNP
+     - txnid = home's snoop-table entry, src = home socket, addr. When
+       fwd = 1 (4S), fwd socket = requester socket and dbid = requester's
+       tracker entry.
+   * - SnpUnique
+     - 9
+     - SNP
+     - as SnpShared
+   * - SnpBackInv
+     - 10
+     - SNP
+     - as SnpShared, fwd always 0
+   * - Comp
+     - 16
+     - RSP
+     - txnid = requester's tracker entry, dbid = home's grant-table entry
+       (0 for WriteBack and Evict), state = granted (I for WriteBack and
+       Evict), err
+   * - SnpResp
+     - 17
+     - RSP
+     - txnid = home's snoop-table entry, state = kept state, dirty = the
+       forwarded data was dirty, fwd = data was forwarded to the requester
+   * - CompAck
+     - 18
+     - RSP
+     - txnid = dbid of the Comp or CompData it acknowledges
+   * - CompData
+     - 24
+     - DAT
+     - txnid = requester's tracker entry, dbid = home's grant-table entry
+       (0 when forwarded), state = granted, fwd = sent by a forwarding holder,
+       err. Four data slots follow.
+   * - SnpRespData
+     - 25
+     - DAT
+     - txnid = home's snoop-table entry, state = kept state, dirty. Four data
+       slots follow.
+
+Any other opcode in a header position is malformed.
+
+Slot stream
+-----------
+
+The slots of the sequenced flits of one direction form one stream, slot 0 to
+slot 3 of each flit in turn. Idle and init flits are not part of it.
+
+* WriteBack and every DAT-class message take a header slot and the four data
+  slots that follow it in the stream. Data slot *j* carries line bits
+  [128j+127:128j]. The data slots may run on into slot 0 and later slots of
+  the next sequenced flit, and nothing else is placed until the line is
+  finished.
+* Every other message is one header slot.
+* A header position whose opcode is NOP ends the flit, and the rest of that
+  flit is zero. An all-zero data slot is data, not NOP.
+* At most one message of each class (REQ, SNP, RSP, DAT) starts in one flit.
+  A message whose data slots started in the previous flit does not count as
+  starting in this one.
+
+Because a line takes five slots, a stream of lines alone reaches at most 0.8
+lines per flit.
+
+CRC and byte order
+------------------
+
+Read the 576-bit flit as a little-endian integer, so that byte *i* is bits
+[8i+7:8i]. The CRC field, bits [575:544] read as an unsigned integer, must
+equal ``zlib.crc32`` of bytes 0 to 67. In Python, with ``flit`` the 576-bit
+integer::
+
+    body = (flit & ((1 << 544) - 1)).to_bytes(68, "little")
+    assert flit >> 544 == zlib.crc32(body)
+
+This is the reflected CRC-32 of the Ethernet polynomial 0x04C11DB7 with initial
+value and final XOR 0xFFFFFFFF. Flit bit 0 is the first bit into the CRC, and
+the CRC bytes 68 to 71 hold the CRC least significant byte first.
+
+The examples below let you check an implementation. The flit bytes are listed
+from byte 0 to byte 71, and runs of zero bytes are shortened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Flit
+     - CRC field
+     - Bytes
+   * - All-zero body (an idle flit with ack 0)
+     - 0x10D76EAD
+     - 68 × ``00``, then ``ad 6e d7 10``
+   * - Idle flit, ack 0xFF, no replay request
+     - 0xE59FABAF
+     - ``00 ff``, 66 × ``00``, then ``af ab 9f e5``
+   * - Init flit, init-seen 0
+     - 0xD7E768F7
+     - ``00 00 00 20``, 64 × ``00``, then ``f7 68 e7 d7``
+   * - Init flit, init-seen 1
+     - 0x82F66202
+     - ``00 00 00 60``, 64 × ``00``, then ``02 62 f6 82``
+   * - Sequenced flit, seq 0, ack 0xFF, 7 credits returned in every class,
+       slot 0 a ReadShared with txnid 5, src 1, address 0x1234_5678_9A40
+     - 0x53EA385E
+     - ``00 ff ff 1f``, ``01 44 01 00 00 40 9a 78 56 34 12 00 00 00 00 00``,
+       48 × ``00``, then ``5e 38 ea 53``
+
+Link protocol
+=============
+
+Classes and credits
+-------------------
+
+The link carries four classes, each in order within itself and with its own
+credit pool per link. The transmitter offers only messages of classes that
+have a credit, so no class waits for another's credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Class
+     - Messages
+     - One credit is
+     - Advertised size
+   * - REQ
+     - ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
+     - one inbound proxy entry and its line buffer
+     - 128 in 2S, the link's REQ_CREDIT_SPLIT field in 4S
+   * - SNP
+     - SnpShared, SnpUnique, SnpBackInv
+     - one remote-snoop table entry
+     - 64
+   * - RSP
+     - Comp, SnpResp, CompAck
+     - one RSP receive buffer entry
+     - 128
+   * - DAT
+     - CompData, SnpRespData
+     - one receive line buffer
+     - 128
+
+Transmit credit counters are 0 after reset. When a link goes up, each receiver
+returns its advertised sizes through the ordinary credit-return fields, at most
+7 per class in each sequenced flit, so the first credits arrive in the first
+sequenced flits and the full advertisement takes 19 flits. The REQ size is the
+value of the link's REQ_CREDIT_SPLIT field at the moment the link goes up.
+
+Later returns follow the buffers. A REQ credit is returned when the proxy frees
+its entry, a SNP credit when the remote-snoop table frees its entry, and a RSP
+or DAT credit when the message leaves the receive buffer. A message costs one
+credit of its class, and a line (WriteBack or DAT) costs one credit.
+
+A credit return that would raise a transmit counter above the class's largest
+size (128 for REQ, RSP and DAT, 64 for SNP) is dropped whole, that is every
+credit of that class in that flit, and logged as MCB_ERR_CREDIT. Note that in 4S the REQ check is made against 128, not against
+the peer's split.
+
+Acknowledge and window
+----------------------
+
+The ack field carries the sequence number of the last flit the receiver
+accepted in order. After reset it is 0xFF (sequence −1). It is valid in every
+idle and sequenced flit with a good CRC, whether or not the slots of that flit
+are accepted. The transmitter keeps every sent sequenced flit in its replay
+buffer until an ack covers it. An ack outside the outstanding window is
+ignored. At most 128 sequenced flits can be unacknowledged. When the window is
+full the transmitter sends idle flits.
+
+Receiver
+--------
+
+The receiver checks every flit with ``phy_rx_valid`` high, in this order.
+
+#. A flit with a bad CRC is dropped whole and counted (MCB_ERR_CRC) in the
+   INIT and UP states. In UP it also puts the receiver into the waiting state.
+#. In UP, a good flit of kind 3 is dropped whole and logged as a protocol
+   error.
+#. In UP, a good idle or sequenced flit delivers its ack, replay request and
+   epoch to the transmitter.
+#. A sequenced flit with seq equal to the expected number is accepted: its
+   slots are unpacked, its credit returns are applied, and the expected number
+   advances. If it is malformed (a header opcode that no message has, or a
+   second message of one class), it is still accepted in sequence and its
+   credit returns are applied, and a protocol error is logged. Every message
+   that starts in it is dropped. A line that it completes is kept, and the
+   data slots of a line that starts in it are taken from the next flit and
+   dropped, so the slot stream stays aligned.
+#. A sequenced flit whose seq lies in the 128 numbers behind the expected one
+   is a duplicate and is dropped without error.
+#. A sequenced flit whose seq lies in the 127 numbers ahead of the expected
+   one is a sequence error (MCB_ERR_SEQUENCE) and puts the receiver into the
+   waiting state.
+
+In the waiting state the receiver drops every sequenced flit until the expected
+sequence number arrives with a good CRC. Flits dropped while waiting are not
+counted as further sequence errors, but bad CRCs are still counted. While it
+waits, its own transmitter sets the replay request flag in every idle and
+sequenced flit. The receiver toggles its epoch bit when it enters the waiting
+state, and a further error while it waits does not toggle it again. The epoch
+is 0 after reset, so the first error sets it to 1.
+
+Replay
+------
+
+When the transmitter receives a good flit with the replay request set and an
+epoch different from the last epoch it served, it restarts transmission at the
+flit after that flit's ack (go-back-N) and records the epoch as served. The
+epoch last served is 0 after reset. Each later flit carrying the same epoch is
+ignored, so a request repeated in many flits causes one replay.
+
+A replayed flit carries its original seq, slots and credit returns, and the
+current ack, replay request and epoch, with its CRC recomputed.
+
+A replay timer also restarts transmission. While unacknowledged flits exist, if
+the peer's ack has not advanced for REPLAY_TIMER cycles, the transmitter
+replays from the oldest unacknowledged flit and logs MCB_ERR_REPLAY_TIMEOUT.
+The timer restarts on every ack advance and every replay. The timer recovers a
+flit lost at the end of a burst, which no later sequenced flit reveals.
+
+Every replay start, by request or by timer, is counted and increments a
+consecutive-replay count. Any advance of the peer's ack clears that count.
+When the count reaches REPLAY_LIMIT + 1, the link goes DOWN and
+MCB_ERR_REPLAY_LIMIT is logged.
+
+Link states
+-----------
+
+Each link has four states: DISABLED, INIT, UP and DOWN. Reset puts it in
+DISABLED, and setting its LINK_CTRL bit moves it to INIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - State
+     - Transmitter
+     - Receiver
+   * - DISABLED
+     - sends idle flits with ack 0 and no flags, and holds class messages
+     - ignores every flit
+   * - INIT
+     - sends init flits, flag = init-seen (a good init flit has been received
+       since reset), and holds class messages
+     - ignores every non-init flit until a good init flit has been received
+   * - UP
+     - sends sequenced and idle flits, starting at seq 0
+     - as described above
+   * - DOWN
+     - sends idle flits with ack 0 and no flags, and accepts and discards
+       every class message offered to it
+     - ignores every flit
+
+The transitions are these.
+
+* DISABLED to INIT: the link's LINK_CTRL bit is set.
+* INIT to UP: after a good init flit has been received, the link goes UP on a
+  good init flit with init-seen set, or on any good non-init flit. That flit
+  may be the first init flit itself. A non-init flit that takes the link up is
+  then handled as a flit received in UP, so a sequenced flit with seq 0 is
+  accepted.
+* UP to DOWN: a good init flit received after the peer's first good non-init
+  flit means the peer was reset alone, and the link goes DOWN with
+  MCB_ERR_PEER_RESET. Init flits received in UP before the peer's first
+  non-init flit are ignored, because the peer may still have some in flight.
+* UP to DOWN: the replay limit.
+* DOWN lasts until this bridge is reset.
+
+A bridge reset alone therefore takes its peer's link DOWN. The peer then sends
+idle flits, which the reset bridge ignores, so the reset bridge waits in INIT.
+When the peer is reset too, both send init flits and the link forms again.
+
+What the die sees on link-down
+------------------------------
+
+When a link goes DOWN, every outstanding transaction that needs that link, and
+every new one, completes on the die at once with ``err`` = 1. A read gets
+CompData of zeros with state I, and the requester's CompAck is accepted. A
+WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
+Evict gets Comp (state I). In 4S a read whose Comp has arrived and whose
+forwarded data can no longer arrive because a link is DOWN completes the same
+way.
+
+Every snoop from the local home for a line that the lost socket may hold is
+answered with ``err`` = 1. The lost socket counts as having answered I, and
+other present sockets are snooped as usual. The filter drops the lost socket's
+presence everywhere. Inbound transactions from the lost socket finish towards
+the local home, and their responses are discarded by the DOWN transmitter.
+
+While a link is DISABLED or in INIT, transactions that need it wait.
+
+Coherence protocol
+==================
+
+Roles and states
+----------------
+
+Remote caches hold lines in I, S, E or M. For a line homed on socket H, the
+bridge of socket H is the home of the remote domain. The local home node of H
+knows only CA-B, and the bridge's filter records which remote sockets may hold
+the line.
+
+Filter presence is always a superset of the remote holders. A socket's
+presence bit is set when a proxy transaction from it becomes active, in the
+same filter write that allocates the way. Snoop answers clear the presence of
+sockets that answered I, except the presence of a socket whose active proxy
+transaction is on that line. Entries that only wait behind an active
+transaction set no presence until they become active.
+
+The domain-unique bit U exists in 4S. It is written on every grant to a remote
+socket, 1 for E or M and 0 for S, and it is cleared when the local home
+downgrades CA-B (a snoop from the local home). With U = 0 every remote holder
+holds the line clean in S.
+
+Requests at the requesting bridge
+---------------------------------
+
+A request on ``die_req_in`` whose address decodes to a remote home takes an
+outbound tracker entry and goes to the link that faces the home. The bridge
+answers each request as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Request
+     - Bridge behaviour
+   * - ReadShared, ReadUnique, CleanUnique
+     - The bridge sends CompData to the die as soon as the line arrives (from
+       the home, or forwarded from a holder in 4S), with the state that
+       CompData carries. The die's CompAck retires the entry once the home's
+       Comp has also arrived when one is expected, and the bridge then sends
+       CompAck to the home with the ``dbid`` of the home's Comp or CompData.
+       A CleanUnique is always answered with CompData (E or M).
+   * - WriteBack
+     - The bridge waits for the WriteData beat, sends WriteBack with the line,
+       and answers Comp (state I) when the home's Comp arrives.
+   * - Evict
+     - The bridge sends Evict and answers Comp (state I) when the home's Comp
+       arrives.
+
+For a read, a CompData with fwd = 0 is the whole answer. A CompData with
+fwd = 1 (4S) needs the home's Comp as well, and the two may arrive in either
+order. A forwarded CompData carries S after a forwarding SnpShared, and M or E
+after a forwarding SnpUnique (M when the forwarded data was dirty), and the
+home's Comp grants the same state.
+
+Inbound requests at the home bridge
+-----------------------------------
+
+A request from socket Q arrives at an inbound proxy entry. Its transaction has
+an allocation step in the filter, which may need a back-invalidation, and then
+up to two phases, always in this order.
+
+* Remote phase (4S only): the bridge snoops other remote holders on the
+  proxy's behalf.
+* Home phase: the bridge presents the request to the local home as CA-B. A
+  ReadShared is presented as ReadShared, and ReadUnique and CleanUnique are
+  both presented as ReadUnique.
+
+Let P' be the set of present sockets other than Q. In 2S, P' is always empty,
+every request goes to the local home at once, the filter allocation runs in
+parallel, and the grant to Q waits for the allocation. In 4S the decision is
+made after the filter lookup.
+
+.. list-table:: Decision table for reads
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Request from Q
+     - P' empty (always in 2S)
+     - P' not empty, U = 0
+     - P' not empty, U = 1
+   * - ReadShared
+     - home phase, grant S
+     - remote phase with SnpShared to the lowest socket of P', forwarding
+       to Q, grant S
+     - remote phase with SnpUnique to every socket of P', the lowest forwarding
+       to Q, grant M if any data was dirty, else E
+   * - ReadUnique
+     - home phase, grant the state the local home gave (E or M)
+     - remote phase with SnpUnique to every socket of P', not forwarding,
+       then home phase, grant as the local home gave
+     - as ReadShared with U = 1
+   * - CleanUnique
+     - home phase (as ReadUnique), CompData with the state the local home gave
+       (E or M)
+     - as ReadUnique with U = 0
+     - as ReadShared with U = 1
+
+The remote phase ends when every snooped socket has answered. Its outcome is
+one of these.
+
+* A holder forwarded the line to Q. The home sends Q a Comp with the granted
+  state and runs no home phase.
+* Dirty data reached the home from a holder that did not forward. The home
+  sends Q CompData (M) with that data and runs no home phase.
+* No data went to Q. The home phase runs, presenting ReadShared for a
+  ReadShared and ReadUnique otherwise, and Q receives CompData from it. The
+  grant is S for a ReadShared, and the state the local home gave (E or M) for
+  a ReadUnique or CleanUnique.
+
+Every grant to a remote socket writes U (4S) and is recorded in the grant
+table until Q's CompAck returns. The home's CompData or Comp carries the
+grant-table entry in ``dbid``. The bridge sends its CompAck to the local home
+once the local home has granted and the filter allocation for the line has
+completed, so a proxy entry is held only for the home phase, not for the round
+trip to Q. Because the local home sends CA-B no snoop for the line before that
+CompAck, every such snoop finds Q present in the filter.
+
+Three-hop forwarding (4S)
+-------------------------
+
+A snooped socket with fwd = 1 that returns data sends it straight to Q as
+CompData with fwd = 1, ``txnid`` = the snoop's ``dbid`` and the state rule
+above, and answers the home with SnpResp (fwd = 1, ``dirty`` as returned by its
+die). A socket that returns no data answers SnpResp with fwd = 0. Q's tracker
+completes when it has both the forwarded CompData and the home's Comp, in
+either order.
+
+WriteBack and Evict
+-------------------
+
+A WriteBack from Q clears Q's presence and is presented to the local home as a
+CA-B WriteBack with Q's line. The presence clear is written when the WriteBack
+is presented. An Evict clears Q's presence and is answered Comp at once, with no
+home phase. The local home is not told, and its later snoop of that line finds
+no presence and gets the fast answer.
+
+A WriteBack counts as presented from the first cycle its request is offered on
+``die_req_out``. A local-home snoop that meets a
+WriteBack offered but not yet accepted waits until the transfer, then is
+answered SnpResp I, and the local home uses the WriteBack's data.
+
+A WriteBack or Evict from a socket that is no longer present is stale. Its data
+is dropped and it is answered Comp (state I). This happens when a snoop
+crossed it and the socket answered from its writeback buffer.
+
+Back-invalidation
+-----------------
+
+Every filter way has a busy bit, set while an active proxy transaction or a
+back-invalidation is on its line. When an allocation finds all 16 ways of its
+set valid, a victim is chosen by pseudo-LRU among the ways that are neither
+busy nor reserved. The victim's way is rewritten as reserved for the new line,
+and SnpBackInv goes to every socket present for the victim. If the answers
+bring dirty data, the bridge sends a CA-B WriteBack of the victim to the local
+home. Only then does the new request go on, holding its proxy entry throughout.
+A clean victim needs no message to the local home.
+
+A back-invalidation of V is not sent while a local-home snoop for V has
+snoops out to remote sockets. It waits until that snoop has gathered its
+answers, so the snoop's answer to the local home can never overtake the
+victim's WriteBack.
+
+If no way is eligible, nothing is reserved. The request waits in its proxy
+entry and retries when a transaction in that set ends. So a victim never has an
+active transaction, and a back-invalidation never waits for the local home.
+
+Remote snoops at the requesting bridge
+--------------------------------------
+
+A snoop from a home takes an entry of the link's remote-snoop table, which
+always has room because of SNP credits, and is handled by what the outbound
+tracker holds for its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tracker state for the line
+     - Outcome
+   * - No entry
+     - The snoop goes to the die, and the die's answer goes to the home.
+   * - WriteBack, WriteData beat received
+     - Answered from the writeback buffer with SnpRespData (I, ``dirty`` = 1).
+       The die is not snooped.
+   * - WriteBack, WriteData beat not yet received
+     - The snoop waits for the beat, then is answered as above.
+   * - Evict in flight
+     - Answered SnpResp I without data. The die is not snooped, because a die
+       that issued Evict no longer holds the line.
+   * - Read with no response yet
+     - The snoop goes to the die at once, which answers from its current
+       state.
+   * - Read with CompData or Comp received but not both
+     - The snoop waits until the entry retires, then goes to the die.
+   * - Read complete and waiting for the die's CompAck
+     - The snoop waits for the CompAck (the entry retires), then goes to the
+       die.
+
+A snoop with fwd = 1 whose answer carries data (from the die or the writeback
+buffer) forwards the line to the requester and answers the home with SnpResp
+(fwd = 1) as described under three-hop forwarding. The table entry frees, and
+its SNP credit returns, when the answer has been sent.
+
+Local-home snoops at the home bridge
+------------------------------------
+
+A snoop from the local home takes one of the 56 snoop-table entries that are
+not reserved, looks up the filter and the proxy, and is handled as follows.
+
+* No socket is present and no hold applies. The bridge answers SnpResp I at
+  once.
+* Sockets are present. The bridge sends the snoop (SnpShared for SnpShared,
+  SnpUnique for SnpUnique and SnpBackInv) to every present socket, unless a
+  hold below applies. It gathers one answer per socket, clears the presence of
+  sockets that answered I, and sends the local home one combined answer. The
+  kept state is S if any socket kept S, else I. The answer is SnpRespData if
+  any socket returned data, with ``dirty`` = 1 if any data was dirty, and
+  SnpResp otherwise.
+* A SnpShared downgrades CA-B, so U is cleared.
+
+Holds on one line
+-----------------
+
+These rules decide what waits when transactions and snoops meet on line L at
+the home bridge. No hold waits for anything that needs the local home, and
+every hold ends when RSP and DAT traffic drains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Meeting on line L
+     - Outcome
+   * - Any snoop to socket S (local-home snoop, remote phase or
+       back-invalidation) while the grant table holds L for S
+     - The snoop to S waits for S's CompAck.
+   * - Local-home snoop after the bridge has sent the local home its CompAck
+       for a home phase on L, before Q's CompAck
+     - Q is present in the filter (the CompAck waits for the allocation) and
+       the grant table holds L for Q, so the snoop to Q waits for Q's
+       CompAck.
+   * - Local-home snoop while a proxy transaction on L is in its remote phase,
+       or L is being back-invalidated
+     - The snoop waits in the snoop table, not at its input, until that phase
+       ends.
+   * - Local-home snoop while a proxy transaction on L is in its home phase
+       and the local home has not yet granted it
+     - The snoop proceeds, because the local home has ordered it first.
+   * - Local-home snoop while a proxy WriteBack for L waits unpresented and
+       its sender is still present
+     - Answered from the proxy's line buffer with SnpRespData (I,
+       ``dirty`` = 1). The sender's presence is cleared, and the WriteBack
+       completes with Comp and no home phase.
+   * - Local-home snoop while a proxy WriteBack for L waits unpresented and
+       its sender is no longer present
+     - The WriteBack is ignored and the present sockets are snooped. The
+       WriteBack later completes as stale.
+   * - Remote request for L while a local-home snoop for L is in the snoop
+       table
+     - The request waits in its proxy entry until the snoop completes.
+   * - Remote request for L while another proxy transaction on L is active
+     - The request waits in its own entry. The order among waiting entries of
+       one line is free.
+   * - Remote request for a line that is being back-invalidated
+     - The request waits until the back-invalidation ends, then allocates
+       again.
+   * - A transaction's own remote-phase and back-invalidation snoops
+     - Exempt from the line holds above, but not from the grant-table hold.
+
+Meetings on one line or one resource
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Two die requests for one line at the requesting bridge
+     - The second waits at the REQ input, and so does every request behind
+       it, until the first request's tracker entry retires.
+   * - All 128 tracker entries busy
+     - Die requests wait at the REQ input. Decode errors take no entry.
+   * - No REQ, SNP, RSP or DAT credit on a link
+     - Messages of that class wait in the transmitter. Other classes go on.
+   * - Every proxy entry of a link busy
+     - Cannot happen, because REQ credits equal the entries advertised.
+   * - Remote-snoop table of a link full
+     - Cannot happen, because SNP credits equal its 64 entries.
+   * - The 56 unreserved snoop-table entries busy
+     - Local-home snoops wait at the SNP input (``die_snp_in_ready`` low).
+       Remote phases and back-invalidations take the 8 reserved entries.
+   * - All 64 snoop-table entries busy
+     - Remote phases and back-invalidations wait in their proxy entries.
+   * - Grant table full
+     - A grant waits in its proxy entry until an entry frees.
+   * - Filter set with every way busy or reserved
+     - The request waits in its proxy entry and retries when a transaction in
+       that set ends.
+   * - Remote snoop and our own pending read of the same line
+     - As in the remote-snoop table above, in each state of the read.
+   * - SnpUnique arriving between the CompData and the Comp of our own
+       ReadUnique (4S)
+     - The snoop waits until the entry has both, the die has sent CompAck and
+       the entry has retired, then goes to the die. The die loses the line it
+       has just installed. The home's grant-table hold normally keeps such a
+       snoop from being sent at all.
+   * - Forwarded CompData before the home's Comp (4S)
+     - The die gets CompData at once. The entry retires when the die's CompAck
+       and the Comp have both arrived, and CompAck goes to the home.
+   * - Forwarded CompData after the home's Comp (4S)
+     - The die gets CompData when it arrives. The entry retires on the die's
+       CompAck.
+   * - Remote snoop and our WriteBack of the line
+     - Before the WriteData beat, the snoop waits for it. After it, the snoop
+       is answered from the writeback buffer. Either way the WriteBack later
+       reaches the home as stale and gets Comp.
+   * - Remote snoop and our Evict of the line
+     - Answered SnpResp I at once. The Evict later gets Comp.
+   * - WriteBack from socket A crossing a local-home snoop, snoop first at
+       the home
+     - The snoop reaches A, which answers from its writeback buffer, and A's
+       presence is cleared. A's WriteBack waits at the proxy while the snoop
+       is in the snoop table, then finds A no longer present, is dropped as
+       stale and gets Comp.
+   * - WriteBack from socket A crossing a local-home snoop, WriteBack first
+       at the home
+     - Before the WriteBack is presented, the snoop is answered from the
+       proxy's line buffer and the WriteBack completes without a home phase.
+       Once presented, A's presence is clear, the snoop gets SnpResp I at
+       once, and the local home uses the WriteBack's data.
+   * - Back-invalidation of V racing a new request for V from its owner R
+     - At R, the SnpBackInv meets R's request like any remote snoop. At the
+       home, R's request waits behind the back-invalidation, then allocates
+       again. If R lost the line, its CleanUnique is answered CompData.
+   * - Back-invalidation of V while the grant of V to R is unacknowledged
+     - The SnpBackInv to R waits for R's CompAck.
+   * - Two remote requests for one line from different sockets (4S)
+     - One is active at a time. The order is free.
+
+Errors
+======
+
+Every error is reported with a kind (the values of MCB_ERR_*), and where it
+applies an address, a transaction ID and a link. The report sets the kind's
+ERR_STATUS and IRQ_STATUS bits, increments the kind's counter, and is captured
+in ERR_KIND, ERR_ADDR and ERR_ID if no earlier error is held. Fields that an
+error has no value for are captured as 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 44 28
+
+   * - Kind
+     - Name
+     - Cause and action
+     - Counter
+   * - 1
+     - DECODE_MISS
+     - Die request whose address matches no range. Completed at once (below).
+     - DECODE
+   * - 2
+     - DECODE_LOCAL
+     - Die request whose matching range is homed on this socket. Completed at
+       once.
+     - DECODE
+   * - 3
+     - CRC
+     - Flit with a bad CRC, per link.
+     - CRC
+   * - 4
+     - SEQUENCE
+     - Sequenced flit ahead of the expected number, per link.
+     - SEQUENCE
+   * - 5
+     - PROTOCOL
+     - Link message or die beat that no state expects (a response for a free
+       entry, a malformed flit, a flit of kind 3, a reserved die opcode).
+       Dropped.
+     - PROTOCOL
+   * - 6
+     - CREDIT
+     - Credit return above the class's largest size. Dropped.
+     - PROTOCOL
+   * - 7
+     - DIRTY_SHARED
+     - Local home answered a CA-B ReadShared with dirty data. The data is
+       still used.
+     - none
+   * - 8
+     - REPLAY_TIMEOUT
+     - Replay started by the replay timer.
+     - REPLAY_TIMEOUT
+   * - 9
+     - PEER_RESET
+     - Init flit after the peer's first non-init flit. The link goes DOWN.
+     - none
+   * - 10
+     - REPLAY_LIMIT
+     - Consecutive replays past REPLAY_LIMIT. The link goes DOWN.
+     - none
+
+The REPLAY counter counts every replay start, by request or by timer, and has
+no error kind. Kinds 5, 6, 9 and 10 are fatal. The bridge keeps running, but
+you should treat the system as broken.
+
+A decode error is completed by the bridge at once, without using a link or a
+tracker entry.
+
+* ReadShared, ReadUnique and CleanUnique get CompData of zeros, state I,
+  ``err`` = 1, ``dbid`` = 1023. The requester's CompAck with ``txnid`` 1023 is
+  accepted and dropped.
+* Evict gets Comp, state I, ``err`` = 1, ``dbid`` = 1023.
+* WriteBack has its WriteData beat taken and then gets Comp, state I,
+  ``err`` = 1, ``dbid`` = 1023.
+
+The error's address is the request's address and its ID is the request's
+``txnid``.
+
+APB registers
+=============
+
+The APB port is an APB3 slave on ``clk`` with the bridge's reset. Every
+transfer takes a setup cycle and one access cycle, because ``apb_pready`` is
+always 1. A write takes effect at the end of its access cycle. ``apb_pslverr``
+is valid in the access cycle and is set for these transfers, which change
+nothing.
+
+* An offset that no register has.
+* An address with ``apb_paddr[1:0]`` not zero.
+* A write to a read-only register.
+* A write to REQ_CREDIT_SPLIT whose three fields, as written, add up to more
+  than 128 (in 2S as well), or any write to it while a LINK_CTRL bit is
+  set.
+
+Bits that a register does not define read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D43_4201
+     - [31:0] block identification
+   * - 0x004
+     - SOCKET
+     - RW
+     - 0 (2S), 0x100 (4S)
+     - [1:0] socket ID (RW), [8] build is 4S (RO)
+   * - 0x008
+     - LINK_CTRL
+     - RW
+     - 0
+     - [k] enable link *k*; bits of links the build lacks read 0. Once set, a
+       bit stays set until reset.
+   * - 0x00C
+     - LINK_STATUS
+     - RO
+     - 0
+     - for link *k*: [4k] up, [4k+1] down, [4k+2] init-seen, [4k+3]
+       receiver waiting for a replay. Links the build lacks read 0.
+   * - 0x010
+     - REPLAY_TIMER
+     - RW
+     - 1024
+     - [15:0] replay timer in cycles
+   * - 0x014
+     - REPLAY_LIMIT
+     - RW
+     - 8
+     - [7:0] consecutive replays allowed
+   * - 0x018
+     - REQ_CREDIT_SPLIT
+     - RW
+     - 0x0000_0080 (2S), 0x002A_2B2B (4S)
+     - [7:0] link 0, [15:8] link 1, [23:16] link 2. In 2S the link 1 and
+       link 2 fields read 0 and ignore writes.
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit *n* set when an error of kind *n* is reported (bits 1 to 10)
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bit *n* enables IRQ_STATUS bit *n* onto ``irq`` (bits 1 to 10)
+   * - 0x030
+     - ERR_KIND
+     - RO
+     - 0
+     - [3:0] kind of the first error, [5:4] its link, [31] valid
+   * - 0x034
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - [31:0] address bits [31:0] of the first error
+   * - 0x038
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [15:0] address bits [47:32] of the first error
+   * - 0x03C
+     - ERR_ID
+     - RO
+     - 0
+     - [9:0] transaction ID of the first error
+   * - 0x040
+     - ERR_STATUS
+     - W1C
+     - 0
+     - bit *n* set when an error of kind *n* is reported, sticky (bits 1
+       to 10)
+   * - 0x080 to 0x0DC
+     - counters
+     - RO, write clears
+     - 0
+     - counter *c* of link *l* at 0x080 + 4 × (4c + l), 32 bits, saturating
+   * - 0x100 to 0x1FC
+     - range table
+     - RW
+     - 0
+     - entry *i* at 0x100 + 16i, four words below
+
+.. list-table:: Counters (*c* in the offset formula)
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - *c*
+     - Counter
+     - Counts
+   * - 0
+     - CRC
+     - flits with a bad CRC
+   * - 1
+     - SEQUENCE
+     - sequence errors
+   * - 2
+     - REPLAY
+     - replay starts, by request or timer
+   * - 3
+     - REPLAY_TIMEOUT
+     - replays started by the timer
+   * - 4
+     - PROTOCOL
+     - protocol and credit errors of the link
+   * - 5
+     - DECODE
+     - decode errors, at link 0 only (the other links read 0)
+
+Every counter word, link 3 and links the build lacks included, is mapped.
+Counters of links that do not exist read 0. A write of any value to any
+counter word clears every counter of every link, without PSLVERR. Protocol
+errors that belong to no link (die beats) are counted at link 0.
+
+.. list-table:: Range entry *i* (offset 0x100 + 16i)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Word
+     - Name
+     - Fields
+   * - +0x0
+     - base low
+     - [31:6] base address bits [31:6], [5:0] read 0
+   * - +0x4
+     - base high
+     - [15:0] base address bits [47:32]
+   * - +0x8
+     - limit low
+     - [31:6] limit address bits [31:6], [5:0] read 0
+   * - +0xC
+     - limit high
+     - [15:0] limit address bits [47:32], [25:24] home socket, [31] valid
+
+A line address A (byte address bits [47:6]) matches entry *i* when the entry is
+valid and base ≤ A ≤ limit, both compared as line addresses, so the limit line
+is included. The lowest matching entry wins. A request with no match is a
+DECODE_MISS, and one whose entry's home socket equals SOCKET[1:0] is a
+DECODE_LOCAL. You should change SOCKET and the range table only while no
+request is outstanding. A request is decoded with the values in force when it
+reaches the decode stage.
+
+A link stays disabled after reset until you set its bit in LINK_CTRL. A
+disabled link sends idle flits and ignores every flit it receives. Program
+SOCKET, the range table and, in 4S, REQ_CREDIT_SPLIT first, then set
+LINK_CTRL. Each link reads its REQ_CREDIT_SPLIT field when it goes UP.
+Clearing a LINK_CTRL bit has no effect until the next reset.
+
+Error capture works as follows. ERR_KIND[31] set means that a first error is
+held, and later errors change only ERR_STATUS, IRQ_STATUS and the counters.
+When a write to ERR_STATUS leaves every ERR_STATUS bit 0, ERR_KIND[31] is
+cleared and the next error is captured. The other capture fields keep their
+values until then. When an error report and a W1C write to the same bit fall
+in one cycle, the bit stays set. When several errors are reported in one cycle,
+all of them set their bits and counters and one of them is captured, chosen by
+a fixed priority that you must not rely on. ``irq`` is high while
+IRQ_STATUS & IRQ_ENABLE is not zero.
+
+A REPLAY_TIMER value below the PHY round trip plus 12 cycles causes needless
+replays.
+
+Reset
+=====
+
+``rst_n`` resets every table, queue, credit counter, register and link of the
+bridge. Nothing relies on initial values. The release passes through a
+two-stage synchronizer, so the internal reset ends at the second rising edge of
+``clk`` after ``rst_n`` rises.
+
+* While ``rst_n`` is low, and up to and including the second rising edge after
+  it rises, every die ready output is low and ``phy_tx_valid`` is low. APB
+  writes in that time are lost.
+* From the third rising edge on, APB transfers work. Die ready outputs rise no
+  later than the fourth rising edge, unless the bridge is applying
+  backpressure. A die request offered in the first cycle in which ready is
+  high is accepted, and it completes once its link is UP.
+* After reset every link is DISABLED. Once you set its LINK_CTRL bit it sends
+  init flits, and the link forms as described under `Link states`_ once the
+  peer's link is enabled too.
+
+The die's coherent caches are reset together with the bridge, because a bridge
+reset in mid-traffic is a system event. A reset of one bridge alone takes its
+peer's link DOWN, and the peer completes everything that needed the link with
+``err`` = 1. The link forms again after both bridges have been reset and their
+links enabled, in either order and with any delay between the two.
+
+Performance
+===========
+
+These targets belong to the specification. The testbench measures each one at
+the ports with a cycle counter. A latency of *N* cycles means that the end
+event is sampled no more than *N* rising edges after the start event. Latency
+targets are measured on an idle link with credits available and every die
+ready input high, in the 2S build unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 9 33 30
+
+   * - Target
+     - Bound
+     - Start event
+     - End event
+   * - REQ accepted to its slot at the PHY
+     - 6
+     - ``die_req_in`` transfer
+     - first ``phy_tx_flit`` that carries the request's header slot
+   * - CompData flit to die DAT valid
+     - 6
+     - ``phy_rx_flit`` sampled with the CompData's last data slot
+     - ``die_dat_out_valid`` with that CompData
+   * - Home side, remote REQ flit to die REQ valid
+     - 6 (2S), 8 (4S)
+     - ``phy_rx_flit`` sampled with the request's header slot
+     - ``die_req_out_valid`` with the CA-B request
+   * - Home CompData to its flit
+     - 6
+     - ``die_dat_in`` transfer of the local home's CompData to CA-B
+     - first ``phy_tx_flit`` that carries the CompData's header slot
+   * - Filter-miss local snoop to die RSP valid
+     - 4
+     - ``die_snp_in`` transfer of a snoop whose line no socket holds
+     - ``die_rsp_out_valid`` with its SnpResp
+   * - Sequential remote reads
+     - ≥ 0.72
+     - lines per cycle
+     - see below
+   * - SNP and RSP wait at full link rate
+     - 16
+     - message accepted by the link transmitter of the sending bridge
+     - first ``phy_tx_flit`` that carries it
+   * - Filter-miss snoop under full link rate
+     - 4
+     - as the filter-miss target
+     - as the filter-miss target
+   * - Replay completion at one corrupted flit in 10,000
+     - L + 12
+     - corrupted sequenced flit sampled at the receiving ``phy_rx_flit``
+     - the good replayed copy with the same seq sampled there
+   * - Throughput at one corrupted flit in 10,000
+     - ≥ 0.68
+     - lines per cycle
+     - see below
+
+The PHY model delays each direction by L/2 cycles, so L is the loop latency.
+
+* Sequential remote reads are measured with L = 100 and a local home at the
+  peer that answers CA-B 40 cycles after its request transfer. The requesting
+  die issues ReadShared to consecutive lines homed on the peer as fast as the
+  bridge accepts them, keeps every line (no Evict), sends each CompAck in the
+  cycle after its CompData, and keeps every ready high. The figure is the
+  number of CompData beats on ``die_dat_out`` divided by the cycles of a
+  window of at least 10,000 cycles that starts after the first 1,000 cycles of
+  traffic. The ceiling is 0.8 lines per cycle, set by five slots per line.
+* The full-rate test offers REQ and DAT at every cycle from both sides with
+  credits returned promptly, adds SNP and RSP traffic, and checks the wait of
+  every SNP and RSP message while its class has a credit. The link-pair
+  testbench measures the wait at the ports of the link transmitter.
+* The replay targets use the sequential-read load with L = 100 and flits
+  corrupted at random with probability 1/10,000 in each direction. The bound
+  holds when a sequenced flit follows the corrupted one, as it does under this
+  load. A loss at the end of a burst is recovered by the replay timer instead.
+  The throughput figure is measured as for sequential reads.
+
+The throughput targets apply to the 2S build. In 4S, one home's share of the
+proxy entries bounds its read rate (about 0.28 lines per cycle with 43
+credits).
