@@ -1,0 +1,439 @@
+# Maunder-CCB die-side agents
+
+from collections import defaultdict, deque
+
+from .refmodel import (CLEAN_UNIQUE, COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,
+                       SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, WRITE_DATA,
+                       LINE_SHIFT, E, I, M, S, Msg)
+
+FIELDS = {
+    "req": ("opcode", "addr", "txnid"),
+    "snp": ("opcode", "addr", "txnid"),
+    "rsp": ("opcode", "txnid", "dbid", "state", "err"),
+    "dat": ("opcode", "txnid", "dbid", "state", "dirty", "err", "data"),
+}
+CHANNELS = [f"{kind}_{way}" for kind in FIELDS for way in ("in", "out")]
+TXNIDS = 1 << 10
+
+
+def new_id(used, start):
+    """Return a free 10-bit ID at or after start, skipping the decode-error dbid."""
+    for offset in range(TXNIDS):
+        candidate = (start + offset) % (TXNIDS - 1)
+        if candidate not in used:
+            return candidate
+    raise RuntimeError("no free transaction ID")
+
+
+class CachingAgent:
+    """One die's caching agent: a MESI cache per line, one request per line at a time."""
+
+    def __init__(self, env, socket, model, rng, home_of, home, lines):
+        self.env = env
+        self.socket = socket
+        self.model = model
+        self.rng = rng
+        self.home_of = home_of
+        self.home = home
+        self.lines = list(lines)
+        self.state = {}
+        self.data = {}
+        self.pending = {}
+        self.by_txnid = {}
+        self.snooping = set()
+        self.writebacks = {}
+        self.next_txnid = 0
+        self.completed = 0
+
+    # Issue side
+    def busy(self, line):
+        return line in self.pending or line in self.snooping
+
+    def idle(self):
+        return not self.pending and not self.snooping
+
+    def random_step(self):
+        """Issue one random legal operation on a random idle line, if one is free."""
+        line = self.rng.choice(self.lines)
+        if self.busy(line):
+            return
+        state = self.state.get(line, I)
+        choices = {I: ["read_shared", "read_unique"],
+                   S: ["clean_unique", "evict", "read_unique"],
+                   E: ["store", "evict", "store"],
+                   M: ["store", "write_back", "store"]}[state]
+        self.operate(self.rng.choice(choices), line)
+
+    def operate(self, name, line):
+        if name == "store":
+            return self.store(line)
+        op = {"read_shared": READ_SHARED, "read_unique": READ_UNIQUE, "clean_unique": CLEAN_UNIQUE,
+              "write_back": WRITE_BACK, "evict": EVICT}[name]
+        return self.request(op, line)
+
+    def store(self, line):
+        if self.busy(line) or self.state.get(line, I) not in (E, M):
+            return False
+        value = self.rng.getrandbits(512)
+        self.model.store(self.socket, line, value)
+        self.state[line] = M
+        self.data[line] = value
+        return True
+
+    def request(self, op, line):
+        if self.busy(line):
+            return False
+        if self.home_of(line) == self.socket:
+            self.pending[line] = op
+            data = self.data.get(line, 0)
+            if op in (WRITE_BACK, EVICT):
+                self._set_local(line, I)
+            self.home.core_request(op, line, data, self)
+            return True
+        txnid = new_id(self.by_txnid, self.next_txnid)
+        self.next_txnid = (txnid + 1) % TXNIDS
+        self.pending[line] = op
+        self.by_txnid[txnid] = line
+        msg = Msg(op, addr=line << LINE_SHIFT, txnid=txnid)
+        if op == WRITE_BACK:
+            data = self.data[line]
+            self.state[line] = I
+            self.writebacks[line] = data
+            beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=data)
+            self.env.send(self.socket, "req_in", msg, lambda: self.env.send(self.socket, "dat_in", beat))
+        else:
+            if op == EVICT:
+                self.state[line] = I
+            self.env.send(self.socket, "req_in", msg)
+        return True
+
+    # Bridge responses and snoops
+    def receive(self, channel, msg):
+        if channel == "snp_out":
+            return self._remote_snoop(msg)
+        line = self.by_txnid.pop(msg.txnid)
+        op = self.pending.pop(line)
+        self.completed += 1
+        if channel == "dat_out":
+            self.state[line] = I if msg.err else msg.state
+            self.data[line] = msg.data
+            self.env.send(self.socket, "rsp_in", Msg(COMP_ACK, txnid=msg.dbid))
+        elif op in (WRITE_BACK, EVICT):
+            self.writebacks.pop(line, None)
+        else:
+            raise AssertionError(f"socket {self.socket} read of line {line:#x} answered with Comp")
+
+    def _remote_snoop(self, msg):
+        line = msg.line
+        held = self.state.get(line, I)
+        kept = S if msg.op == SNP_SHARED and held != I else I
+        self.state[line] = kept
+        # Until its Comp arrives a WriteBack's data answers every snoop that reaches the die
+        if line in self.writebacks:
+            answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=self.writebacks[line])
+            channel = "dat_in"
+        elif held == I:
+            answer = Msg(SNP_RESP, txnid=msg.txnid, state=kept)
+            channel = "rsp_in"
+        else:
+            answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=kept, dirty=int(held == M), data=self.data[line])
+            channel = "dat_in"
+        self.snooping.add(line)
+        self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))
+
+    # Local home side
+    def core_grant(self, line, state, data):
+        self.pending.pop(line)
+        self.completed += 1
+        if state != I:
+            self.data[line] = data
+            self._set_local(line, state)
+
+    def local_snoop(self, op, line):
+        held = self.state.get(line, I)
+        kept = S if op == SNP_SHARED and held != I else I
+        self._set_local(line, kept)
+        return held, self.data.get(line, 0)
+
+    def _set_local(self, line, state):
+        self.state[line] = state
+        self.model.local_state(self.socket, line, state)
+
+
+class LocalHome:
+    """Home node of one socket's lines, with a fixed latency and the specification's local-home rules."""
+
+    def __init__(self, env, socket, model, rng, latency=40, pass_dirty=False, memory=None):
+        self.env = env
+        self.socket = socket
+        self.model = model
+        self.rng = rng
+        self.latency = latency
+        self.pass_dirty = pass_dirty
+        self.memory = dict(memory or {})
+        self.core_record = {}
+        self.cab_record = {}
+        self.active = set()
+        self.queue = defaultdict(deque)
+        self.snoops = {}
+        self.grants = {}
+        self.cab_writebacks = {}
+        self.cab_writeback_lines = defaultdict(int)
+        self.next_id = 0
+
+    def idle(self):
+        return not (self.active or self.snoops or self.grants or self.cab_writebacks or any(self.queue.values()))
+
+    def _id(self):
+        used = set(self.snoops) | set(self.grants)
+        self.next_id = new_id(used, self.next_id)
+        return self.next_id
+
+    def _write(self, line, value):
+        self.memory[line] = value
+        self.model.home_write(self.socket, line, value)
+
+    # Local core requests
+    def core_request(self, op, line, data, core):
+        if op in (WRITE_BACK, EVICT):
+            if op == WRITE_BACK:
+                self._write(line, data)
+            self.core_record[line] = I
+            self.env.after(self.latency, lambda: core.core_grant(line, I, 0))
+            return
+        self._enqueue(line, ("core", op, core))
+
+    # Bridge traffic to the home
+    def receive(self, channel, msg):
+        if channel == "req_out":
+            if msg.op == WRITE_BACK:
+                self.cab_writebacks[msg.txnid] = msg.line
+                self.cab_writeback_lines[msg.line] += 1
+            else:
+                self._enqueue(msg.line, ("cab", msg.op, msg.txnid))
+        elif channel == "dat_out" and msg.op == WRITE_DATA:
+            line = self.cab_writebacks.pop(msg.txnid)
+            self._write(line, msg.data)
+            self.cab_record[line] = I
+            self.env.after(self.latency, lambda: self._finish_cab_writeback(line, msg.txnid))
+        elif channel == "rsp_out" and msg.op == COMP_ACK:
+            line = self.grants.pop(msg.txnid)
+            self._release(line)
+        else:
+            line, resume = self.snoops.pop(msg.txnid)
+            if channel == "dat_out" and msg.dirty:
+                self._write(line, msg.data)
+            self.cab_record[line] = S if msg.state == S else I
+            self._after_writebacks(line, resume)
+
+    def _finish_cab_writeback(self, line, txnid):
+        self.cab_writeback_lines[line] -= 1
+        self.env.send(self.socket, "rsp_in", Msg(COMP, txnid=txnid, dbid=self._id(), state=I))
+
+    def _after_writebacks(self, line, resume):
+        # A CA-B WriteBack accepted but without its data yet holds the data this snoop should have returned
+        if any(pending == line for pending in self.cab_writebacks.values()):
+            self.env.after(1, lambda: self._after_writebacks(line, resume))
+        else:
+            resume()
+
+    # Per-line serialization
+    def _enqueue(self, line, work):
+        self.queue[line].append(work)
+        if line not in self.active:
+            self._start(line)
+
+    def _start(self, line):
+        if not self.queue[line]:
+            return
+        self.active.add(line)
+        work = self.queue[line].popleft()
+        self.env.after(self.latency, lambda: self._serve(line, *work))
+
+    def _release(self, line):
+        self.active.discard(line)
+        self._start(line)
+
+    def _serve(self, line, source, op, who):
+        if source == "core":
+            unique = op != READ_SHARED
+            needs_snoop = self.cab_record.get(line, I) != I if unique else self.cab_record.get(line, I) == E
+            grant = lambda: self._grant_core(line, unique, who)
+            if needs_snoop:
+                self._snoop_cab(line, SNP_UNIQUE if unique else SNP_SHARED, grant)
+            else:
+                grant()
+        else:
+            self._grant_cab(line, op, who)
+
+    def _snoop_cab(self, line, op, resume):
+        txnid = self._id()
+        self.snoops[txnid] = (line, resume)
+        self.env.send(self.socket, "snp_in", Msg(op, addr=line << LINE_SHIFT, txnid=txnid))
+
+    def _grant_core(self, line, unique, core):
+        state = E if unique or self.cab_record.get(line, I) == I else S
+        self.core_record[line] = state
+        core.core_grant(line, state, self.memory.get(line, 0))
+        self._release(line)
+
+    def _grant_cab(self, line, op, txnid):
+        core = self.env.agents[self.socket]
+        value = self.memory.get(line, 0)
+        state = S if op == READ_SHARED else E
+        if self.core_record.get(line, I) != I:
+            held, data = core.local_snoop(SNP_SHARED if op == READ_SHARED else SNP_UNIQUE, line)
+            if held == M and (op == READ_SHARED or not self.pass_dirty):
+                self._write(line, data)
+                value = data
+            elif held == M:
+                value, state = data, M
+            self.core_record[line] = S if op == READ_SHARED and held != I else I
+        self.cab_record[line] = E if state != S or self.cab_record.get(line, I) == E else S
+        dbid = self._id()
+        self.grants[dbid] = line
+        self.env.send(self.socket, "dat_in", Msg(COMP_DATA, txnid=txnid, dbid=dbid, state=state, data=value))
+
+
+class DieSide:
+    """Routes bridge outputs on one die to its caching agent and local home."""
+
+    def __init__(self, agent, home):
+        self.agent = agent
+        self.home = home
+
+    def receive(self, channel, msg):
+        to_agent = channel == "snp_out" or (channel == "rsp_out" and msg.op == COMP) or (
+            channel == "dat_out" and msg.op == COMP_DATA)
+        (self.agent if to_agent else self.home).receive(channel, msg)
+
+
+# Cocotb side
+try:
+    import cocotb
+    from cocotb.triggers import ReadOnly, RisingEdge
+except ImportError:
+    cocotb = None
+
+
+class ChannelDriver:
+    """Drives one die input channel of a bridge from a queue, with random valid gaps."""
+
+    def __init__(self, dut, name, clk, rng, on_handshake, gap=0.3):
+        self.dut = dut
+        self.prefix = f"die_{name}"
+        self.kind = name.split("_")[0]
+        self.clk = clk
+        self.rng = rng
+        self.on_handshake = on_handshake
+        self.gap = gap
+        self.queue = deque()
+        self.signal("valid").value = 0
+
+    def signal(self, field):
+        return getattr(self.dut, f"{self.prefix}_{field}")
+
+    def send(self, msg, on_accept=None):
+        self.queue.append((msg, on_accept))
+
+    async def run(self):
+        current = None
+        while True:
+            if current is None and self.queue and self.rng.random() >= self.gap:
+                current = self.queue.popleft()
+                for field in FIELDS[self.kind]:
+                    self.signal(field).value = current[0].op if field == "opcode" else getattr(current[0], field)
+                self.signal("valid").value = 1
+            await ReadOnly()
+            fired = current is not None and int(self.signal("ready").value)
+            await RisingEdge(self.clk)
+            if fired:
+                msg, on_accept = current
+                current = None
+                self.signal("valid").value = 0
+                self.on_handshake(msg)
+                if on_accept:
+                    on_accept()
+
+
+class ChannelMonitor:
+    """Samples one die output channel of a bridge, driving ready with random backpressure."""
+
+    def __init__(self, dut, name, clk, rng, on_handshake, stall=0.3):
+        self.dut = dut
+        self.prefix = f"die_{name}"
+        self.kind = name.split("_")[0]
+        self.clk = clk
+        self.rng = rng
+        self.on_handshake = on_handshake
+        self.stall = stall
+
+    def signal(self, field):
+        return getattr(self.dut, f"{self.prefix}_{field}")
+
+    async def run(self):
+        while True:
+            ready = int(self.rng.random() >= self.stall)
+            self.signal("ready").value = ready
+            await ReadOnly()
+            msg = None
+            if ready and int(self.signal("valid").value):
+                values = {field: int(self.signal(field).value) for field in FIELDS[self.kind]}
+                msg = Msg(values.pop("opcode"), **values)
+            await RisingEdge(self.clk)
+            if msg is not None:
+                self.on_handshake(msg)
+
+
+class CocotbEnv:
+    """Runs the agents and the reference model on the die ports of one or more bridge instances."""
+
+    def __init__(self, bridges, clk, model, rng):
+        self.bridges = bridges
+        self.clk = clk
+        self.model = model
+        self.rng = rng
+        self.now = 0
+        self.timers = []
+        self.agents = {}
+        self.sides = {}
+        self.drivers = {}
+        self.monitors = {}
+
+    def attach(self, socket, agent, home):
+        self.agents[socket] = agent
+        self.sides[socket] = DieSide(agent, home)
+        dut = self.bridges[socket]
+        for channel in CHANNELS:
+            observe = self._observer(socket, channel)
+            if channel.endswith("_in"):
+                self.drivers[(socket, channel)] = ChannelDriver(dut, channel, self.clk, self.rng, observe)
+            else:
+                self.monitors[(socket, channel)] = ChannelMonitor(dut, channel, self.clk, self.rng, observe)
+
+    def _observer(self, socket, channel):
+        def observe(msg):
+            self.model.observe(socket, channel, msg)
+            if channel.endswith("_out"):
+                self.sides[socket].receive(channel, msg)
+        return observe
+
+    def send(self, socket, channel, msg, on_accept=None):
+        self.drivers[(socket, channel)].send(msg, on_accept)
+
+    def after(self, delay, action):
+        self.timers.append((self.now + max(1, delay), action))
+
+    async def _clock(self):
+        while True:
+            await RisingEdge(self.clk)
+            self.now += 1
+            due = [timer for timer in self.timers if timer[0] <= self.now]
+            self.timers = [timer for timer in self.timers if timer[0] > self.now]
+            for _, action in due:
+                action()
+
+    def start(self):
+        cocotb.start_soon(self._clock())
+        for unit in list(self.drivers.values()) + list(self.monitors.values()):
+            cocotb.start_soon(unit.run())
