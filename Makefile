@@ -10,7 +10,7 @@ FILELIST_2S := rtl/mcb_2s.f
 FILELIST_4S := rtl/mcb_4s.f
 
 # Top modules linted and elaborated from each file list
-TOPS_2S ?= mcb_fabric_port mcb_csr
+TOPS_2S ?= mcb_link_tx mcb_link_rx mcb_fabric_port mcb_csr
 TOPS_4S ?=
 
 .PHONY: all ci lint lint-verilator lint-slang elab test model clean

@@ -6,6 +6,15 @@ rtl/common/mcb_rr_arb.v
 rtl/common/mcb_crc32.v
 rtl/common/mcb_crc32_slots.v
 rtl/common/mcb_crc32_ctrl.v
+rtl/link/mcb_link_tx_queue.v
+rtl/link/mcb_link_tx_credit.v
+rtl/link/mcb_link_tx_pack.v
+rtl/link/mcb_link_tx_replay.v
+rtl/link/mcb_link_tx.v
+rtl/link/mcb_link_rx_state.v
+rtl/link/mcb_link_rx_unpack.v
+rtl/link/mcb_link_rx_buffer.v
+rtl/link/mcb_link_rx.v
 rtl/fabric/mcb_fabric_decode.v
 rtl/fabric/mcb_fabric_error.v
 rtl/fabric/mcb_fabric_port.v

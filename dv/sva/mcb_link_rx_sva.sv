@@ -1,0 +1,287 @@
+// Link receiver checkers
+
+module mcb_link_rx_sva #(
+    parameter integer SEQ_W = 8,
+    parameter integer SNP_CREDITS = 64,
+    parameter integer RSP_CREDITS = 128,
+    parameter integer DAT_CREDITS = 128,
+    parameter integer RSP_DEPTH = 128,
+    parameter integer DAT_DEPTH = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
+    input logic [127:0] req_hdr,
+    input logic [511:0] req_data,
+    input logic snp_valid,
+    input logic snp_ready,
+    input logic [127:0] snp_hdr,
+    input logic rsp_valid,
+    input logic rsp_ready,
+    input logic [127:0] rsp_hdr,
+    input logic dat_valid,
+    input logic dat_ready,
+    input logic [127:0] dat_hdr,
+    input logic [511:0] dat_data,
+    input logic req_credit_free,
+    input logic snp_credit_free,
+    input logic [7:0] cfg_req_credits,
+    input logic tx_return_take,
+    input logic [2:0] tx_return_req,
+    input logic [2:0] tx_return_snp,
+    input logic [2:0] tx_return_rsp,
+    input logic [2:0] tx_return_dat,
+    input logic link_up,
+    input logic link_down,
+    input logic init_seen,
+    input logic [SEQ_W-1:0] ack_seq,
+    input logic replay_req,
+    input logic replay_epoch,
+    input logic peer_valid,
+    input logic peer_credit_valid,
+    input logic [7:0] return_req,
+    input logic [7:0] return_snp,
+    input logic [7:0] return_rsp,
+    input logic [7:0] return_dat,
+    input logic accept_s2,
+    input logic start_s2,
+    input logic req_push,
+    input logic req_push_ready,
+    input logic req_hold_valid_q,
+    input logic req_line_valid_s2,
+    input logic req_new_valid_s2,
+    input logic snp_valid_s2,
+    input logic snp_push_ready,
+    input logic rsp_overflow,
+    input logic dat_overflow,
+    input logic rsp_pop,
+    input logic dat_pop,
+    input logic [$clog2(RSP_DEPTH):0] rsp_count,
+    input logic [$clog2(DAT_DEPTH):0] dat_count,
+    input logic [1:0] state_q,
+    input logic waiting_q,
+    input logic [SEQ_W-1:0] expected_q,
+    input logic [2:0] line_remain_q,
+    input logic [1:0] rsp_head_count,
+    input logic rsp_stage_valid,
+    input logic [$clog2(RSP_DEPTH):0] rsp_stored,
+    input logic rsp_read_pending,
+    input logic rsp_read_issue,
+    input logic rsp_bypass,
+    input logic rsp_head_load,
+    input logic [1:0] rsp_head_left,
+    input logic [1:0] dat_head_count,
+    input logic dat_stage_valid,
+    input logic [$clog2(DAT_DEPTH):0] dat_stored,
+    input logic dat_read_pending,
+    input logic dat_read_issue,
+    input logic dat_bypass,
+    input logic dat_head_load,
+    input logic [1:0] dat_head_left
+);
+
+  localparam integer RspCountW = $clog2(RSP_DEPTH) + 1;
+  localparam integer DatCountW = $clog2(DAT_DEPTH) + 1;
+  localparam [RspCountW-1:0] RspFull = RSP_DEPTH[RspCountW-1:0];
+  localparam [DatCountW-1:0] DatFull = DAT_DEPTH[DatCountW-1:0];
+  localparam [7:0] SnpAdvertised = SNP_CREDITS[7:0];
+  localparam [7:0] RspAdvertised = RSP_CREDITS[7:0];
+  localparam [7:0] DatAdvertised = DAT_CREDITS[7:0];
+
+  // Hold each output until it is taken
+  wire req_stall = req_valid && !req_ready;
+  wire snp_stall = snp_valid && !snp_ready;
+  wire rsp_stall = rsp_valid && !rsp_ready;
+  wire dat_stall = dat_valid && !dat_ready;
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_stall |=> req_valid);
+  a_req_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_stall |=> $stable(req_hdr));
+  a_req_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_stall |=> $stable(req_data));
+  a_snp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_stall |=> snp_valid);
+  a_snp_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_stall |=> $stable(snp_hdr));
+  a_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_stall |=> rsp_valid);
+  a_rsp_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_stall |=> $stable(rsp_hdr));
+  a_dat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_stall |=> dat_valid);
+  a_dat_hdr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_stall |=> $stable(dat_hdr));
+  a_dat_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_stall |=> $stable(dat_data));
+
+  // Never lose a message for lack of room
+  a_req_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_push_ready);
+  a_snp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_valid_s2 |-> snp_push_ready);
+  a_req_hold_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(req_hold_valid_q && req_line_valid_s2 && req_new_valid_s2));
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !rsp_overflow && (rsp_count <= RspFull));
+  a_dat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !dat_overflow && (dat_count <= DatFull));
+  a_rsp_credits_fit :
+  assert property (@(posedge clk) RSP_CREDITS <= RSP_DEPTH);
+  a_dat_credits_fit :
+  assert property (@(posedge clk) DAT_CREDITS <= DAT_DEPTH);
+
+  // Advance the acknowledge by one per accepted flit
+  logic [SEQ_W-1:0] ack_before;
+
+  always_ff @(posedge clk) ack_before <= ack_seq;
+
+  a_ack_step :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_s2 |=> ack_seq == ack_before + 1'b1);
+  a_ack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !accept_s2 |=> $stable(ack_seq));
+  a_accept_up :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_s2 |-> !link_down);
+
+  // Link state moves INIT to UP to DOWN only
+  a_state_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(link_up && link_down));
+  a_down_absorbs :
+  assert property (@(posedge clk) disable iff (!rst_n) link_down |=> link_down);
+  a_up_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up |=> link_up || link_down);
+  a_up_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) link_up |-> init_seen);
+  a_init_seen_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) init_seen |=> init_seen);
+  a_down_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_down |=> !peer_valid && !peer_credit_valid && !replay_req);
+  a_peer_up :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_valid |-> link_up || link_down);
+
+  // Toggle the epoch exactly when a replay request starts from the idle state
+  wire replay_start = replay_req && !waiting_q;
+
+  a_epoch_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> $changed(replay_epoch));
+  a_epoch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_start |-> $stable(replay_epoch));
+
+  // Keep pending credit returns between zero and the advertised amount
+  a_req_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) return_req <= cfg_req_credits);
+  a_snp_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) return_snp <= SnpAdvertised);
+  a_rsp_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) return_rsp <= RspAdvertised);
+  a_dat_pending_max :
+  assert property (@(posedge clk) disable iff (!rst_n) return_dat <= DatAdvertised);
+  a_req_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_down && !start_s2 |->
+      ({1'b0, return_req} + 9'(req_credit_free) <= 9'd255) &&
+      (!tx_return_take || ({1'b0, return_req} + 9'(req_credit_free) >= 9'(tx_return_req))));
+  a_snp_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_down && !start_s2 |->
+      ({1'b0, return_snp} + 9'(snp_credit_free) <= 9'd255) &&
+      (!tx_return_take || ({1'b0, return_snp} + 9'(snp_credit_free) >= 9'(tx_return_snp))));
+  a_rsp_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_down && !start_s2 |->
+      ({1'b0, return_rsp} + 9'(rsp_pop) <= 9'd255) &&
+      (!tx_return_take || ({1'b0, return_rsp} + 9'(rsp_pop) >= 9'(tx_return_rsp))));
+  a_dat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_down && !start_s2 |->
+      ({1'b0, return_dat} + 9'(dat_pop) <= 9'd255) &&
+      (!tx_return_take || ({1'b0, return_dat} + 9'(dat_pop) >= 9'(tx_return_dat))));
+  a_free_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_credit_free || snp_credit_free |-> link_up || link_down);
+
+  // Expect the sequence number after the acknowledge
+  a_expected_follows_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) expected_q == ack_seq + 1'b1);
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != 2'd3);
+  a_wait_up_only :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> link_up);
+  a_start_from_init :
+  assert property (@(posedge clk) disable iff (!rst_n) start_s2 |-> !link_up && !link_down);
+  a_line_remain_max :
+  assert property (@(posedge clk) disable iff (!rst_n) line_remain_q <= 3'd4);
+
+  // Account for every buffered entry exactly once
+  a_rsp_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_count == RspCountW'(rsp_head_count) + RspCountW'(rsp_read_pending) + rsp_stored +
+      RspCountW'(rsp_stage_valid));
+  a_dat_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_count == DatCountW'(dat_head_count) + DatCountW'(dat_read_pending) + dat_stored +
+      DatCountW'(dat_stage_valid));
+
+  // Read only written entries and write only free ones
+  a_rsp_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_read_issue |-> rsp_stored != 0);
+  a_dat_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_read_issue |-> dat_stored != 0);
+  a_rsp_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_stage_valid |-> rsp_stored < RspFull);
+  a_dat_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_stage_valid |-> dat_stored < DatFull);
+
+  // Load each output queue once a cycle and only into a free entry
+  a_rsp_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rsp_read_pending && rsp_bypass));
+  a_dat_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dat_read_pending && dat_bypass));
+  a_rsp_load_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_head_load |-> rsp_head_left < 2'd2);
+  a_dat_load_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_head_load |-> dat_head_left < 2'd2);
+  a_rsp_head_max :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_head_count <= 2'd2);
+  a_dat_head_max :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_head_count <= 2'd2);
+  a_rsp_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == (rsp_head_count != 2'd0));
+  a_dat_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid == (dat_head_count != 2'd0));
+
+endmodule
+
+bind mcb_link_rx mcb_link_rx_sva #(
+    .SEQ_W(SEQ_W),
+    .SNP_CREDITS(SNP_CREDITS),
+    .RSP_CREDITS(RSP_CREDITS),
+    .DAT_CREDITS(DAT_CREDITS),
+    .RSP_DEPTH(RSP_DEPTH),
+    .DAT_DEPTH(DAT_DEPTH)
+) u_mcb_link_rx_sva (
+    .*,
+    .state_q(u_state.state_q),
+    .waiting_q(u_state.waiting_q),
+    .expected_q(u_state.expected_q),
+    .line_remain_q(u_unpack.line_remain_q),
+    .rsp_head_count(u_rsp_buffer.head_count_q),
+    .rsp_stage_valid(u_rsp_buffer.stage_valid_q),
+    .rsp_stored(u_rsp_buffer.stored_q),
+    .rsp_read_pending(u_rsp_buffer.read_pending_q),
+    .rsp_read_issue(u_rsp_buffer.read_issue),
+    .rsp_bypass(u_rsp_buffer.bypass),
+    .rsp_head_load(u_rsp_buffer.head_load),
+    .rsp_head_left(u_rsp_buffer.head_left),
+    .dat_head_count(u_dat_buffer.head_count_q),
+    .dat_stage_valid(u_dat_buffer.stage_valid_q),
+    .dat_stored(u_dat_buffer.stored_q),
+    .dat_read_pending(u_dat_buffer.read_pending_q),
+    .dat_read_issue(u_dat_buffer.read_issue),
+    .dat_bypass(u_dat_buffer.bypass),
+    .dat_head_load(u_dat_buffer.head_load),
+    .dat_head_left(u_dat_buffer.head_left)
+);

@@ -1,0 +1,256 @@
+// Link transmit checker
+
+// Properties are disabled during the asynchronous reset on purpose
+/* verilator lint_off SYNCASYNCNET */
+module mcb_link_tx_sva #(
+    parameter integer SEQ_W           = 8,
+    parameter integer REQ_CREDITS_MAX = 128,
+    parameter integer SNP_CREDITS     = 64,
+    parameter integer RSP_CREDITS     = 128,
+    parameter integer DAT_CREDITS     = 128,
+    parameter integer QUEUE_DEPTH     = 4,
+    parameter integer STORE_W         = 556,
+    parameter integer CREDIT_W        = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic rx_link_up,
+    input logic rx_link_down,
+    input logic rx_init_seen,
+
+    // Queues
+    input logic [$clog2(QUEUE_DEPTH):0] req_count,
+    input logic [$clog2(QUEUE_DEPTH):0] snp_count,
+    input logic [$clog2(QUEUE_DEPTH):0] rsp_count,
+    input logic [$clog2(QUEUE_DEPTH):0] dat_count,
+
+    // Credits
+    input logic [CREDIT_W-1:0] req_credit_count,
+    input logic [CREDIT_W-1:0] snp_credit_count,
+    input logic [CREDIT_W-1:0] rsp_credit_count,
+    input logic [CREDIT_W-1:0] dat_credit_count,
+    input logic                req_take,
+    input logic                snp_take,
+    input logic                rsp_take,
+    input logic                dat_take,
+
+    // Returns
+    input logic [7:0] rx_return_req,
+    input logic [7:0] rx_return_snp,
+    input logic [7:0] rx_return_rsp,
+    input logic [7:0] rx_return_dat,
+    input logic       tx_return_take,
+    input logic [2:0] tx_return_req,
+    input logic [2:0] tx_return_snp,
+    input logic [2:0] tx_return_rsp,
+    input logic [2:0] tx_return_dat,
+
+    // Sequence window and replay buffer
+    input logic               seq_alloc,
+    input logic [  SEQ_W-1:0] seq_next,
+    input logic [  SEQ_W-1:0] peer_ack,
+    input logic               store_valid,
+    input logic [  SEQ_W-1:0] store_seq,
+    input logic [STORE_W-1:0] store_data,
+    input logic               ram_write_store,
+    input logic               ram_write_held,
+    input logic               ram_read,
+    input logic               store_defer,
+    input logic               held_valid,
+    input logic               replay_active,
+    input logic               flit_send_s2,
+    input logic               replay_send_s2,
+
+    // PHY
+    input logic         phy_tx_valid,
+    input logic [575:0] phy_tx_flit
+);
+
+  localparam integer Depth = 1 << (SEQ_W - 1);
+  localparam logic [SEQ_W-1:0] Window = SEQ_W'(Depth);
+  localparam logic [31:0] CrcPoly = 32'hEDB88320;
+
+  // Bitwise reflected CRC-32 over the 68 body bytes, as zlib computes it
+  function automatic logic [31:0] body_crc(input logic [543:0] body);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < 544; i++) begin
+      if (crc[0] ^ body[i]) crc = (crc >> 1) ^ CrcPoly;
+      else crc = crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  wire [31:0] ctrl = phy_tx_flit[31:0];
+  wire [1:0] kind = ctrl[29:28];
+  wire [SEQ_W-1:0] out_seq = ctrl[SEQ_W-1:0];
+  wire [SEQ_W-1:0] outstanding = seq_next - peer_ack - 1'b1;
+
+  // Shadow of every stored flit
+  logic [STORE_W-1:0] shadow[Depth];
+  logic [SEQ_W-1:0] last_store_seq;
+  logic last_store_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_store_known <= 1'b0;
+      last_store_seq   <= '0;
+    end else if (store_valid) begin
+      shadow[store_seq[SEQ_W-2:0]] <= store_data;
+      last_store_known <= 1'b1;
+      last_store_seq <= store_seq;
+    end
+  end
+
+  // The stored slot CRC part is covered by the CRC check of the whole flit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STORE_W-1:0] out_shadow = shadow[out_seq[SEQ_W-2:0]];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Credits stay within their ceilings and are spent only when held
+  a_req_credit_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(req_credit_count) <= REQ_CREDITS_MAX);
+  a_snp_credit_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(snp_credit_count) <= SNP_CREDITS);
+  a_rsp_credit_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rsp_credit_count) <= RSP_CREDITS);
+  a_dat_credit_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(dat_credit_count) <= DAT_CREDITS);
+  a_req_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> req_credit_count != 0);
+  a_snp_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_take |-> snp_credit_count != 0);
+  a_rsp_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_credit_count != 0);
+  a_dat_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_take |-> dat_credit_count != 0);
+
+  // Taken returns never pass what the receiver holds
+  a_return_within_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_return_take |-> (8'(tx_return_req) <= rx_return_req) &&
+      (8'(tx_return_snp) <= rx_return_snp) && (8'(tx_return_rsp) <= rx_return_rsp) &&
+      (8'(tx_return_dat) <= rx_return_dat));
+
+  // Queues never pass their depth
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(req_count) <= QUEUE_DEPTH) && (32'(snp_count) <= QUEUE_DEPTH) &&
+      (32'(rsp_count) <= QUEUE_DEPTH) && (32'(dat_count) <= QUEUE_DEPTH));
+
+  // Window and sequence numbers
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= Window);
+  a_alloc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_alloc |-> outstanding < Window);
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_alloc |=> seq_next == $past(
+      seq_next
+  ) + 1'b1);
+  a_seq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_alloc |=> seq_next == $past(seq_next));
+  a_store_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid && last_store_known |-> store_seq == last_store_seq + 1'b1);
+
+  // The single RAM port and the output source are never shared
+  a_ram_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_write_store && ram_write_held) && !((ram_write_store || ram_write_held) && ram_read));
+  a_held_free :
+  assert property (@(posedge clk) disable iff (!rst_n) store_defer |-> !held_valid);
+  a_held_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> replay_active);
+  a_store_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid |-> ram_write_store || store_defer);
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flit_send_s2 && replay_send_s2));
+
+  // Every sequenced flit sent is one of the last window allocated and equals its stored copy
+  a_sent_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && kind == 2'd1 |-> SEQ_W'(seq_next - 1'b1 - out_seq) < Window);
+  a_sent_equals_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && kind == 2'd1 |->
+      (phy_tx_flit[543:32] == out_shadow[511:0]) && (ctrl[27:16] == out_shadow[555:544]));
+
+  // Flit CRC and link states
+  a_flit_crc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid |-> phy_tx_flit[575:544] == body_crc(
+      phy_tx_flit[543:0]
+  ));
+  a_valid_out_of_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phy_tx_valid);
+  a_init_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_link_up && !rx_link_down |=>
+      (ctrl == {1'b0, $past(
+      rx_init_seen
+  ), 2'd2, 28'd0}) && (phy_tx_flit[543:32] == '0));
+  a_down_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_link_down |=> (ctrl == 32'd0) && (phy_tx_flit[543:32] == '0));
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && kind == 2'd0 |-> (ctrl[27:0] & 28'hFF_F00FF) == 28'd0 &&
+      phy_tx_flit[543:32] == '0);
+
+endmodule
+
+bind mcb_link_tx mcb_link_tx_sva #(
+    .SEQ_W          (SEQ_W),
+    .REQ_CREDITS_MAX(REQ_CREDITS_MAX),
+    .SNP_CREDITS    (SNP_CREDITS),
+    .RSP_CREDITS    (RSP_CREDITS),
+    .DAT_CREDITS    (DAT_CREDITS),
+    .QUEUE_DEPTH    (QUEUE_DEPTH),
+    .STORE_W        (StoreW),
+    .CREDIT_W       (8)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rx_link_up      (rx_link_up),
+    .rx_link_down    (rx_link_down),
+    .rx_init_seen    (rx_init_seen),
+    .req_count       (req_count),
+    .snp_count       (snp_count),
+    .rsp_count       (rsp_count),
+    .dat_count       (dat_count),
+    .req_credit_count(8'(req_credit_count)),
+    .snp_credit_count(8'(snp_credit_count)),
+    .rsp_credit_count(8'(rsp_credit_count)),
+    .dat_credit_count(8'(dat_credit_count)),
+    .req_take        (req_take),
+    .snp_take        (snp_take),
+    .rsp_take        (rsp_take),
+    .dat_take        (dat_take),
+    .rx_return_req   (rx_return_req),
+    .rx_return_snp   (rx_return_snp),
+    .rx_return_rsp   (rx_return_rsp),
+    .rx_return_dat   (rx_return_dat),
+    .tx_return_take  (tx_return_take),
+    .tx_return_req   (tx_return_req),
+    .tx_return_snp   (tx_return_snp),
+    .tx_return_rsp   (tx_return_rsp),
+    .tx_return_dat   (tx_return_dat),
+    .seq_alloc       (seq_alloc),
+    .seq_next        (seq_next),
+    .peer_ack        (u_replay.peer_ack_q),
+    .store_valid     (store_valid),
+    .store_seq       (store_seq),
+    .store_data      (store_data),
+    .ram_write_store (u_replay.ram_write_store),
+    .ram_write_held  (u_replay.ram_write_held),
+    .ram_read        (u_replay.ram_read),
+    .store_defer     (u_replay.store_defer),
+    .held_valid      (u_replay.held_valid_q),
+    .replay_active   (u_replay.replay_active_q),
+    .flit_send_s2    (flit_send_s2),
+    .replay_send_s2  (replay_send_s2),
+    .phy_tx_valid    (phy_tx_valid),
+    .phy_tx_flit     (phy_tx_flit)
+);
