@@ -763,11 +763,18 @@ is 0 after reset, so the first error sets it to 1.
 Replay
 ------
 
-When the transmitter receives a good flit with the replay request set and an
-epoch different from the last epoch it served, it restarts transmission at the
-flit after that flit's ack (go-back-N) and records the epoch as served. The
-epoch last served is 0 after reset. Each later flit carrying the same epoch is
-ignored, so a request repeated in many flits causes one replay.
+The transmitter keeps the epoch it last served, which is 0 after reset. Every
+good idle or sequenced flit from the peer with the replay request flag 0 sets
+the last served epoch to that flit's epoch. A good flit with the flag 1 and an
+epoch different from the last served epoch restarts transmission at the flit
+after that flit's ack (go-back-N) and sets the last served epoch to its epoch.
+A flit with the flag 1 and the last served epoch is ignored, so a request
+repeated in many flits causes one replay.
+
+Flits without the request keep the two sides in step. When every request flit
+of an error episode is lost and the timer recovers, the receiver's later flits
+carry its new epoch with the flag 0, and the request of the next episode is
+served as usual.
 
 A replayed flit carries its original seq, slots and credit returns, and the
 current ack, replay request and epoch, with its CRC recomputed.
@@ -775,8 +782,10 @@ current ack, replay request and epoch, with its CRC recomputed.
 A replay timer also restarts transmission. While unacknowledged flits exist, if
 the peer's ack has not advanced for REPLAY_TIMER cycles, the transmitter
 replays from the oldest unacknowledged flit and logs MCB_ERR_REPLAY_TIMEOUT.
-The timer restarts on every ack advance and every replay. The timer recovers a
-flit lost at the end of a burst, which no later sequenced flit reveals.
+The timer restarts when the peer's ack advances and when it expires, and it
+stays at zero while no flit is unacknowledged or the link is not UP. A replay by
+request does not restart it. The timer recovers a flit lost at the end of a
+burst, which no later sequenced flit reveals.
 
 Every replay start, by request or by timer, is counted and increments a
 consecutive-replay count. Any advance of the peer's ack clears that count.

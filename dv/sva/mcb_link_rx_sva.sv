@@ -59,7 +59,6 @@ module mcb_link_rx_sva #(
     input logic dat_pop,
     input logic [$clog2(RSP_DEPTH):0] rsp_count,
     input logic [$clog2(DAT_DEPTH):0] dat_count,
-    input logic [1:0] state_q,
     input logic waiting_q,
     input logic [SEQ_W-1:0] expected_q,
     input logic [2:0] line_remain_q,
@@ -78,7 +77,14 @@ module mcb_link_rx_sva #(
     input logic dat_read_issue,
     input logic dat_bypass,
     input logic dat_head_load,
-    input logic [1:0] dat_head_left
+    input logic [1:0] dat_head_left,
+    input logic cfg_link_enable,
+    input logic link_enabled,
+    input logic stat_crc_error,
+    input logic stat_seq_error,
+    input logic stat_peer_reset,
+    input logic stat_proto_error,
+    input logic valid_s1
 );
 
   localparam integer RspCountW = $clog2(RSP_DEPTH) + 1;
@@ -145,7 +151,13 @@ module mcb_link_rx_sva #(
   a_accept_up :
   assert property (@(posedge clk) disable iff (!rst_n) accept_s2 |-> !link_down);
 
-  // Link state moves INIT to UP to DOWN only
+  // Link state moves DISABLED to INIT to UP to DOWN only
+  a_enable_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) link_enabled |=> link_enabled);
+  a_enable_follows_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_enabled |=> link_enabled == $past(
+      cfg_link_enable
+  ));
   a_state_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) !(link_up && link_down));
   a_down_absorbs :
@@ -206,12 +218,22 @@ module mcb_link_rx_sva #(
   // Expect the sequence number after the acknowledge
   a_expected_follows_ack :
   assert property (@(posedge clk) disable iff (!rst_n) expected_q == ack_seq + 1'b1);
-  a_state_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q != 2'd3);
   a_wait_up_only :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> link_up);
   a_start_from_init :
-  assert property (@(posedge clk) disable iff (!rst_n) start_s2 |-> !link_up && !link_down);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_s2 |-> link_enabled && !link_up && !link_down);
+
+  // A disabled link takes in no flit and reports nothing
+  a_disabled_ignores :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_enabled |=> !valid_s1);
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !link_enabled |-> !link_up && !link_down && !init_seen && !peer_valid &&
+      !peer_credit_valid && !replay_req && !stat_crc_error && !stat_seq_error &&
+      !stat_peer_reset && !stat_proto_error && !req_valid && !snp_valid && !rsp_valid &&
+      !dat_valid && (return_req == 0) && (return_snp == 0) && (return_rsp == 0) &&
+      (return_dat == 0) && (ack_seq == '1) && !replay_epoch);
   a_line_remain_max :
   assert property (@(posedge clk) disable iff (!rst_n) line_remain_q <= 3'd4);
 
@@ -264,7 +286,7 @@ bind mcb_link_rx mcb_link_rx_sva #(
     .DAT_DEPTH(DAT_DEPTH)
 ) u_mcb_link_rx_sva (
     .*,
-    .state_q(u_state.state_q),
+    .valid_s1(valid_s1),
     .waiting_q(u_state.waiting_q),
     .expected_q(u_state.expected_q),
     .line_remain_q(u_unpack.line_remain_q),

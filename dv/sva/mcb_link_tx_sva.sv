@@ -15,9 +15,21 @@ module mcb_link_tx_sva #(
     input logic clk,
     input logic rst_n,
 
+    input logic rx_link_enabled,
     input logic rx_link_up,
     input logic rx_link_down,
     input logic rx_init_seen,
+
+    // Class handshakes
+    input logic req_ready,
+    input logic snp_ready,
+    input logic rsp_ready,
+    input logic dat_ready,
+
+    // Peer feedback
+    input logic rx_peer_valid,
+    input logic rx_peer_replay_req,
+    input logic rx_peer_replay_epoch,
 
     // Queues
     input logic [$clog2(QUEUE_DEPTH):0] req_count,
@@ -59,6 +71,10 @@ module mcb_link_tx_sva #(
     input logic               store_defer,
     input logic               held_valid,
     input logic               replay_active,
+    input logic               epoch_served,
+    input logic               replay_start,
+    input logic               timer_expired,
+    input logic               link_active,
     input logic               flit_send_s2,
     input logic               replay_send_s2,
 
@@ -187,17 +203,51 @@ module mcb_link_tx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> phy_tx_valid);
   a_init_flit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rx_link_up && !rx_link_down |=>
+      rx_link_enabled && !rx_link_up && !rx_link_down |=>
       (ctrl == {1'b0, $past(
       rx_init_seen
   ), 2'd2, 28'd0}) && (phy_tx_flit[543:32] == '0));
   a_down_flit :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_link_down |=> (ctrl == 32'd0) && (phy_tx_flit[543:32] == '0));
+  a_disabled_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_link_enabled |=> (ctrl == 32'd0) && (phy_tx_flit[543:32] == '0));
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       phy_tx_valid && kind == 2'd0 |-> (ctrl[27:0] & 28'hFF_F00FF) == 28'd0 &&
       phy_tx_flit[543:32] == '0);
+
+  // A disabled link refuses every class message and has nothing in flight
+  a_disabled_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_link_enabled |-> !req_ready && !snp_ready && !rsp_ready && !dat_ready);
+  a_disabled_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_link_enabled |-> (req_count == 0) && (snp_count == 0) && (rsp_count == 0) &&
+      (dat_count == 0) && !seq_alloc && !tx_return_take && (seq_next == 0));
+  a_disabled_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rx_link_enabled |-> !rx_link_up && !rx_link_down && !rx_init_seen);
+  a_enabled_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_link_enabled |=> rx_link_enabled);
+
+  // Every good peer flit sets the served epoch, and only a new epoch with the request replays
+  wire peer_seen = rx_peer_valid && link_active;
+
+  a_epoch_follows_peer :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_seen |=> epoch_served == $past(
+      rx_peer_replay_epoch
+  ));
+  a_epoch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !peer_seen |=> $stable(epoch_served));
+  a_request_replays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_seen && rx_peer_replay_req && (rx_peer_replay_epoch != epoch_served) |-> replay_start);
+  a_replay_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_start |-> timer_expired ||
+      (peer_seen && rx_peer_replay_req && (rx_peer_replay_epoch != epoch_served)));
 
 endmodule
 
@@ -211,46 +261,58 @@ bind mcb_link_tx mcb_link_tx_sva #(
     .STORE_W        (StoreW),
     .CREDIT_W       (8)
 ) u_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .rx_link_up      (rx_link_up),
-    .rx_link_down    (rx_link_down),
-    .rx_init_seen    (rx_init_seen),
-    .req_count       (req_count),
-    .snp_count       (snp_count),
-    .rsp_count       (rsp_count),
-    .dat_count       (dat_count),
-    .req_credit_count(8'(req_credit_count)),
-    .snp_credit_count(8'(snp_credit_count)),
-    .rsp_credit_count(8'(rsp_credit_count)),
-    .dat_credit_count(8'(dat_credit_count)),
-    .req_take        (req_take),
-    .snp_take        (snp_take),
-    .rsp_take        (rsp_take),
-    .dat_take        (dat_take),
-    .rx_return_req   (rx_return_req),
-    .rx_return_snp   (rx_return_snp),
-    .rx_return_rsp   (rx_return_rsp),
-    .rx_return_dat   (rx_return_dat),
-    .tx_return_take  (tx_return_take),
-    .tx_return_req   (tx_return_req),
-    .tx_return_snp   (tx_return_snp),
-    .tx_return_rsp   (tx_return_rsp),
-    .tx_return_dat   (tx_return_dat),
-    .seq_alloc       (seq_alloc),
-    .seq_next        (seq_next),
-    .peer_ack        (u_replay.peer_ack_q),
-    .store_valid     (store_valid),
-    .store_seq       (store_seq),
-    .store_data      (store_data),
-    .ram_write_store (u_replay.ram_write_store),
-    .ram_write_held  (u_replay.ram_write_held),
-    .ram_read        (u_replay.ram_read),
-    .store_defer     (u_replay.store_defer),
-    .held_valid      (u_replay.held_valid_q),
-    .replay_active   (u_replay.replay_active_q),
-    .flit_send_s2    (flit_send_s2),
-    .replay_send_s2  (replay_send_s2),
-    .phy_tx_valid    (phy_tx_valid),
-    .phy_tx_flit     (phy_tx_flit)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rx_link_enabled     (rx_link_enabled),
+    .rx_link_up          (rx_link_up),
+    .rx_link_down        (rx_link_down),
+    .rx_init_seen        (rx_init_seen),
+    .req_ready           (req_ready),
+    .snp_ready           (snp_ready),
+    .rsp_ready           (rsp_ready),
+    .dat_ready           (dat_ready),
+    .rx_peer_valid       (rx_peer_valid),
+    .rx_peer_replay_req  (rx_peer_replay_req),
+    .rx_peer_replay_epoch(rx_peer_replay_epoch),
+    .req_count           (req_count),
+    .snp_count           (snp_count),
+    .rsp_count           (rsp_count),
+    .dat_count           (dat_count),
+    .req_credit_count    (8'(req_credit_count)),
+    .snp_credit_count    (8'(snp_credit_count)),
+    .rsp_credit_count    (8'(rsp_credit_count)),
+    .dat_credit_count    (8'(dat_credit_count)),
+    .req_take            (req_take),
+    .snp_take            (snp_take),
+    .rsp_take            (rsp_take),
+    .dat_take            (dat_take),
+    .rx_return_req       (rx_return_req),
+    .rx_return_snp       (rx_return_snp),
+    .rx_return_rsp       (rx_return_rsp),
+    .rx_return_dat       (rx_return_dat),
+    .tx_return_take      (tx_return_take),
+    .tx_return_req       (tx_return_req),
+    .tx_return_snp       (tx_return_snp),
+    .tx_return_rsp       (tx_return_rsp),
+    .tx_return_dat       (tx_return_dat),
+    .seq_alloc           (seq_alloc),
+    .seq_next            (seq_next),
+    .peer_ack            (u_replay.peer_ack_q),
+    .store_valid         (store_valid),
+    .store_seq           (store_seq),
+    .store_data          (store_data),
+    .ram_write_store     (u_replay.ram_write_store),
+    .ram_write_held      (u_replay.ram_write_held),
+    .ram_read            (u_replay.ram_read),
+    .store_defer         (u_replay.store_defer),
+    .held_valid          (u_replay.held_valid_q),
+    .replay_active       (u_replay.replay_active_q),
+    .epoch_served        (u_replay.epoch_served_q),
+    .replay_start        (u_replay.replay_start),
+    .timer_expired       (u_replay.timer_expired),
+    .link_active         (link_active),
+    .flit_send_s2        (flit_send_s2),
+    .replay_send_s2      (replay_send_s2),
+    .phy_tx_valid        (phy_tx_valid),
+    .phy_tx_flit         (phy_tx_flit)
 );

@@ -58,7 +58,9 @@ module mcb_link_rx #(
     output wire             stat_crc_error,
     output wire             stat_seq_error,
     output wire             stat_peer_reset,
-    output reg              stat_proto_error
+    output reg              stat_proto_error,
+    input  wire             cfg_link_enable,
+    output wire             link_enabled
 );
 
   // Only the flit layout is used here
@@ -145,14 +147,14 @@ module mcb_link_rx #(
   reg  [       PendingW-1:0] pending_rsp_q;
   reg  [       PendingW-1:0] pending_dat_q;
 
-  // Sample the PHY
+  // Sample the PHY, ignoring every flit while the link is disabled
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
       crc_good_s2 <= 1'b0;
     end else begin
-      valid_s1 <= phy_rx_valid;
+      valid_s1 <= phy_rx_valid && link_enabled;
       valid_s2 <= valid_s1;
       crc_good_s2 <= (crc_s1 == flit_s1[MCB_CRC_LSB+:CrcW]);
     end
@@ -185,6 +187,7 @@ module mcb_link_rx #(
       .crc_good_s2(crc_good_s2),
       .ctrl_s2(ctrl_s2),
       .tx_replay_limit_hit(tx_replay_limit_hit),
+      .cfg_link_enable(cfg_link_enable),
       .accept_s2(accept_s2),
       .start_s2(start_s2),
       .kind_error_s2(kind_error_s2),
@@ -202,7 +205,8 @@ module mcb_link_rx #(
       .peer_credit(peer_credit),
       .stat_crc_error(stat_crc_error),
       .stat_seq_error(stat_seq_error),
-      .stat_peer_reset(stat_peer_reset)
+      .stat_peer_reset(stat_peer_reset),
+      .link_enabled(link_enabled)
   );
 
   // Slot stream

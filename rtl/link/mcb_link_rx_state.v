@@ -9,6 +9,7 @@ module mcb_link_rx_state #(
     input  wire             crc_good_s2,
     input  wire [     31:0] ctrl_s2,
     input  wire             tx_replay_limit_hit,
+    input  wire             cfg_link_enable,
     output wire             accept_s2,
     output wire             start_s2,
     output wire             kind_error_s2,
@@ -26,7 +27,8 @@ module mcb_link_rx_state #(
     output reg  [     11:0] peer_credit,
     output reg              stat_crc_error,
     output reg              stat_seq_error,
-    output reg              stat_peer_reset
+    output reg              stat_peer_reset,
+    output wire             link_enabled
 );
 
   // Only the control field layout is used here
@@ -34,9 +36,10 @@ module mcb_link_rx_state #(
   `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] StateInit = 2'd0;
-  localparam [1:0] StateUp = 2'd1;
-  localparam [1:0] StateDown = 2'd2;
+  localparam [1:0] StateDisabled = 2'd0;
+  localparam [1:0] StateInit = 2'd1;
+  localparam [1:0] StateUp = 2'd2;
+  localparam [1:0] StateDown = 2'd3;
   localparam integer CreditW = 4 * MCB_CREDIT_W;
 
   reg [1:0] state_q;
@@ -85,6 +88,11 @@ module mcb_link_rx_state #(
   always @* begin
     state_next = state_q;
     case (state_q)
+      StateDisabled: begin
+        if (cfg_link_enable) begin
+          state_next = StateInit;
+        end
+      end
       StateInit: begin
         if (tx_replay_limit_hit) begin
           state_next = StateDown;
@@ -104,7 +112,7 @@ module mcb_link_rx_state #(
   // Link state registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= StateInit;
+      state_q <= StateDisabled;
       init_seen_q <= 1'b0;
       peer_started_q <= 1'b0;
     end else begin
@@ -158,7 +166,7 @@ module mcb_link_rx_state #(
       if (accept_s2) begin
         peer_credit <= ctrl_s2[MCB_CTRL_CRD_REQ_LSB+:CreditW];
       end
-      stat_crc_error  <= bad_s2 && (state_q != StateDown);
+      stat_crc_error  <= bad_s2 && ((state_q == StateInit) || (state_q == StateUp));
       stat_seq_error  <= seq_gap_s2 && !waiting_q;
       stat_peer_reset <= peer_reset_s2;
     end
@@ -172,6 +180,7 @@ module mcb_link_rx_state #(
 
   assign link_up = (state_q == StateUp);
   assign link_down = (state_q == StateDown);
+  assign link_enabled = (state_q != StateDisabled);
   assign init_seen = init_seen_q;
   assign ack_seq = ack_q;
 

@@ -68,7 +68,10 @@ module mcb_link_tx #(
 
     // PHY
     output wire         phy_tx_valid,
-    output wire [575:0] phy_tx_flit
+    output wire [575:0] phy_tx_flit,
+
+    // Enable from the own receiver
+    input wire rx_link_enabled
 );
 
   // Only part of each shared table is used here
@@ -87,7 +90,7 @@ module mcb_link_tx #(
 
   assign link_active = rx_link_up && !rx_link_down;
 
-  // Queue each class, and drop every message while the link is down
+  // Queue each class, refuse messages while disabled, and drop every message while down
   // A full queue holds ready low for the first cycle of link-down only, while it drains.
   wire                         req_head_valid;
   wire                         snp_head_valid;
@@ -101,6 +104,10 @@ module mcb_link_tx #(
   wire                         snp_take;
   wire                         rsp_take;
   wire                         dat_take;
+  wire                         req_queue_ready;
+  wire                         snp_queue_ready;
+  wire                         rsp_queue_ready;
+  wire                         dat_queue_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue and credit counts are read by the bound checker only
   wire [$clog2(QUEUE_DEPTH):0] req_count;
@@ -115,8 +122,8 @@ module mcb_link_tx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .drop      (rx_link_down),
-      .in_valid  (req_valid),
-      .in_ready  (req_ready),
+      .in_valid  (req_valid && rx_link_enabled),
+      .in_ready  (req_queue_ready),
       .in_data   ({req_data, req_hdr}),
       .head_valid(req_head_valid),
       .head_data (req_head),
@@ -131,8 +138,8 @@ module mcb_link_tx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .drop      (rx_link_down),
-      .in_valid  (snp_valid),
-      .in_ready  (snp_ready),
+      .in_valid  (snp_valid && rx_link_enabled),
+      .in_ready  (snp_queue_ready),
       .in_data   (snp_hdr),
       .head_valid(snp_head_valid),
       .head_data (snp_head),
@@ -147,8 +154,8 @@ module mcb_link_tx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .drop      (rx_link_down),
-      .in_valid  (rsp_valid),
-      .in_ready  (rsp_ready),
+      .in_valid  (rsp_valid && rx_link_enabled),
+      .in_ready  (rsp_queue_ready),
       .in_data   (rsp_hdr),
       .head_valid(rsp_head_valid),
       .head_data (rsp_head),
@@ -163,14 +170,19 @@ module mcb_link_tx #(
       .clk       (clk),
       .rst_n     (rst_n),
       .drop      (rx_link_down),
-      .in_valid  (dat_valid),
-      .in_ready  (dat_ready),
+      .in_valid  (dat_valid && rx_link_enabled),
+      .in_ready  (dat_queue_ready),
       .in_data   ({dat_data, dat_hdr}),
       .head_valid(dat_head_valid),
       .head_data (dat_head),
       .take      (dat_take),
       .count     (dat_count)
   );
+
+  assign req_ready = req_queue_ready && rx_link_enabled;
+  assign snp_ready = snp_queue_ready && rx_link_enabled;
+  assign rsp_ready = rsp_queue_ready && rx_link_enabled;
+  assign dat_ready = dat_queue_ready && rx_link_enabled;
 
   // Credit counters
   wire                                 peer_credit_valid;
@@ -372,7 +384,7 @@ module mcb_link_tx #(
     seq_s3 = {SEQ_W{1'b0}};
     credit_s3 = {(4 * CreditW) {1'b0}};
 
-    if (rx_link_down) begin
+    if (rx_link_down || !rx_link_enabled) begin
       ctrl_s3[MCB_CTRL_KIND_LSB+:2] = MCB_KIND_IDLE;
     end else if (!rx_link_up) begin
       ctrl_s3[MCB_CTRL_KIND_LSB+:2] = MCB_KIND_INIT;

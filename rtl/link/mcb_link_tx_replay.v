@@ -125,7 +125,10 @@ module mcb_link_tx_replay #(
   assign ram_write_held = held_hit;
   assign ram_read = replay_read && !store_hit && !held_hit;
 
-  // Sequence window
+  // Sequence window and served epoch
+  // Every good flit records its epoch as served, not only a replay start. A flit without the
+  // request carries the epoch of the peer's last episode, which keeps the two in step when every
+  // request of an episode was lost and the timer recovered.
   wire [SEQ_W-1:0] seq_next_new;
   wire [SEQ_W-1:0] outstanding_new;
 
@@ -142,7 +145,7 @@ module mcb_link_tx_replay #(
       seq_next_q <= seq_next_new;
       peer_ack_q <= peer_ack_new;
       window_full_q <= outstanding_new == Window;
-      if (request_start) begin
+      if (peer_seen) begin
         epoch_served_q <= rx_peer_replay_epoch;
       end
     end
