@@ -5,6 +5,7 @@ module mcb_link_pair_tb #(
 ) (
     input wire clk,
     input wire a_rst_n,
+    input wire a_cfg_link_enable,
     input wire [7:0] a_cfg_req_credits,
     input wire [15:0] a_cfg_replay_timer,
     input wire [7:0] a_cfg_replay_limit,
@@ -42,6 +43,7 @@ module mcb_link_pair_tb #(
     output wire [575:0] a_phy_tx_flit,
     input wire a_phy_rx_valid,
     input wire [575:0] a_phy_rx_flit,
+    output wire a_link_enabled,
     output wire a_link_up,
     output wire a_link_down,
     output wire a_init_seen,
@@ -56,6 +58,7 @@ module mcb_link_pair_tb #(
     output wire [SEQ_W-1:0] a_ack_seq,
     output wire [10:0] a_status,
     input wire b_rst_n,
+    input wire b_cfg_link_enable,
     input wire [7:0] b_cfg_req_credits,
     input wire [15:0] b_cfg_replay_timer,
     input wire [7:0] b_cfg_replay_limit,
@@ -93,6 +96,7 @@ module mcb_link_pair_tb #(
     output wire [575:0] b_phy_tx_flit,
     input wire b_phy_rx_valid,
     input wire [575:0] b_phy_rx_flit,
+    output wire b_link_enabled,
     output wire b_link_up,
     output wire b_link_down,
     output wire b_init_seen,
@@ -109,6 +113,7 @@ module mcb_link_pair_tb #(
 );
 
   // Side A link state between rx and tx
+  wire a_link_enabled_w;
   wire a_link_up_w;
   wire a_link_down_w;
   wire a_init_seen_w;
@@ -134,6 +139,7 @@ module mcb_link_pair_tb #(
   wire a_stat_proto_error;
 
   // Side B link state between rx and tx
+  wire b_link_enabled_w;
   wire b_link_up_w;
   wire b_link_down_w;
   wire b_init_seen_w;
@@ -178,6 +184,7 @@ module mcb_link_pair_tb #(
       .dat_ready(a_tx_dat_ready),
       .dat_hdr(a_tx_dat_hdr),
       .dat_data(a_tx_dat_data),
+      .rx_link_enabled(a_link_enabled_w),
       .rx_link_up(a_link_up_w),
       .rx_link_down(a_link_down_w),
       .rx_init_seen(a_init_seen_w),
@@ -234,12 +241,14 @@ module mcb_link_pair_tb #(
       .req_credit_free(a_req_credit_free),
       .snp_credit_free(a_snp_credit_free),
       .cfg_req_credits(a_cfg_req_credits),
+      .cfg_link_enable(a_cfg_link_enable),
       .tx_replay_limit_hit(a_tx_replay_limit_hit_w),
       .tx_return_take(a_tx_return_take_w),
       .tx_return_req(a_tx_return_req_w),
       .tx_return_snp(a_tx_return_snp_w),
       .tx_return_rsp(a_tx_return_rsp_w),
       .tx_return_dat(a_tx_return_dat_w),
+      .link_enabled(a_link_enabled_w),
       .link_up(a_link_up_w),
       .link_down(a_link_down_w),
       .init_seen(a_init_seen_w),
@@ -263,6 +272,7 @@ module mcb_link_pair_tb #(
   );
 
   // Side A status
+  assign a_link_enabled = a_link_enabled_w;
   assign a_link_up = a_link_up_w;
   assign a_link_down = a_link_down_w;
   assign a_init_seen = a_init_seen_w;
@@ -305,6 +315,7 @@ module mcb_link_pair_tb #(
       .dat_ready(b_tx_dat_ready),
       .dat_hdr(b_tx_dat_hdr),
       .dat_data(b_tx_dat_data),
+      .rx_link_enabled(b_link_enabled_w),
       .rx_link_up(b_link_up_w),
       .rx_link_down(b_link_down_w),
       .rx_init_seen(b_init_seen_w),
@@ -361,12 +372,14 @@ module mcb_link_pair_tb #(
       .req_credit_free(b_req_credit_free),
       .snp_credit_free(b_snp_credit_free),
       .cfg_req_credits(b_cfg_req_credits),
+      .cfg_link_enable(b_cfg_link_enable),
       .tx_replay_limit_hit(b_tx_replay_limit_hit_w),
       .tx_return_take(b_tx_return_take_w),
       .tx_return_req(b_tx_return_req_w),
       .tx_return_snp(b_tx_return_snp_w),
       .tx_return_rsp(b_tx_return_rsp_w),
       .tx_return_dat(b_tx_return_dat_w),
+      .link_enabled(b_link_enabled_w),
       .link_up(b_link_up_w),
       .link_down(b_link_down_w),
       .init_seen(b_init_seen_w),
@@ -390,6 +403,7 @@ module mcb_link_pair_tb #(
   );
 
   // Side B status
+  assign b_link_enabled = b_link_enabled_w;
   assign b_link_up = b_link_up_w;
   assign b_link_down = b_link_down_w;
   assign b_init_seen = b_init_seen_w;

@@ -1,13 +1,13 @@
 # Link pair tests
 
 import heapq
-import os
 import random
 import sys
 from collections import deque
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
@@ -25,6 +25,8 @@ NAMES = fl.CLASS_NAMES
 CLASS_PORTS = ("req", "snp", "rsp", "dat")
 WINDOW = 128
 ADVERTISED = {fl.SNP: 64, fl.RSP: 128, fl.DAT: 128}
+
+DISABLED_FLIT = fl.idle_flit(0)
 
 # Status word bits
 ST_LINK_UP = 0
@@ -50,6 +52,9 @@ STAT_NAMES = {
 
 # Lag allowed between the reference receiver and the design's own view
 STATE_LAG = 12
+
+# Cycles a side may take to leave DISABLED after its enable is driven
+ENABLE_LAG = 6
 
 
 class LinkCheckError(Exception):
@@ -144,6 +149,9 @@ class Side:
             return Port(getattr(dut, f"{name}_{suffix}"))
 
         self.rst_n = port("rst_n")
+        self.cfg_link_enable = port("cfg_link_enable")
+        self.link_enabled_port = port("link_enabled")
+        self.init_seen_port = port("init_seen")
         self.cfg_req_credits = port("cfg_req_credits")
         self.cfg_replay_timer = port("cfg_replay_timer")
         self.cfg_replay_limit = port("cfg_replay_limit")
@@ -169,6 +177,9 @@ class Side:
 
         self.in_reset = True
         self.reset_release = None
+        self.enable_cycle = None
+        self.enabled_seen = False
+        self.stale = False
         self.req_credits = 128
         self.status = 0
         self.link_up_cycle = None
@@ -182,6 +193,10 @@ class Side:
     @property
     def link_up(self):
         return self.bit(ST_LINK_UP)
+
+    def disabled(self, cycle):
+        """True while the design cannot yet have seen the enable."""
+        return self.enable_cycle is None or cycle <= self.enable_cycle
 
     @property
     def link_down(self):
@@ -200,7 +215,7 @@ class ReceiverModel:
         self.reset()
 
     def reset(self):
-        self.state = "init"
+        self.state = "disabled"
         self.had_init = False
         self.peer_noninit = False
         self.expected = 0
@@ -252,6 +267,7 @@ class Direction:
         self.reset_sender()
 
     def reset_sender(self):
+        self.disabled_phase = True
         self.sent_noninit = False
         self.init_seen_sent = False
         self.next_new = 0
@@ -332,9 +348,10 @@ class Env:
         self.info(f"{what}: no check failures")
 
     # Start and reset
-    async def start(self, stagger=0, first=("a", "b"), prepare=None):
+    async def start(self, stagger=0, first=("a", "b"), prepare=None, enable=True):
         for side in self.sides.values():
             side.rst_n.set(0)
+            side.cfg_link_enable.set(0)
             side.cfg_req_credits.set(side.req_credits)
             side.cfg_replay_timer.set(self.replay_timer)
             side.cfg_replay_limit.set(self.replay_limit)
@@ -353,14 +370,18 @@ class Env:
         if prepare is not None:
             prepare(self)
         early, late = first
-        self.release(early)
+        self.release(early, enable)
         if stagger:
             await self.cycles(stagger)
-        self.release(late)
+        self.release(late, enable)
 
     def assert_reset(self, name):
         side = self.sides[name]
         side.rst_n.set(0)
+        side.cfg_link_enable.set(0)
+        side.enable_cycle = None
+        side.enabled_seen = False
+        side.stale = False
         side.in_reset = True
         side.link_up_cycle = None
         side.link_down_cycle = None
@@ -377,14 +398,27 @@ class Env:
         self.outgoing[name].mark_lossy()
         peer = self.incoming[name].sender
         self.incoming[name].mark_lossy(offered=peer.link_up_cycle is not None)
+        # Whatever the peer still sends over the broken link can never arrive
+        if peer.link_up_cycle is not None:
+            peer.stale = True
         self.info(f"side {side.upper} reset asserted")
 
-    def release(self, name):
+    def release(self, name, enable=True):
         side = self.sides[name]
         side.rst_n.set(1)
         side.in_reset = False
         side.reset_release = self.cycle + 1
-        self.info(f"side {side.upper} reset released")
+        self.info(f"side {side.upper} reset released{'' if enable else ', link left disabled'}")
+        if enable:
+            self.enable(name)
+
+    def enable(self, name, value=1):
+        """Drive cfg_link_enable of one side; call it after a rising edge."""
+        side = self.sides[name]
+        side.cfg_link_enable.set(value)
+        if value and side.enable_cycle is None:
+            side.enable_cycle = self.cycle
+        self.info(f"side {side.upper} cfg_link_enable {value}")
 
     async def cycles(self, count):
         for _ in range(count):
@@ -472,6 +506,8 @@ class Env:
                 side.stats[name] += side.bit(bit)
             if side.bit(ST_REPLAY_TIMEOUT):
                 self.info(f"{side.upper} replay timeout")
+            if not side.in_reset:
+                self.check_enable(side)
         for direction in (self.ab, self.ba):
             self.receive(direction)
         for direction in (self.ab, self.ba):
@@ -479,12 +515,36 @@ class Env:
         for side in self.sides.values():
             self.sample_side(side)
 
+    def check_enable(self, side):
+        cycle = self.cycle
+        enabled = side.link_enabled_port.get()
+        if side.disabled(cycle):
+            pulses = [name for bit, name in STAT_NAMES.items() if side.bit(bit)]
+            if enabled:
+                self.error(f"{side.upper} link_enabled set before cfg_link_enable")
+            if side.link_up or side.link_down or side.bit(ST_REPLAY_REQ):
+                self.error(f"{side.upper} link state {side.status & 0x7:#x} while DISABLED")
+            if side.init_seen_port.get():
+                self.error(f"{side.upper} init_seen set while DISABLED")
+            if pulses:
+                self.error(f"{side.upper} event pulses {pulses} while DISABLED")
+        elif enabled:
+            side.enabled_seen = True
+        elif side.enabled_seen:
+            self.error(f"{side.upper} link_enabled cleared without a reset")
+            side.enabled_seen = False
+        elif cycle - side.enable_cycle == ENABLE_LAG + 1:
+            self.error(f"{side.upper} link_enabled not set {ENABLE_LAG} cycles after cfg_link_enable")
+
     # Sample the class ports
     def sample_side(self, side):
         cycle = self.cycle
         outgoing = self.outgoing[side.name]
+        disabled = not side.in_reset and side.disabled(cycle)
         for c in CLASSES:
             message = side.offered[c]
+            if disabled and side.tx_ready[c].get():
+                self.error(f"{side.upper} tx {NAMES[c]} ready while DISABLED")
             if message is not None and side.tx_ready[c].get():
                 if side.in_reset:
                     self.error(f"{side.upper} tx accepted a {NAMES[c]} message in reset")
@@ -493,7 +553,9 @@ class Env:
                 if side.link_down:
                     side.discarded[c] += 1
                 else:
-                    outgoing.offered[c].append(Entry(message, cycle))
+                    entry = Entry(message, cycle)
+                    entry.lossy = side.stale
+                    outgoing.offered[c].append(entry)
         incoming = self.incoming[side.name]
         for c in CLASSES:
             valid = side.rx_valid[c].get()
@@ -508,6 +570,8 @@ class Env:
                     self.error(f"{side.upper} rx {NAMES[c]} valid dropped before ready")
                 side.rx_pending[c] = None
                 continue
+            if disabled:
+                self.error(f"{side.upper} rx {NAMES[c]} valid while DISABLED")
             header = side.rx_hdr[c].get()
             data = side.rx_data[c].get() if c in side.rx_data and fl.has_data(header & 0x1F) else None
             seen = fl.Message(c, header, data)
@@ -564,7 +628,10 @@ class Env:
         if receiver.in_reset:
             rx.record()
             return
-        if valid and rx.state != "down":
+        # Flits reach an enabled receiver from the second cycle after the enable is driven
+        if rx.state == "disabled" and receiver.enable_cycle is not None and cycle >= receiver.enable_cycle + 2:
+            rx.state = "init"
+        if valid and rx.state not in ("down", "disabled"):
             if rx.state == "up" and not fl.crc_ok(value):
                 rx.bad_arrivals[cycle] = rx.expected
             self.receive_flit(direction, value, cycle)
@@ -671,6 +738,16 @@ class Env:
             return
         flit = fl.Flit.decode(value)
         back = self.incoming[sender.name].rx
+        if direction.disabled_phase:
+            if flit.kind != fl.KIND_INIT:
+                if value != DISABLED_FLIT:
+                    self.error(f"{direction.name} flit while DISABLED is not idle with ack 0 and no flags: {value & 0xFFFFFFFF:#010x}")
+                elif not sender.disabled(cycle) and cycle - sender.enable_cycle == ENABLE_LAG + 1:
+                    self.error(f"{direction.name} still sends DISABLED flits {ENABLE_LAG} cycles after cfg_link_enable")
+                return
+            direction.disabled_phase = False
+            if sender.disabled(cycle):
+                self.error(f"{direction.name} init flit before cfg_link_enable")
         zero_slots = not any(flit.slots)
         if flit.kind == fl.KIND_INIT:
             if flit.seq or flit.ack or any(flit.credits) or flit.epoch or not zero_slots:
@@ -720,6 +797,8 @@ class Env:
                 distance = fl.seq_distance(direction.next_new, flit.seq)
                 acked = {(value + 1) & 0xFF for value in back.peer_ack_history if value is not None}
                 restart_ok = flit.seq in acked and distance <= WINDOW
+                # A reset peer sends ack 0, so a replay need not follow an ack seen lately
+                restart_ok |= sender.stale and flit.seq in direction.store
             if not restart_ok:
                 self.error(
                     f"{direction.name} seq {flit.seq} breaks the order (previous {direction.last_seq}, "
@@ -744,7 +823,7 @@ class Env:
         else:
             unacked = direction.new_flits
         direction.max_unacked = max(direction.max_unacked, unacked)
-        if unacked > WINDOW:
+        if unacked > WINDOW and not sender.stale:
             self.error(f"{direction.name} {unacked} sequenced flits unacknowledged, window is {WINDOW}")
         line_open = direction.unpacker.line_open
         messages, started, problems = direction.unpacker.feed(flit.slots)
@@ -878,6 +957,8 @@ async def start_clock(dut):
     dut.clk.value = 0
     dut.a_rst_n.value = 1
     dut.b_rst_n.value = 1
+    dut.a_cfg_link_enable.value = 0
+    dut.b_cfg_link_enable.value = 0
     await Timer(1, unit="ns")
     dut.a_rst_n.value = 0
     dut.b_rst_n.value = 0
@@ -885,13 +966,13 @@ async def start_clock(dut):
     cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
 
 
-async def new_env(dut, seed, stagger=0, first=("a", "b"), prepare=None, **options):
+async def new_env(dut, seed, stagger=0, first=("a", "b"), prepare=None, enable=True, **options):
     previous = _active.get("env")
     if previous is not None and previous.loop_task is not None:
         previous.loop_task.cancel()
     env = Env(dut, seed, **options)
     _active["env"] = env
-    await env.start(stagger, first, prepare)
+    await env.start(stagger, first, prepare, enable)
     return env
 
 
@@ -1335,17 +1416,8 @@ async def test_replay_timer(dut):
         values = replay_report(env, env.ab, since, timer + 2 * half + 12 + 40, f"timer {variant}")
         env.info(f"figure: replay by timer ({variant}): {summary(values)} cycles, timer {timer}")
 
-    env.info("single error after an epoch whose requests were all lost")
-    since = env.cycle
-    set_traffic(env, {fl.REQ: 0.5, fl.RSP: 0.3})
-    await env.cycles(100)
-    env.ab.channel.add_rule(seq_rule(env.ab, lambda f: any(f.slots)))
-    await wait_rule_used(env, env.ab.channel, 500, "a sequenced flit")
-    await env.cycles(timer + 200)
-    env.stop_traffic()
-    await env.quiesce()
-    values = replay_report(env, env.ab, since, 2 * (2 * half) + 12, "next error after lost epoch", enforce=False)
-    env.info(f"figure: replay after an epoch recovered by the timer: {summary(values)} cycles (L + 12 = {4 * half + 12})")
+    # Give credit returns lost with the replay requests time to be replayed
+    await env.cycles(timer + 4 * half + 100)
     env.credits_conserved()
     env.check("replay timer")
 
@@ -1692,6 +1764,219 @@ async def test_checker_sensitivity(dut):
     env.info("altered message caught as expected")
 
 
+@cocotb.test()
+async def test_disabled(dut):
+    await start_clock(dut)
+    seed = 1818
+    figures = []
+    cases = (
+        (50, 0, ("a", "b")),
+        (50, 1, ("b", "a")),
+        (50, 50, ("a", "b")),
+        (50, 100, ("b", "a")),
+        (50, 200, ("a", "b")),
+        (2, 0, ("b", "a")),
+        (2, 3, ("a", "b")),
+        (2, 8, ("b", "a")),
+    )
+    for half, stagger, order in cases:
+        loop = 2 * half
+        early, late = order
+        firsts = {}
+
+        def prepare(env):
+            for name in "ab":
+                firsts[name] = [first_cycle_message(env, name, c) for c in CLASSES]
+
+        env = await new_env(dut, seed, prepare=prepare, half_delay=half, enable=False)
+        seed += 1
+        env.info(f"DISABLED L={loop}: both sides out of reset with the link disabled, every class offered")
+        set_consumers(env, ready=0.8, lifetime=(1, 30))
+        set_traffic(env, {c: 0.3 for c in CLASSES}, budget=20)
+
+        # Corrupt flits while both sides are disabled
+        for direction in (env.ab, env.ba):
+            direction.channel.probability = 0.2
+        await env.cycles(2 * loop + 40)
+        for direction in (env.ab, env.ba):
+            direction.channel.clear_faults()
+        await env.cycles(half + 8)
+        corrupted = {direction.receiver.upper: len(direction.channel.corrupted_records()) for direction in (env.ab, env.ba)}
+        env.info(f"corrupted flits that reached each disabled side: {corrupted}")
+        if sum(env.delivered.values()):
+            env.error(f"{sum(env.delivered.values())} messages delivered while both sides were disabled")
+        taken = [name for name in "ab" for c in CLASSES if env.outgoing[name].offered[c]]
+        if taken:
+            env.error(f"class messages accepted while disabled by {sorted(set(taken))}")
+
+        # Enable one side, then the other
+        env.enable(early)
+        if stagger >= loop:
+            await env.cycles(stagger // 2)
+            env.info(f"clearing {early.upper()}'s enable in INIT; it must keep sending init flits")
+            env.enable(early, 0)
+            await env.cycles(stagger - stagger // 2)
+        elif stagger:
+            await env.cycles(stagger)
+        env.enable(late)
+        env.info(f"{late.upper()} enabled {stagger} cycles after {early.upper()}")
+        await env.link_up(3 * loop + 60)
+        up = max(env.a.link_up_cycle, env.b.link_up_cycle) - env.sides[late].enable_cycle
+        figures.append((loop, stagger, up))
+        env.info(f"link up on both sides {up} cycles after the later enable")
+
+        # Clear both enables once up, which must not affect the link
+        env.enable("a", 0)
+        env.enable("b", 0)
+        await env.quiesce()
+        for name in "ab":
+            other = "b" if name == "a" else "a"
+            for c in CLASSES:
+                if env.delivered[(other, c)] < 1:
+                    env.error(f"nothing of {NAMES[c]} from {name.upper()} was delivered")
+            missing = [message for message in firsts[name] if id(message) not in env.delivered_ids]
+            if missing:
+                env.error(f"{len(missing)} messages {name.upper()} offered while disabled were not delivered")
+        if env.a.link_down or env.b.link_down:
+            env.error("link went down after the enables were cleared")
+        env.credits_conserved()
+        env.check(f"DISABLED L={loop} stagger={stagger}")
+    for loop, stagger, up in figures:
+        dut._log.info(f"figure: enable L={loop} stagger={stagger}: link up after {up} cycles")
+
+
+@cocotb.test()
+async def test_epoch_resync(dut):
+    await start_clock(dut)
+    half = 20
+    loop = 2 * half
+    timer = 300
+    bound = loop + 12
+    env = await new_env(dut, 1919, half_delay=half, replay_timer=timer)
+    await env.link_up(300)
+    set_consumers(env, ready=1.0, lifetime=(1, 10))
+    await env.cycles(100)
+    hold = env.b.consumers[fl.REQ]
+    source = env.a.sources[fl.REQ]
+    figures = []
+
+    async def corrupt_one(label):
+        env.ab.channel.add_rule(seq_rule(env.ab, lambda f: any(f.slots)))
+        source.queue.append(source.make())
+        source.queue.append(source.make())
+        await env.wait_until(lambda: not env.ab.channel.rules, 300, f"{label}: an A flit to corrupt")
+        await env.cycles(half + 4)
+        env.info(f"{label}: B receiver epoch now {env.ab.rx.epoch}")
+
+    async def lost_episode(label):
+        env.info(f"{label}: one corrupted A flit, every flit from B carrying the replay request dropped")
+        timeouts = env.a.stats["replay_timeout"]
+        since = env.cycle
+        # Hold B's REQ entries so that B sends only idle flits, whose loss A cannot detect
+        hold.hold = True
+        env.ba.channel.add_rule(lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1, action="drop", count=10 ** 6)
+        await corrupt_one(label)
+        await env.wait_until(lambda: env.a.stats["replay_timeout"] > timeouts, timer + 4 * half + 100, f"{label}: A replay timeout")
+        await env.wait_until(lambda: not env.ab.rx.waiting and not env.b.bit(ST_REPLAY_REQ), 4 * half + 50, f"{label}: B out of waiting")
+        await env.cycles(2 * half + 20)
+        dropped = sum(1 for record in env.ba.channel.log if record.dropped and record.cycle_in >= since)
+        env.ba.channel.clear_faults()
+        env.info(f"{label}: recovered by the replay timer, {dropped} flits from B with the request dropped")
+        if not dropped:
+            env.error(f"{label}: no replay request from B was dropped")
+        hold.hold = False
+        await env.quiesce(settle=2 * half + 20)
+
+    async def served_episode(label):
+        env.info(f"{label}: one corrupted A flit; the replay request must recover it")
+        timeouts = env.a.stats["replay_timeout"]
+        replays = env.a.stats["replay"]
+        since = env.cycle
+        await corrupt_one(label)
+        await env.cycles(loop + 100)
+        values = replay_report(env, env.ab, since, bound, label)
+        figures.append((label, values))
+        if not values:
+            env.error(f"{label}: no recovery of the corrupted flit was seen")
+        if env.a.stats["replay_timeout"] != timeouts:
+            env.error(f"{label}: recovered by the replay timer, not by the replay request")
+        if env.a.stats["replay"] == replays:
+            env.error(f"{label}: A started no replay")
+        await env.quiesce(settle=2 * half + 20)
+
+    await lost_episode("episode 1 (epoch 1, requests lost)")
+    await served_episode("episode 2 (epoch 0)")
+    await served_episode("episode 3 (epoch 1)")
+    await lost_episode("episode 4 (epoch 0, requests lost)")
+    await served_episode("episode 5 (epoch 1)")
+    for label, values in figures:
+        env.info(f"figure: {label}: replay time {summary(values)} cycles, L + 12 = {bound}")
+    env.credits_conserved()
+    env.info(f"stats A {env.a.stats} B {env.b.stats}")
+    env.check("epoch resync")
+
+
+@cocotb.test()
+async def test_reset_reenable(dut):
+    await start_clock(dut)
+    half = 50
+    loop = 2 * half
+    rates = {fl.REQ: 0.3, fl.SNP: 0.1, fl.RSP: 0.2, fl.DAT: 0.2}
+    timer = 200
+    limit = 8
+    env = await new_env(dut, 2020, half_delay=half, replay_timer=timer, replay_limit=limit)
+    await env.link_up(400)
+    set_consumers(env, ready=0.8, lifetime=(1, 40))
+
+    for alone, other, gap, until_down in (("b", "a", loop, True), ("a", "b", 0, False)):
+        first, second = env.sides[alone], env.sides[other]
+        set_traffic(env, rates)
+        await env.cycles(500)
+
+        env.info(f"reset {first.upper} alone in mid-traffic and leave its link disabled")
+        env.assert_reset(alone)
+        await env.cycles(4)
+        first_messages = [first_cycle_message(env, alone, c) for c in CLASSES]
+        env.release(alone, enable=False)
+        if until_down:
+            # The survivor's flits are never acknowledged, so its replays must reach the limit
+            await env.wait_until(lambda: second.link_down, (limit + 3) * timer + 4 * loop, f"{second.upper} link_down by the replay limit")
+        else:
+            await env.cycles(2 * loop + 300)
+        if second.stats["peer_reset"]:
+            env.error(f"{second.upper} saw a peer reset from a disabled peer")
+        state = "DOWN" if second.link_down else "UP" if second.link_up else "neither UP nor DOWN"
+        env.info(f"{second.upper} is {state} while {first.upper} stays disabled (replays {second.stats['replay']})")
+        if not second.link_up and not second.link_down:
+            env.error(f"{second.upper} left UP without going DOWN")
+
+        env.info(f"reset {second.upper} too, then enable {first.upper} {gap} cycles after {second.upper}")
+        env.stop_traffic()
+        env.assert_reset(other)
+        await env.cycles(4)
+        second_messages = [first_cycle_message(env, other, c) for c in CLASSES]
+        env.release(other)
+        if gap:
+            await env.cycles(gap)
+        env.enable(alone)
+        await env.link_up(3 * loop + 100)
+        env.info(f"figure: link up {max(env.a.link_up_cycle, env.b.link_up_cycle) - first.enable_cycle} cycles after {first.upper} was enabled")
+        set_traffic(env, rates)
+        await env.cycles(1500)
+        env.stop_traffic()
+        await env.quiesce()
+        for side, messages in ((first, first_messages), (second, second_messages)):
+            missing = [message for message in messages if id(message) not in env.delivered_ids]
+            env.info(f"{len(messages) - len(missing)} of {len(messages)} messages offered by {side.upper} before the link formed delivered")
+            if missing:
+                env.error(f"{side.upper} messages offered before the link formed were lost: {[message.describe() for message in missing]}")
+        for side in env.sides.values():
+            if side.stats["peer_reset"]:
+                env.error(f"{side.upper} gave {side.stats['peer_reset']} stat_peer_reset pulses, none expected")
+        env.credits_conserved()
+    env.check("reset and re-enable")
+
+
 def test_flit_codec():
     """Flit coding against the CRC examples of the interface specification, and a packing round trip."""
     assert fl.Flit().encode() >> fl.CRC_LSB == 0x10D76EAD
@@ -1746,27 +2031,30 @@ TEST_NAMES = [
     "test_replay_limit_low",
     "test_random_soak",
     "test_checker_sensitivity",
+    "test_disabled",
+    "test_epoch_resync",
+    "test_reset_reenable",
 ]
 
+ROOT = DV_DIR.parent
+BUILD_DIR = ROOT / "build" / "link_pair"
 
-def test_link_pair_runner():
-    import xml.etree.ElementTree as ElementTree
 
+@pytest.fixture(scope="module")
+def link_pair_sim():
+    """Build the link pair once for every test of this module."""
     from cocotb_tools import runner as cocotb_runner
 
-    root = DV_DIR.parent
-    build = root / "build" / "link_pair"
-    sources = sorted((root / "rtl" / "common").glob("*.v"))
-    sources += sorted((root / "rtl" / "common" / "sim").glob("*.v"))
-    sources += sorted((root / "rtl" / "link").glob("*.v"))
-    for name in ("mcb_link_tx_sva.sv", "mcb_link_rx_sva.sv", "mcb_fifo_sva.sv", "mcb_skid_sva.sv"):
-        path = root / "dv" / "sva" / name
+    sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "link").glob("*.v"))
+    for name in ("mcb_fifo_sva.sv", "mcb_skid_sva.sv"):
+        path = ROOT / "dv" / "sva" / name
         if path.exists():
             sources.append(path)
-    sources += sorted((root / "dv" / "sva").glob("mcb_link_*_sva.sv"))
-    sources.append(root / "dv" / "tb" / "mcb_link_pair_tb.sv")
-    sources = list(dict.fromkeys(sources))
-    print("link pair sources:", " ".join(str(path.relative_to(root)) for path in sources))
+    sources += sorted((ROOT / "dv" / "sva").glob("mcb_link_*_sva.sv"))
+    sources.append(ROOT / "dv" / "tb" / "mcb_link_pair_tb.sv")
+    print("link pair sources:", " ".join(str(path.relative_to(ROOT)) for path in sources))
 
     for path in (str(Path(__file__).resolve().parent), str(DV_DIR)):
         if path not in sys.path:
@@ -1775,41 +2063,51 @@ def test_link_pair_runner():
     sim = cocotb_runner.get_runner("verilator")
     sim.build(
         sources=sources,
-        includes=[root / "rtl" / "include", root / "rtl" / "common"],
+        includes=[ROOT / "rtl" / "include", ROOT / "rtl" / "common"],
         hdl_toplevel="mcb_link_pair_tb",
-        build_dir=build,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-j", "2"],
+        build_dir=BUILD_DIR,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
         timescale=("1ns", "1ps"),
         always=True,
     )
-    # Run each test in its own simulator so that an assertion stop fails only that test
-    selected = os.environ.get("LINK_PAIR_TESTS")
-    names = selected.split(",") if selected else TEST_NAMES
-    outcome = {}
-    for name in names:
-        results = build / f"results_{name}.xml"
-        if results.exists():
-            results.unlink()
-        print(f"link pair: running {name}")
-        try:
-            sim.test(
-                hdl_toplevel="mcb_link_pair_tb",
-                test_module="test_link_pair",
-                test_dir=build,
-                build_dir=build,
-                testcase=[name],
-                plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-                results_xml=str(results),
-                log_file=build / f"{name}.log",
-            )
-        except (RuntimeError, SystemExit) as failure:
-            print(f"link pair: {name}: simulator reported failure ({failure})")
-        passed = False
-        if results.exists():
-            cases = ElementTree.parse(results).findall(".//testcase")
-            passed = bool(cases) and all(case.find("failure") is None and case.find("error") is None for case in cases)
-        outcome[name] = passed
-        print(f"link pair: {name} {'passed' if passed else 'FAILED'}")
-    failed = [name for name, passed in outcome.items() if not passed]
-    print(f"link pair: {len(outcome) - len(failed)} passed, {len(failed)} failed {failed}")
-    assert not failed, f"link pair tests failed: {failed}"
+    return sim
+
+
+def test_names_complete():
+    """Every cocotb test of the module has its own pytest case."""
+    defined = [name for name in globals() if name.startswith("test_") and name not in PYTEST_ONLY]
+    assert sorted(defined) == sorted(TEST_NAMES), set(defined) ^ set(TEST_NAMES)
+
+
+# Run each test in its own simulator so that an assertion stop fails only that test
+@pytest.mark.parametrize("name", TEST_NAMES)
+def test_link_pair(link_pair_sim, name):
+    import xml.etree.ElementTree as ElementTree
+
+    results = BUILD_DIR / f"results_{name}.xml"
+    log = BUILD_DIR / f"{name}.log"
+    if results.exists():
+        results.unlink()
+    print(f"link pair: running {name}")
+    try:
+        link_pair_sim.test(
+            hdl_toplevel="mcb_link_pair_tb",
+            test_module="test_link_pair",
+            test_dir=BUILD_DIR,
+            build_dir=BUILD_DIR,
+            testcase=[name],
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+            results_xml=str(results),
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit) as failure:
+        print(f"link pair: {name}: simulator reported failure ({failure})")
+    assert results.exists(), f"{name} wrote no results; see {log}"
+    cases = ElementTree.parse(results).findall(".//testcase")
+    assert cases, f"{name} ran no test case; see {log}"
+    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    assert not failed, f"{name} failed; see {log}"
+    print(f"link pair: {name} passed")
+
+
+PYTEST_ONLY = ("test_flit_codec", "test_names_complete", "test_link_pair")
