@@ -51,6 +51,7 @@ test:
 	$(PYTHON) -m pytest -p no:cacheprovider dv/tests
 
 -include dv/protocol/model.mk
+-include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

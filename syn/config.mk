@@ -1,0 +1,50 @@
+# Maunder-CCB ASAP7 flow config
+
+MCB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+MCB_FILELIST ?= $(MCB_ROOT)/rtl/mcb_2s.f
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= mcb_bridge_4s
+export TMPDIR = /tmp
+
+# Sources from the file list, without the simulation models
+MCB_SOURCES := $(filter %.v %.sv,$(shell cat $(MCB_FILELIST)))
+export VERILOG_FILES = $(addprefix $(MCB_ROOT)/,$(filter-out rtl/common/sim/%,$(MCB_SOURCES)))
+export VERILOG_INCLUDE_DIRS = $(MCB_ROOT)/rtl/include $(MCB_ROOT)/rtl/common
+export VERILOG_DEFINES = -DMCB_ASAP7
+export SDC_FILE = $(MCB_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# RAM macros picked by mcb_ram_sp in each design
+MCB_MACROS_ALL = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+                 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+                 fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
+MCB_MACROS_mcb_link_tx = fakeram7_128x64
+MCB_MACROS_mcb_link_rx = fakeram7_64x28
+MCB_MACROS_mcb_fabric_port =
+MCB_MACROS_mcb_csr =
+
+# A design without its own list gets every macro the wrapper can pick.
+# Unused LEFs and LIBs cost nothing, and a missing one stops synthesis.
+ifeq ($(origin MCB_MACROS_$(DESIGN_NAME)),undefined)
+  MCB_MACROS = $(MCB_MACROS_ALL)
+else
+  MCB_MACROS = $(MCB_MACROS_$(DESIGN_NAME))
+endif
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MCB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MCB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,27 @@
+# Maunder-CCB timing constraints
+
+# Clock (ps)
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Port delays
+# The PHY and APB launch and capture on clk outside the block. The maximum of
+# 500 ps leaves the neighbour a fifth of the cycle for its flop and wiring, and
+# the minimum of 50 ps is a short clock-to-output, so hold is checked with margin.
+set io_delay_max 500
+set io_delay_min 50
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_delay_max -clock clk $data_inputs
+set_input_delay -min $io_delay_min -clock clk $data_inputs
+set_output_delay -max $io_delay_max -clock clk [all_outputs]
+set_output_delay -min $io_delay_min -clock clk [all_outputs]
+
+# Port loads
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 1.0 [all_outputs]
+
+# Asynchronous reset
+# rst_n reaches only asynchronous set and clear pins, and in the bridge it is
+# released through mcb_reset_sync, so no path from the port is timed.
+set_false_path -from [get_ports rst_n]

@@ -1,0 +1,75 @@
+# Pre-placement timing at the slow corner
+
+set design $env(STA_DESIGN)
+set summary $env(STA_SUMMARY)
+
+# Load the netlist
+foreach lib $env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $env(STA_NETLIST)
+link_design $design
+read_sdc $env(STA_SDC)
+
+# The reset net is a single unbuffered net until placement, so only data pins
+# are checked here and recovery and removal wait for the placed design.
+set sta_recovery_removal_checks_enabled 0
+
+# Catch unclocked registers, unconstrained ports and loops
+sta::redirect_string_begin
+check_setup -verbose
+set setup_check [sta::redirect_string_end]
+puts -nonewline $setup_check
+set setup_problems [llength [regexp -all -inline -line {^Warning.*} $setup_check]]
+
+# Count cell stages between launch and capture
+proc path_depth {path_end} {
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] == "output"} {
+      incr depth
+    }
+  }
+  if {![get_property [get_property $path_end startpoint] is_port]} {
+    incr depth -1
+  }
+  return $depth
+}
+
+# Sum the cell area
+set area 0.0
+foreach cell [get_cells *] {
+  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+}
+
+# Find the worst path between registers
+set internal [find_timing_paths -path_delay max \
+                -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+set internal_wns [expr {[llength $internal] ? [get_property $internal slack] : "INF"}]
+
+# Write the summary
+puts "sta: writing $summary"
+set out [open $summary w]
+puts $out "design $design"
+puts $out "cells [llength [get_cells *]]"
+puts $out "area [format %.1f $area]"
+puts $out "setup_problems $setup_problems"
+puts $out "macros [llength [get_cells -quiet -filter {ref_name =~ fakeram*} *]]"
+puts $out "setup_wns [worst_slack -max]"
+puts $out "setup_tns [total_negative_slack -max]"
+puts $out "setup_violations [sta::endpoint_violation_count max]"
+puts $out "internal_wns $internal_wns"
+puts $out "hold_wns [worst_slack -min]"
+foreach path_end [find_timing_paths -path_delay max -group_path_count 3 \
+                    -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $out "path [get_property $path_end slack] [path_depth $path_end] $start $end"
+}
+close $out
+
+# Write the detailed paths
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $env(STA_PATHS)
+puts "sta: done"
