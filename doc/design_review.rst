@@ -177,11 +177,12 @@ row, as it is named in ``dv``.
        WriteBack is ignored and the present sockets are snooped.
      - ``test_bridge_2s.py::test_snoop_stale_writeback``, not yet written
    * - D4
-     - 4S. After a line's exclusive holder has written it back, U stays 1.
-       Every later ReadShared of the line takes the exclusive path and
-       invalidates the earlier readers, so the line is never shared again
-       until the local home snoops CA-B.
-     - minor
+     - 4S. A held L in E (U = 1) and its Evict is in flight. Q's ReadShared
+       snoops A, gets no data and is granted S by the local home, but U stays
+       1. A local core then reads L in S without a snoop of CA-B. R's
+       ReadShared takes the U = 1 path, invalidates Q and is granted E, and
+       R writes while the local core keeps its old copy.
+     - critical
      - U is written on every grant to a remote socket, 1 for E or M and 0 for
        S, and is also cleared when the local home downgrades CA-B.
      - ``test_bridge_4s.py::test_sharing_after_writeback``, not yet written
@@ -208,3 +209,78 @@ row, as it is named in ``dv``.
        other 56 and wait at the SNP input when those are full.
      - ``test_bridge_4s.py::test_snoop_table_full``, not yet written, and
        ``make model`` (pipeline model), not yet written
+
+Protocol model findings
+=======================
+
+The two Murphi models (``make model``) were written from the fixed plan and
+run before the tracker, proxy, filter and snoop-engine RTL was started. Each
+counterexample below was a real fault of the plan. The specification carries
+each fix, and ``dv/tests/cases`` holds a directed test description for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Counterexample
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The local home grants CA-B and takes its CompAck, then snoops CA-B
+       again. The CompData to the requester still waits for DAT credits and
+       the grant table is written only when it leaves, so the snoop reaches
+       the requester first and clears its presence. The CompData then
+       installs an uncovered copy.
+     - critical
+     - The grant-table entry is reserved before the home phase and written
+       when the grant is decided, before the CompData leaves.
+     - ``make model``; case ``model_grant_recorded_at_home_grant``, top-level
+       test not yet written
+   * - M2
+     - A requester's CompAck is overtaken by its next request for the same
+       line, and the proxy would record a second grant of the line to the
+       same socket.
+     - major
+     - A request from socket S for line L waits while the grant table holds
+       L for S.
+     - ``make model``; case ``model_request_behind_own_compack``, top-level
+       test not yet written
+   * - M3
+     - A remote WriteBack in its home phase has cleared its sender's
+       presence. A local-home snoop then misses and its SnpResp I reaches the
+       local home before the WriteBack, which serves stale memory.
+     - critical
+     - A local-home snoop waits while a proxy WriteBack for its line is
+       presented and not yet completed by the local home.
+     - ``make model``; case ``model_writeback_home_phase_snoop``, top-level
+       test not yet written
+   * - M4
+     - A line whose local-home snoop is already out is chosen as a victim.
+       The back-invalidation takes the dirty data, the snoop answers I, and
+       the local home reads stale memory before the victim's WriteBack.
+     - critical
+     - The back-invalidation of a line waits while a local-home snoop for it
+       is in the snoop table. The message model checks a different rule
+       that closes the same race (such a line is not eligible as a victim),
+       so the waiting rule itself is not yet model-checked.
+     - ``make model``; case ``model_backinv_skips_snooped_line``, top-level
+       test not yet written
+   * - M5
+     - A local snoop for the victim arrives in the cycle its way is rewritten
+       for the new line, misses, and is answered I while the owner still
+       holds the line.
+     - critical
+     - The back-invalidation hold is checked before the filter-miss answer.
+       The 4-cycle target applies to snoops that no hold delays.
+     - ``make model``; case ``model_backinv_holds_filter_miss``, top-level
+       test not yet written
+   * - M6
+     - The local home's grant finds the grant table full. While the proxy
+       waits for a free entry, the local home snoops, finds no grant entry
+       and snoops the requester before its grant is recorded.
+     - critical
+     - The proxy reserves a grant-table entry before it presents the request.
+     - ``make model``; case ``model_grant_entry_reserved_before_home``,
+       top-level test not yet written

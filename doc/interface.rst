@@ -970,7 +970,11 @@ one of these.
   a ReadUnique or CleanUnique.
 
 Every grant to a remote socket writes U (4S) and is recorded in the grant
-table until Q's CompAck returns. The home's CompData or Comp carries the
+table until Q's CompAck returns. The proxy reserves a grant-table entry
+before it presents a request to the local home or starts a remote phase, and
+writes it in the cycle the grant is decided (the local home's CompData or Comp
+taken, or the remote phase ended), before the CompData or Comp leaves on the
+link. The home's CompData or Comp carries the
 grant-table entry in ``dbid``. The bridge sends its CompAck to the local home
 once the local home has granted and the filter allocation for the line has
 completed, so a proxy entry is held only for the home phase, not for the round
@@ -997,9 +1001,9 @@ home phase. The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
 A WriteBack counts as presented from the first cycle its request is offered on
-``die_req_out``. A local-home snoop that meets a
-WriteBack offered but not yet accepted waits until the transfer, then is
-answered SnpResp I, and the local home uses the WriteBack's data.
+``die_req_out``. A local-home snoop that meets a presented WriteBack waits in
+the snoop table until the local home's Comp for that WriteBack, because its
+answer must not reach the local home ahead of the WriteBack's data.
 
 A WriteBack or Evict from a socket that is no longer present is stale. Its data
 is dropped and it is answered Comp (state I). This happens when a snoop
@@ -1017,10 +1021,11 @@ bring dirty data, the bridge sends a CA-B WriteBack of the victim to the local
 home. Only then does the new request go on, holding its proxy entry throughout.
 A clean victim needs no message to the local home.
 
-A back-invalidation of V is not sent while a local-home snoop for V has
-snoops out to remote sockets. It waits until that snoop has gathered its
-answers, so the snoop's answer to the local home can never overtake the
-victim's WriteBack.
+A back-invalidation of V is not sent while a local-home snoop for V is in the
+snoop table. It waits until that snoop has answered the local home, so the
+snoop's answer can never overtake the victim's WriteBack. A local-home snoop
+for V that arrives after V was chosen as a victim waits for the
+back-invalidation instead.
 
 If no way is eligible, nothing is reserved. The request waits in its proxy
 entry and retries when a transaction in that set ends. So a victim never has an
@@ -1070,7 +1075,9 @@ A snoop from the local home takes one of the 56 snoop-table entries that are
 not reserved, looks up the filter and the proxy, and is handled as follows.
 
 * No socket is present and no hold applies. The bridge answers SnpResp I at
-  once.
+  once. The holds are checked before this answer, so a snoop of a line being
+  back-invalidated waits even though the filter no longer names the line. The
+  4-cycle target applies to snoops that no hold delays.
 * Sockets are present. The bridge sends the snoop (SnpShared for SnpShared,
   SnpUnique for SnpUnique and SnpBackInv) to every present socket, unless a
   hold below applies. It gathers one answer per socket, clears the presence of
@@ -1120,6 +1127,15 @@ every hold ends when RSP and DAT traffic drains.
    * - Remote request for L while a local-home snoop for L is in the snoop
        table
      - The request waits in its proxy entry until the snoop completes.
+   * - Remote request from socket S for L while the grant table holds L for S
+       (S's CompAck overtaken by its next request for L)
+     - The request waits in its entry until that CompAck retires the grant.
+   * - Local-home snoop while a proxy WriteBack for L has been presented to
+       the local home and is not yet completed
+     - The snoop waits in the snoop table until the local home's Comp for the
+       WriteBack, then is handled as usual (the sender is no longer present).
+       The wait ends because the local home accepts CA-B's WriteBack while it
+       waits for CA-B's snoop answers.
    * - Remote request for L while another proxy transaction on L is active
      - The request waits in its own entry. The order among waiting entries of
        one line is free.
