@@ -1,0 +1,201 @@
+// Outbound tracker checker
+
+// Properties are disabled during the asynchronous reset on purpose
+/* verilator lint_off SYNCASYNCNET */
+module mcb_out_tracker_sva #(
+    parameter integer NUM_LINKS = 1,
+    parameter integer ENTRIES   = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Handshakes
+    input logic         trk_req_valid,
+    input logic         trk_req_ready,
+    input logic         ltx_req_valid,
+    input logic         ltx_req_ready,
+    input logic [641:0] ltx_req_payload,
+    input logic         ltx_rsp_valid,
+    input logic         ltx_rsp_ready,
+    input logic [129:0] ltx_rsp_payload,
+    input logic         ltx_dat_valid,
+    input logic         ltx_dat_ready,
+    input logic [641:0] ltx_dat_payload,
+    input logic         trk_rsp_out_valid,
+    input logic         trk_rsp_out_ready,
+    input logic [ 24:0] trk_rsp_out_payload,
+    input logic         trk_dat_out_valid,
+    input logic         trk_dat_out_ready,
+    input logic [537:0] trk_dat_out_payload,
+    input logic         trk_snp_out_valid,
+    input logic         trk_snp_out_ready,
+    input logic [ 59:0] trk_snp_out_payload,
+
+    // Entry table
+    input logic [        ENTRIES-1:0] ent_valid,
+    input logic [     ENTRIES*42-1:0] ent_line,
+    input logic [        ENTRIES-1:0] ent_data,
+    input logic [        ENTRIES-1:0] ent_ack,
+    input logic [        ENTRIES-1:0] ent_wd,
+    input logic [        ENTRIES-1:0] ent_wb,
+    input logic                       free_valid,
+    input logic [$clog2(ENTRIES)-1:0] free_idx,
+    input logic                       alloc_fire,
+    input logic                       wd_fire,
+    input logic                       wbq_in_ready,
+    input logic                       ram_ce,
+    input logic                       ram_we,
+    input logic                       wb_rd_grant,
+    input logic                       lb_rd_grant,
+
+    // Remote-snoop table
+    input logic                 lrx_snp_valid,
+    input logic                 lrx_snp_ready,
+    input logic [NUM_LINKS-1:0] snp_credit_free
+);
+
+  // Look for two live entries of one line
+  function automatic logic line_twice(input logic [ENTRIES-1:0] valid,
+                                      input logic [ENTRIES*42-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (valid[i] && valid[j] && (line[i*42+:42] == line[j*42+:42])) found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Hold link and die outputs until taken
+  a_ltx_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ltx_req_valid && !ltx_req_ready |=> ltx_req_valid && $stable(
+      ltx_req_payload
+  ));
+  a_ltx_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ltx_rsp_valid && !ltx_rsp_ready |=> ltx_rsp_valid && $stable(
+      ltx_rsp_payload
+  ));
+  a_ltx_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ltx_dat_valid && !ltx_dat_ready |=> ltx_dat_valid && $stable(
+      ltx_dat_payload
+  ));
+  a_rsp_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rsp_out_valid && !trk_rsp_out_ready |=> trk_rsp_out_valid && $stable(
+      trk_rsp_out_payload
+  ));
+  a_dat_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_dat_out_valid && !trk_dat_out_ready |=> trk_dat_out_valid && $stable(
+      trk_dat_out_payload
+  ));
+  a_snp_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_snp_out_valid && !trk_snp_out_ready |=> trk_snp_out_valid && $stable(
+      trk_snp_out_payload
+  ));
+
+  // Stay quiet in reset
+  a_out_valid_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !ltx_req_valid && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
+      !trk_dat_out_valid && !trk_snp_out_valid && (snp_credit_free == '0));
+
+  // Keep one live entry per line
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
+
+  // Allocate only a free entry
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire |-> free_valid && !ent_valid[free_idx]);
+  a_free_pick_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !ent_valid[free_idx]);
+  a_req_taken_only_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid && trk_req_ready |-> alloc_fire);
+
+  // Keep entry flags consistent
+  a_ack_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_ack & ~ent_data) == '0);
+  a_wd_only_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_wd & ~ent_wb) == '0);
+
+  // Never lose a queued WriteBack
+  a_wb_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wd_fire |-> wbq_in_ready);
+
+  // Share the line buffer port one access at a time
+  a_ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {wd_fire, wb_rd_grant, lb_rd_grant}
+  ));
+  a_ram_write_is_wd :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ram_ce && wd_fire);
+
+  // Always take a remote snoop with a valid opcode, as credits promise
+  a_snoop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) lrx_snp_valid |-> lrx_snp_ready);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind mcb_out_tracker mcb_out_tracker_sva #(
+    .NUM_LINKS(NUM_LINKS),
+    .ENTRIES  (ENTRIES)
+) u_mcb_out_tracker_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_req_valid(trk_req_valid),
+    .trk_req_ready(trk_req_ready),
+    .ltx_req_valid(ltx_req_valid),
+    .ltx_req_ready(ltx_req_ready),
+    .ltx_req_payload({ltx_req_link, ltx_req_data, ltx_req_hdr}),
+    .ltx_rsp_valid(ltx_rsp_valid),
+    .ltx_rsp_ready(ltx_rsp_ready),
+    .ltx_rsp_payload({ltx_rsp_link, ltx_rsp_hdr}),
+    .ltx_dat_valid(ltx_dat_valid),
+    .ltx_dat_ready(ltx_dat_ready),
+    .ltx_dat_payload({ltx_dat_link, ltx_dat_data, ltx_dat_hdr}),
+    .trk_rsp_out_valid(trk_rsp_out_valid),
+    .trk_rsp_out_ready(trk_rsp_out_ready),
+    .trk_rsp_out_payload({
+      trk_rsp_out_opcode, trk_rsp_out_txnid, trk_rsp_out_dbid, trk_rsp_out_state, trk_rsp_out_err
+    }),
+    .trk_dat_out_valid(trk_dat_out_valid),
+    .trk_dat_out_ready(trk_dat_out_ready),
+    .trk_dat_out_payload({
+      trk_dat_out_opcode,
+      trk_dat_out_txnid,
+      trk_dat_out_dbid,
+      trk_dat_out_state,
+      trk_dat_out_dirty,
+      trk_dat_out_err,
+      trk_dat_out_data
+    }),
+    .trk_snp_out_valid(trk_snp_out_valid),
+    .trk_snp_out_ready(trk_snp_out_ready),
+    .trk_snp_out_payload({trk_snp_out_opcode, trk_snp_out_addr, trk_snp_out_txnid}),
+    .ent_valid(ent_valid_q),
+    .ent_line(ent_line_q),
+    .ent_data(ent_data_q),
+    .ent_ack(ent_ack_q),
+    .ent_wd(ent_wd_q),
+    .ent_wb(ent_wb),
+    .free_valid(free_valid),
+    .free_idx(free_idx),
+    .alloc_fire(alloc_fire),
+    .wd_fire(wd_fire),
+    .wbq_in_ready(wbq_in_ready),
+    .ram_ce(u_line_ram.ce),
+    .ram_we(u_line_ram.we),
+    .wb_rd_grant(wb_rd_grant),
+    .lb_rd_grant(lb_rd_grant),
+    .lrx_snp_valid(lrx_snp_valid),
+    .lrx_snp_ready(lrx_snp_ready),
+    .snp_credit_free(snp_credit_free)
+);

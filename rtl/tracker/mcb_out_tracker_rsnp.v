@@ -1,0 +1,757 @@
+// Tracker remote-snoop table
+
+module mcb_out_tracker_rsnp #(
+    parameter integer NUM_LINKS    = 1,
+    parameter integer ENTRIES      = 128,
+    parameter integer RSNP_ENTRIES = 64,
+    parameter integer RETIRES      = 3
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [1:0] cfg_socket_id,
+
+    // Snoops from the links
+    input  wire         lrx_snp_valid,
+    output wire         lrx_snp_ready,
+    input  wire [127:0] lrx_snp_hdr,
+    input  wire [  1:0] lrx_snp_link,
+
+    // Tracker entries
+    input wire [                ENTRIES-1:0] ent_valid,
+    input wire [             ENTRIES*42-1:0] ent_line,
+    input wire [                ENTRIES-1:0] ent_wb,
+    input wire [                ENTRIES-1:0] ent_evict,
+    input wire [                ENTRIES-1:0] ent_wd,
+    input wire [                ENTRIES-1:0] ent_partial,
+    input wire                               wd_event_valid,
+    input wire [        $clog2(ENTRIES)-1:0] wd_event_idx,
+    input wire [                RETIRES-1:0] retire_valid,
+    input wire [RETIRES*$clog2(ENTRIES)-1:0] retire_idx,
+
+    // Remote snoops to the die
+    output reg         trk_snp_out_valid,
+    input  wire        trk_snp_out_ready,
+    output reg  [ 1:0] trk_snp_out_opcode,
+    output reg  [47:0] trk_snp_out_addr,
+    output reg  [ 9:0] trk_snp_out_txnid,
+
+    // Die answers
+    input  wire       ans_rsp_valid,
+    output wire       ans_rsp_ready,
+    input  wire [9:0] ans_rsp_txnid,
+    input  wire [1:0] ans_rsp_state,
+
+    input  wire         ans_dat_valid,
+    output wire         ans_dat_ready,
+    input  wire [  9:0] ans_dat_txnid,
+    input  wire [  1:0] ans_dat_state,
+    input  wire         ans_dat_dirty,
+    input  wire [511:0] ans_dat_data,
+
+    // Line buffer reads
+    output wire                       lb_rd_req,
+    output wire [$clog2(ENTRIES)-1:0] lb_rd_idx,
+    input  wire                       lb_rd_grant,
+    input  wire [              511:0] lb_rd_data,
+
+    // Answers to the links
+    output wire         rsp_valid,
+    input  wire         rsp_ready,
+    output wire [127:0] rsp_hdr,
+    output wire [  1:0] rsp_link,
+
+    output wire         dat_valid,
+    input  wire         dat_ready,
+    output wire [127:0] dat_hdr,
+    output wire [511:0] dat_data,
+    output wire [  1:0] dat_link,
+
+    output reg [NUM_LINKS-1:0] snp_credit_free,
+
+    // Protocol errors
+    output reg        err_valid,
+    output reg [47:0] err_addr,
+    output reg [ 9:0] err_id,
+    output reg [ 1:0] err_link
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LINE_W = MCB_LINE_ADDR_W;
+  localparam integer DATA_W = MCB_LINE_W;
+  localparam integer HDR_W = MCB_SLOT_W;
+  localparam integer EW = $clog2(ENTRIES);
+  localparam integer RW = $clog2(RSNP_ENTRIES);
+  localparam integer TOTAL = NUM_LINKS * RSNP_ENTRIES;
+  localparam integer FW = $clog2(TOTAL);
+  localparam [10:0] TOTAL_ID = TOTAL[10:0];
+  localparam integer PEND_W = RW + 1;
+  localparam integer RSP_W = HDR_W + 2;
+  localparam integer DAT_W = HDR_W + DATA_W + 2;
+
+  // Entry states
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_LOOKUP = 3'd1;
+  localparam [2:0] ST_WAIT_RETIRE = 3'd2;
+  localparam [2:0] ST_WAIT_WD = 3'd3;
+  localparam [2:0] ST_DIE = 3'd4;
+  localparam [2:0] ST_SENT = 3'd5;
+  localparam [2:0] ST_ANS_I = 3'd6;
+  localparam [2:0] ST_ANS_LB = 3'd7;
+
+  // Header fields
+  function automatic [HDR_W-1:0] make_hdr;
+    input [4:0] opcode;
+    input [1:0] state;
+    input dirty;
+    input fwd;
+    input [1:0] src;
+    input [9:0] txnid;
+    begin
+      make_hdr = {HDR_W{1'b0}};
+      make_hdr[MCB_HDR_OP_LSB+:5] = opcode;
+      make_hdr[MCB_HDR_STATE_LSB+:2] = state;
+      make_hdr[MCB_HDR_DIRTY_BIT] = dirty;
+      make_hdr[MCB_HDR_FWD_BIT] = fwd;
+      make_hdr[MCB_HDR_SRC_LSB+:2] = src;
+      make_hdr[MCB_HDR_TXNID_LSB+:10] = txnid;
+    end
+  endfunction
+
+  // Link facing a socket
+  function automatic [1:0] socket_link;
+    input [1:0] socket;
+    input [1:0] own;
+    begin
+      socket_link = (socket < own) ? socket : socket - 2'd1;
+    end
+  endfunction
+
+  // Granted state of forwarded data
+  function automatic [1:0] fwd_state;
+    input [1:0] die_op;
+    input dirty;
+    begin
+      if (die_op == MCB_DSNP_SNP_SHARED) begin
+        fwd_state = MCB_STATE_S;
+      end else begin
+        fwd_state = dirty ? MCB_STATE_M : MCB_STATE_E;
+      end
+    end
+  endfunction
+
+  // Table index of a link's entry, and the link of a table index
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the bits of the configured link count are used
+  function automatic [FW-1:0] flat_of;
+    input [1:0] link;
+    input [RW-1:0] idx;
+    reg [RW+1:0] wide;
+    begin
+      wide = {link, idx};
+      flat_of = wide[FW-1:0];
+    end
+  endfunction
+
+  function automatic [1:0] link_of;
+    input [FW-1:0] flat;
+    reg [RW+1:0] wide;
+    begin
+      wide = {{(RW + 2 - FW) {1'b0}}, flat} >> RW;
+      link_of = wide[1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Table
+  reg [TOTAL*3-1:0] rs_state_q;
+  reg [TOTAL*3-1:0] rs_state_next;
+  reg [ LINE_W-1:0] rs_line_q      [0:TOTAL-1];
+  reg [        1:0] rs_op_q        [0:TOTAL-1];
+  reg [        9:0] rs_txnid_q     [0:TOTAL-1];
+  reg               rs_fwd_q       [0:TOTAL-1];
+  reg [        1:0] rs_fwd_socket_q[0:TOTAL-1];
+  reg [        9:0] rs_fwd_dbid_q  [0:TOTAL-1];
+  reg [     EW-1:0] rs_wait_q      [0:TOTAL-1];
+
+  reg [  TOTAL-1:0] rs_free;
+  reg [  TOTAL-1:0] rs_die;
+  reg [  TOTAL-1:0] rs_ans_i;
+  reg [  TOTAL-1:0] rs_ans_lb;
+
+  always @* begin : state_flags
+    integer t;
+    for (t = 0; t < TOTAL; t = t + 1) begin
+      rs_free[t]   = (rs_state_q[t*3+:3] == ST_FREE);
+      rs_die[t]    = (rs_state_q[t*3+:3] == ST_DIE);
+      rs_ans_i[t]  = (rs_state_q[t*3+:3] == ST_ANS_I);
+      rs_ans_lb[t] = (rs_state_q[t*3+:3] == ST_ANS_LB);
+    end
+  end
+
+  // Intake
+  wire [4:0] in_opcode = lrx_snp_hdr[MCB_HDR_OP_LSB+:5];
+  wire [LINE_W-1:0] in_line = lrx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:LINE_W];
+  wire in_link_ok = ({30'd0, lrx_snp_link} < NUM_LINKS);
+  wire              in_op_ok = (in_opcode == MCB_LOP_SNP_SHARED) ||
+      (in_opcode == MCB_LOP_SNP_UNIQUE) || (in_opcode == MCB_LOP_SNP_BACK_INV);
+  wire in_ok = in_op_ok && in_link_ok;
+  wire [       1:0] in_die_op = (in_opcode == MCB_LOP_SNP_SHARED) ? MCB_DSNP_SNP_SHARED :
+      (in_opcode == MCB_LOP_SNP_UNIQUE) ? MCB_DSNP_SNP_UNIQUE : MCB_DSNP_SNP_BACK_INV;
+
+  wire [NUM_LINKS-1:0] free_valid;
+  wire [NUM_LINKS*RW-1:0] free_idx;
+  reg in_free_valid;
+  reg [RW-1:0] in_free_idx;
+
+  always @* begin : free_select
+    integer l;
+    in_free_valid = 1'b0;
+    in_free_idx   = {RW{1'b0}};
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      if (lrx_snp_link == l[1:0]) begin
+        in_free_valid = free_valid[l];
+        in_free_idx   = free_idx[l*RW+:RW];
+      end
+    end
+  end
+
+  assign lrx_snp_ready = !in_ok || in_free_valid;
+  wire          alloc_fire = lrx_snp_valid && in_ok && in_free_valid;
+  wire          in_bad = lrx_snp_valid && !in_ok;
+  wire [FW-1:0] alloc_flat = flat_of(lrx_snp_link, in_free_idx);
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < NUM_LINKS; gl = gl + 1) begin : g_free
+      mcb_out_tracker_pick #(
+          .N    (RSNP_ENTRIES),
+          .IDX_W(RW)
+      ) u_free_pick (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .req       (rs_free[gl*RSNP_ENTRIES+:RSNP_ENTRIES]),
+          .take      (alloc_fire && (lrx_snp_link == gl)),
+          .pick_valid(free_valid[gl]),
+          .pick_idx  (free_idx[gl*RW+:RW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (alloc_fire) begin
+      rs_line_q[alloc_flat]       <= in_line;
+      rs_op_q[alloc_flat]         <= in_die_op;
+      rs_txnid_q[alloc_flat]      <= lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10];
+      rs_fwd_q[alloc_flat]        <= lrx_snp_hdr[MCB_HDR_FWD_BIT];
+      rs_fwd_socket_q[alloc_flat] <= lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2];
+      rs_fwd_dbid_q[alloc_flat]   <= lrx_snp_hdr[MCB_HDR_DBID_LSB+:10];
+    end
+  end
+
+  // Stage 1, tracker CAM
+  reg               s1_valid_q;
+  reg [     FW-1:0] s1_flat_q;
+  reg [ LINE_W-1:0] s1_line_q;
+  reg [ENTRIES-1:0] s1_hit;
+
+  always @* begin : cam
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      s1_hit[e] = ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == s1_line_q);
+    end
+  end
+
+  // Stage 2, decide from the live entry
+  reg               s2_valid_q;
+  reg [     FW-1:0] s2_flat_q;
+  reg [ENTRIES-1:0] s2_hit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= alloc_fire;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_flat_q <= alloc_flat;
+    s1_line_q <= in_line;
+    s2_flat_q <= s1_flat_q;
+    s2_hit_q  <= s1_hit;
+  end
+
+  wire [ENTRIES-1:0] s2_live = s2_hit_q & ent_valid;
+  wire               s2_any = |s2_live;
+  wire               s2_wb = |(s2_live & ent_wb);
+  wire               s2_wd = |(s2_live & ent_wd);
+  wire               s2_evict = |(s2_live & ent_evict);
+  wire               s2_partial = |(s2_live & ent_partial);
+  reg  [     EW-1:0] s2_idx;
+  reg                s2_retire_now;
+
+  always @* begin : s2_encode
+    integer e;
+    integer p;
+    s2_idx = {EW{1'b0}};
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      s2_idx = s2_idx | (s2_live[e] ? e[EW-1:0] : {EW{1'b0}});
+    end
+    s2_retire_now = 1'b0;
+    for (p = 0; p < RETIRES; p = p + 1) begin
+      s2_retire_now = s2_retire_now || (retire_valid[p] && (retire_idx[p*EW+:EW] == s2_idx));
+    end
+  end
+
+  wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
+  reg  [2:0] s2_state;
+
+  always @* begin
+    if (!s2_any) begin
+      s2_state = ST_DIE;
+    end else if (s2_wb) begin
+      s2_state = (s2_wd || s2_wd_now) ? ST_ANS_LB : ST_WAIT_WD;
+    end else if (s2_evict) begin
+      s2_state = ST_ANS_I;
+    end else if (s2_partial) begin
+      s2_state = s2_retire_now ? ST_DIE : ST_WAIT_RETIRE;
+    end else begin
+      s2_state = ST_DIE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      rs_wait_q[s2_flat_q] <= s2_idx;
+    end
+  end
+
+  // Pickers for each kind of work
+  wire          die_pick_valid;
+  wire [FW-1:0] die_pick_idx;
+  wire          ans_i_pick_valid;
+  wire [FW-1:0] ans_i_pick_idx;
+  wire          lb_pick_valid;
+  wire [FW-1:0] lb_pick_idx;
+  wire          die_load;
+  wire          ans_i_push;
+
+  mcb_out_tracker_pick #(
+      .N    (TOTAL),
+      .IDX_W(FW)
+  ) u_die_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (rs_die),
+      .take      (die_load),
+      .pick_valid(die_pick_valid),
+      .pick_idx  (die_pick_idx)
+  );
+
+  mcb_out_tracker_pick #(
+      .N    (TOTAL),
+      .IDX_W(FW)
+  ) u_ans_i_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (rs_ans_i),
+      .take      (ans_i_push),
+      .pick_valid(ans_i_pick_valid),
+      .pick_idx  (ans_i_pick_idx)
+  );
+
+  mcb_out_tracker_pick #(
+      .N    (TOTAL),
+      .IDX_W(FW)
+  ) u_lb_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (rs_ans_lb),
+      .take      (lb_rd_grant),
+      .pick_valid(lb_pick_valid),
+      .pick_idx  (lb_pick_idx)
+  );
+
+  // Send snoops to the die
+  assign die_load = die_pick_valid && (!trk_snp_out_valid || trk_snp_out_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_snp_out_valid <= 1'b0;
+    end else if (die_load) begin
+      trk_snp_out_valid <= 1'b1;
+    end else if (trk_snp_out_ready) begin
+      trk_snp_out_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (die_load) begin
+      trk_snp_out_opcode <= rs_op_q[die_pick_idx];
+      trk_snp_out_addr   <= {rs_line_q[die_pick_idx], {MCB_LINE_OFFSET_W{1'b0}}};
+      trk_snp_out_txnid  <= {{(10 - FW) {1'b0}}, die_pick_idx};
+    end
+  end
+
+  // Die SnpResp
+  wire [FW-1:0] rsp_flat = ans_rsp_txnid[FW-1:0];
+  wire rsp_ok = ({1'b0, ans_rsp_txnid} < TOTAL_ID) && (rs_state_q[rsp_flat*3+:3] == ST_SENT);
+  wire resp_q_ready;
+  wire rsp_push = ans_rsp_valid && rsp_ok && resp_q_ready;
+  wire rsp_bad = ans_rsp_valid && !(rsp_ok);
+  assign ans_rsp_ready = !(rsp_ok) || resp_q_ready;
+
+  // SnpResp I for an Evict in flight
+  assign ans_i_push = ans_i_pick_valid && resp_q_ready && !rsp_push;
+
+  wire [FW-1:0] resp_flat = rsp_push ? rsp_flat : ans_i_pick_idx;
+  wire [HDR_W-1:0] resp_hdr = make_hdr(
+      MCB_LOP_SNP_RESP,
+      rsp_push ? ans_rsp_state : MCB_STATE_I,
+      1'b0,
+      1'b0,
+      cfg_socket_id,
+      rs_txnid_q[resp_flat]
+  );
+
+  wire resp_q_valid;
+  wire resp_q_pop;
+  wire [RSP_W-1:0] resp_q_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The level is watched by the bound checker only
+  wire [2:0] resp_q_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mcb_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(4)
+  ) u_resp_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_push || ans_i_push),
+      .in_ready (resp_q_ready),
+      .in_data  ({link_of(resp_flat), resp_hdr}),
+      .out_valid(resp_q_valid),
+      .out_ready(resp_q_pop),
+      .out_data (resp_q_data),
+      .count    (resp_q_count)
+  );
+
+  // Die SnpRespData, relayed or forwarded
+  wire [FW-1:0] dat_flat = ans_dat_txnid[FW-1:0];
+  wire dat_ok = ({1'b0, ans_dat_txnid} < TOTAL_ID) && (rs_state_q[dat_flat*3+:3] == ST_SENT);
+  reg die_dat_valid_q;
+  reg die_cmp_valid_q;
+  reg [HDR_W-1:0] die_dat_hdr_q;
+  reg [DATA_W-1:0] die_dat_data_q;
+  reg [1:0] die_dat_link_q;
+  reg [HDR_W-1:0] die_cmp_hdr_q;
+  reg [1:0] die_cmp_link_q;
+  wire die_dat_pop;
+  wire die_cmp_pop;
+  wire die_free = !die_dat_valid_q && !die_cmp_valid_q;
+  wire dat_take = ans_dat_valid && dat_ok && die_free;
+  wire dat_bad = ans_dat_valid && !dat_ok;
+  assign ans_dat_ready = !dat_ok || die_free;
+
+  wire dat_fwd = rs_fwd_q[dat_flat];
+  reg [HDR_W-1:0] dat_fwd_hdr;
+
+  always @* begin
+    dat_fwd_hdr = make_hdr(
+      MCB_LOP_COMP_DATA,
+      fwd_state(
+        rs_op_q[dat_flat], ans_dat_dirty
+      ),
+      1'b0,
+      1'b1,
+      cfg_socket_id,
+      rs_fwd_dbid_q[dat_flat]
+    );
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_dat_valid_q <= 1'b0;
+      die_cmp_valid_q <= 1'b0;
+    end else if (dat_take) begin
+      die_dat_valid_q <= 1'b1;
+      die_cmp_valid_q <= dat_fwd;
+    end else begin
+      if (die_dat_pop) begin
+        die_dat_valid_q <= 1'b0;
+      end
+      if (die_cmp_pop) begin
+        die_cmp_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_take) begin
+      die_dat_data_q <= ans_dat_data;
+      die_cmp_link_q <= link_of(dat_flat);
+      die_cmp_hdr_q <= make_hdr(
+          MCB_LOP_SNP_RESP, ans_dat_state, ans_dat_dirty, 1'b1, cfg_socket_id, rs_txnid_q[dat_flat]
+      );
+      if (dat_fwd) begin
+        die_dat_hdr_q  <= dat_fwd_hdr;
+        die_dat_link_q <= socket_link(rs_fwd_socket_q[dat_flat], cfg_socket_id);
+      end else begin
+        die_dat_hdr_q <= make_hdr(
+            MCB_LOP_SNP_RESP_DATA,
+            ans_dat_state,
+            ans_dat_dirty,
+            1'b0,
+            cfg_socket_id,
+            rs_txnid_q[dat_flat]
+        );
+        die_dat_link_q <= link_of(dat_flat);
+      end
+    end
+  end
+
+  // Line buffer answers, read then sent
+  reg lb_pend_q;
+  reg [FW-1:0] lb_pend_flat_q;
+  reg lb_dat_valid_q;
+  reg lb_cmp_valid_q;
+  reg [HDR_W-1:0] lb_dat_hdr_q;
+  reg [DATA_W-1:0] lb_dat_data_q;
+  reg [1:0] lb_dat_link_q;
+  reg [HDR_W-1:0] lb_cmp_hdr_q;
+  reg [1:0] lb_cmp_link_q;
+  wire lb_dat_pop;
+  wire lb_cmp_pop;
+
+  assign lb_rd_req = lb_pick_valid && !lb_pend_q && !lb_dat_valid_q && !lb_cmp_valid_q;
+  assign lb_rd_idx = rs_wait_q[lb_pick_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_pend_q <= 1'b0;
+      lb_dat_valid_q <= 1'b0;
+      lb_cmp_valid_q <= 1'b0;
+    end else begin
+      lb_pend_q <= lb_rd_grant;
+      if (lb_pend_q) begin
+        lb_dat_valid_q <= 1'b1;
+        lb_cmp_valid_q <= rs_fwd_q[lb_pend_flat_q];
+      end else begin
+        if (lb_dat_pop) begin
+          lb_dat_valid_q <= 1'b0;
+        end
+        if (lb_cmp_pop) begin
+          lb_cmp_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The entry frees at the read, and a new snoop cannot refill it before the fields are used here.
+  always @(posedge clk) begin
+    if (lb_rd_grant) begin
+      lb_pend_flat_q <= lb_pick_idx;
+    end
+    if (lb_pend_q) begin
+      lb_dat_data_q <= lb_rd_data;
+      lb_cmp_link_q <= link_of(lb_pend_flat_q);
+      lb_cmp_hdr_q <= make_hdr(
+          MCB_LOP_SNP_RESP, MCB_STATE_I, 1'b1, 1'b1, cfg_socket_id, rs_txnid_q[lb_pend_flat_q]
+      );
+      if (rs_fwd_q[lb_pend_flat_q]) begin
+        lb_dat_hdr_q <= make_hdr(
+            MCB_LOP_COMP_DATA,
+            fwd_state(
+                rs_op_q[lb_pend_flat_q], 1'b1
+            ),
+            1'b0,
+            1'b1,
+            cfg_socket_id,
+            rs_fwd_dbid_q[lb_pend_flat_q]
+        );
+        lb_dat_link_q <= socket_link(rs_fwd_socket_q[lb_pend_flat_q], cfg_socket_id);
+      end else begin
+        lb_dat_hdr_q <= make_hdr(
+            MCB_LOP_SNP_RESP_DATA,
+            MCB_STATE_I,
+            1'b1,
+            1'b0,
+            cfg_socket_id,
+            rs_txnid_q[lb_pend_flat_q]
+        );
+        lb_dat_link_q <= link_of(lb_pend_flat_q);
+      end
+    end
+  end
+
+  // Next state of every entry
+  always @* begin : next_state
+    integer t;
+    integer p;
+    reg retired;
+    for (t = 0; t < TOTAL; t = t + 1) begin
+      rs_state_next[t*3+:3] = rs_state_q[t*3+:3];
+      retired = 1'b0;
+      for (p = 0; p < RETIRES; p = p + 1) begin
+        retired = retired || (retire_valid[p] && (retire_idx[p*EW+:EW] == rs_wait_q[t]));
+      end
+      case (rs_state_q[t*3+:3])
+        ST_FREE: begin
+          if (alloc_fire && (alloc_flat == t[FW-1:0])) begin
+            rs_state_next[t*3+:3] = ST_LOOKUP;
+          end
+        end
+        ST_LOOKUP: begin
+          if (s2_valid_q && (s2_flat_q == t[FW-1:0])) begin
+            rs_state_next[t*3+:3] = s2_state;
+          end
+        end
+        ST_WAIT_RETIRE: begin
+          if (retired) begin
+            rs_state_next[t*3+:3] = ST_DIE;
+          end
+        end
+        ST_WAIT_WD: begin
+          if (wd_event_valid && (wd_event_idx == rs_wait_q[t])) begin
+            rs_state_next[t*3+:3] = ST_ANS_LB;
+          end
+        end
+        ST_DIE: begin
+          if (die_load && (die_pick_idx == t[FW-1:0])) begin
+            rs_state_next[t*3+:3] = ST_SENT;
+          end
+        end
+        ST_SENT: begin
+          if ((rsp_push && (rsp_flat == t[FW-1:0])) || (dat_take && (dat_flat == t[FW-1:0]))) begin
+            rs_state_next[t*3+:3] = ST_FREE;
+          end
+        end
+        ST_ANS_I: begin
+          if (ans_i_push && (ans_i_pick_idx == t[FW-1:0])) begin
+            rs_state_next[t*3+:3] = ST_FREE;
+          end
+        end
+        default: begin
+          if (lb_rd_grant && (lb_pick_idx == t[FW-1:0])) begin
+            rs_state_next[t*3+:3] = ST_FREE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_state_q <= {(TOTAL * 3) {1'b0}};
+    end else begin
+      rs_state_q <= rs_state_next;
+    end
+  end
+
+  // Return one SNP credit per freed entry, at most one a cycle per link
+  reg [PEND_W-1:0] credit_pend_q[0:NUM_LINKS-1];
+  reg [PEND_W-1:0] credit_total [0:NUM_LINKS-1];
+
+  always @* begin : credit_sum
+    integer l;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      credit_total[l] = credit_pend_q[l];
+      if (rsp_push && (link_of(rsp_flat) == l[1:0])) begin
+        credit_total[l] = credit_total[l] + 1'b1;
+      end
+      if (dat_take && (link_of(dat_flat) == l[1:0])) begin
+        credit_total[l] = credit_total[l] + 1'b1;
+      end
+      if (ans_i_push && (link_of(ans_i_pick_idx) == l[1:0])) begin
+        credit_total[l] = credit_total[l] + 1'b1;
+      end
+      if (lb_rd_grant && (link_of(lb_pick_idx) == l[1:0])) begin
+        credit_total[l] = credit_total[l] + 1'b1;
+      end
+      if (in_bad && (lrx_snp_link == l[1:0])) begin
+        credit_total[l] = credit_total[l] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : credits
+    integer l;
+    if (!rst_n) begin
+      snp_credit_free <= {NUM_LINKS{1'b0}};
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        credit_pend_q[l] <= {PEND_W{1'b0}};
+      end
+    end else begin
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        snp_credit_free[l] <= (credit_total[l] != {PEND_W{1'b0}});
+        credit_pend_q[l] <= (credit_total[l] != {PEND_W{1'b0}}) ? credit_total[l] - 1'b1 :
+            credit_total[l];
+      end
+    end
+  end
+
+  // Merge answers
+  mcb_out_tracker_merge #(
+      .N(3),
+      .W(RSP_W)
+  ) u_rsp_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid({lb_cmp_valid_q, die_cmp_valid_q, resp_q_valid}),
+      .in_ready({lb_cmp_pop, die_cmp_pop, resp_q_pop}),
+      .in_data({lb_cmp_link_q, lb_cmp_hdr_q, die_cmp_link_q, die_cmp_hdr_q, resp_q_data}),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data({rsp_link, rsp_hdr})
+  );
+
+  mcb_out_tracker_merge #(
+      .N(2),
+      .W(DAT_W)
+  ) u_dat_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid({lb_dat_valid_q, die_dat_valid_q}),
+      .in_ready({lb_dat_pop, die_dat_pop}),
+      .in_data({
+        lb_dat_link_q, lb_dat_data_q, lb_dat_hdr_q, die_dat_link_q, die_dat_data_q, die_dat_hdr_q
+      }),
+      .out_valid(dat_valid),
+      .out_ready(dat_ready),
+      .out_data({dat_link, dat_data, dat_hdr})
+  );
+
+  // Report unexpected snoops and answers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_addr  <= 48'd0;
+      err_id    <= 10'd0;
+      err_link  <= 2'd0;
+    end else begin
+      err_valid <= in_bad || rsp_bad || dat_bad;
+      if (in_bad) begin
+        err_addr <= {in_line, {MCB_LINE_OFFSET_W{1'b0}}};
+        err_id   <= lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10];
+        err_link <= lrx_snp_link;
+      end else if (rsp_bad) begin
+        err_addr <= 48'd0;
+        err_id   <= ans_rsp_txnid;
+        err_link <= 2'd0;
+      end else if (dat_bad) begin
+        err_addr <= 48'd0;
+        err_id   <= ans_dat_txnid;
+        err_link <= 2'd0;
+      end
+    end
+  end
+
+endmodule
