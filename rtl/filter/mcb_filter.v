@@ -1,0 +1,498 @@
+// Remote-sharer filter
+
+module mcb_filter #(
+    parameter integer SETS = 4096,
+    parameter integer WAYS = 16,
+    parameter integer PRESENCE_W = 1
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  flt_req_valid,
+    output wire                  flt_req_ready,
+    input  wire [           1:0] flt_req_op,
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          47:0] flt_req_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [           7:0] flt_req_tag,
+    input  wire [PRESENCE_W-1:0] flt_req_set_mask,
+    input  wire [PRESENCE_W-1:0] flt_req_clear_mask,
+    input  wire                  flt_req_u_write,
+    input  wire                  flt_req_u_value,
+    output reg                   flt_rsp_valid,
+    output reg  [           7:0] flt_rsp_tag,
+    output reg  [           1:0] flt_rsp_status,
+    output reg  [PRESENCE_W-1:0] flt_rsp_presence,
+    output reg                   flt_rsp_u,
+    output reg  [          47:0] flt_rsp_victim_addr,
+    output reg  [PRESENCE_W-1:0] flt_rsp_victim_presence,
+    output reg                   flt_rsp_victim_u,
+    input  wire                  se_lk_valid,
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          47:0] se_lk_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output reg                   flt_lk_hit,
+    output reg  [PRESENCE_W-1:0] flt_lk_presence,
+    output reg                   flt_lk_u,
+    input  wire                  se_up_valid,
+    output wire                  se_up_ready,
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          47:0] se_up_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [PRESENCE_W-1:0] se_up_clear_mask,
+    input  wire [PRESENCE_W-1:0] se_up_set_mask,
+    input  wire                  se_up_u_write,
+    input  wire                  se_up_u_value,
+    input  wire                  drop_valid,
+    input  wire [           1:0] drop_link
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Set layout
+  localparam integer BankW = 2;
+  localparam integer Banks = 1 << BankW;
+  localparam integer SetW = $clog2(SETS);
+  localparam integer RowW = SetW - BankW;
+  localparam integer Rows = SETS >> BankW;
+  localparam integer LineW = MCB_LINE_ADDR_W;
+  localparam integer OffsetW = MCB_LINE_OFFSET_W;
+  localparam integer TagW = LineW - SetW;
+  localparam integer UseU = (PRESENCE_W > 1) ? 1 : 0;
+  localparam integer PresenceLsb = 3;
+  localparam integer UniqueBit = PresenceLsb + PRESENCE_W;
+  localparam integer TagLsb = UniqueBit + UseU;
+  localparam integer EntryW = TagLsb + TagW;
+  localparam integer TreeW = WAYS - 1;
+  localparam integer WordW = WAYS * EntryW + TreeW;
+
+  // Write buffer and requesters
+  localparam integer WbDepth = 4;
+  localparam integer WbCountW = $clog2(WbDepth) + 1;
+  localparam integer Requesters = 3;
+  localparam integer ReqProxy = 0;
+  localparam integer ReqSnoop = 1;
+  localparam integer ReqSweep = 2;
+
+  // Operations
+  localparam [1:0] OpUpdate = 2'd1;
+  localparam [1:0] OpDrop = 2'd3;
+
+  localparam integer LastRowIndex = Rows - 1;
+  localparam integer LastSetIndex = SETS - 1;
+  localparam [RowW-1:0] LastRow = LastRowIndex[RowW-1:0];
+  localparam [SetW-1:0] LastSet = LastSetIndex[SetW-1:0];
+
+  // Table clear after reset
+  reg                              init_q;
+  reg  [                 RowW-1:0] init_row_q;
+
+  // Link-down sweep
+  reg  [           PRESENCE_W-1:0] dropped_q;
+  reg  [           PRESENCE_W-1:0] drop_pending_q;
+  reg                              sweep_active_q;
+  reg  [           PRESENCE_W-1:0] sweep_mask_q;
+  reg  [                 SetW-1:0] sweep_set_q;
+  reg  [           PRESENCE_W-1:0] drop_new;
+  wire                             sweep_start;
+
+  // Requesters of the read-modify-write pipeline
+  wire [                LineW-1:0] proxy_line = flt_req_addr[OffsetW+:LineW];
+  wire [                LineW-1:0] snoop_line = se_up_addr[OffsetW+:LineW];
+  wire [      Requesters*SetW-1:0] req_set;
+  wire [      Requesters*TagW-1:0] req_tag;
+  wire [         Requesters*2-1:0] req_op;
+  wire [Requesters*PRESENCE_W-1:0] req_set_mask;
+  wire [Requesters*PRESENCE_W-1:0] req_clear_mask;
+  wire [           Requesters-1:0] req_u_write;
+  wire [           Requesters-1:0] req_u_value;
+  wire [           Requesters-1:0] req_valid;
+  reg  [           Requesters-1:0] req_ok;
+  wire [           Requesters-1:0] grant;
+
+  // Issue, the read of the set
+  reg  [                 SetW-1:0] issue_set;
+  reg  [                 TagW-1:0] issue_tag;
+  reg  [                      1:0] issue_op;
+  reg  [           PRESENCE_W-1:0] issue_set_mask;
+  reg  [           PRESENCE_W-1:0] issue_clear_mask;
+  reg                              issue_u_write;
+  reg                              issue_u_value;
+  wire                             issue_valid;
+  wire [                BankW-1:0] issue_bank;
+  wire                             wb_room;
+
+  // Compare stage
+  reg                              c_valid;
+  reg                              c_respond;
+  reg  [                      7:0] c_id;
+  reg  [                 SetW-1:0] c_set;
+  reg  [                 TagW-1:0] c_tag;
+  reg  [                      1:0] c_op;
+  reg  [           PRESENCE_W-1:0] c_set_mask;
+  reg  [           PRESENCE_W-1:0] c_clear_mask;
+  reg                              c_u_write;
+  reg                              c_u_value;
+  wire [                WordW-1:0] c_word;
+  wire [                WordW-1:0] c_new_word;
+  wire                             c_write;
+  wire [                      1:0] c_status;
+  wire [           PRESENCE_W-1:0] c_presence;
+  wire                             c_unique;
+  wire [                 TagW-1:0] c_victim_tag;
+  wire [           PRESENCE_W-1:0] c_victim_presence;
+  wire                             c_victim_unique;
+
+  // Write stage
+  reg                              w_valid;
+  reg  [                 SetW-1:0] w_set;
+  reg  [                WordW-1:0] w_word;
+  wire [                BankW-1:0] w_bank = w_set[BankW-1:0];
+  wire                             w_push;
+
+  // Write buffer
+  wire [                Banks-1:0] wb_bank_free;
+  wire [                Banks-1:0] wb_drain_valid;
+  wire [           Banks*RowW-1:0] wb_drain_row;
+  wire [          Banks*WordW-1:0] wb_drain_word;
+  wire [              WbDepth-1:0] wb_valid;
+  wire [         WbDepth*SetW-1:0] wb_set;
+  wire                             wb_lk_hit;
+  wire [                WordW-1:0] wb_lk_word;
+  wire [             WbCountW-1:0] wb_count;
+
+  // Banks
+  wire [                Banks-1:0] bank_lookup;
+  wire [                Banks-1:0] bank_read;
+  wire [                Banks-1:0] bank_write;
+  wire [          Banks*WordW-1:0] bank_rdata;
+
+  // Snoop lookup
+  wire [                LineW-1:0] lk_line = se_lk_addr[OffsetW+:LineW];
+  wire                             lk_active = se_lk_valid && !init_q;
+  wire [                 SetW-1:0] lk_set = lk_line[SetW-1:0];
+  reg                              lk_valid_s1;
+  reg  [                 SetW-1:0] lk_set_s1;
+  reg  [                 TagW-1:0] lk_tag_s1;
+  wire [                WordW-1:0] lk_word_s1;
+  wire                             lk_from_write_s1;
+  reg  [                 WAYS-1:0] lk_match_s1;
+  reg  [           PRESENCE_W-1:0] lk_presence_s1;
+  reg                              lk_unique_s1;
+
+  // Gather the three requesters
+  assign req_valid = {sweep_active_q, se_up_valid, flt_req_valid};
+  assign req_set[ReqProxy*SetW+:SetW] = proxy_line[SetW-1:0];
+  assign req_tag[ReqProxy*TagW+:TagW] = proxy_line[LineW-1:SetW];
+  // The reserved proxy op value is taken as UPDATE
+  assign req_op[ReqProxy*2+:2] = (flt_req_op == OpDrop) ? OpUpdate : flt_req_op;
+  assign req_set_mask[ReqProxy*PRESENCE_W+:PRESENCE_W] = flt_req_set_mask;
+  assign req_clear_mask[ReqProxy*PRESENCE_W+:PRESENCE_W] = flt_req_clear_mask;
+  assign req_u_write[ReqProxy] = flt_req_u_write;
+  assign req_u_value[ReqProxy] = flt_req_u_value;
+  assign req_set[ReqSnoop*SetW+:SetW] = snoop_line[SetW-1:0];
+  assign req_tag[ReqSnoop*TagW+:TagW] = snoop_line[LineW-1:SetW];
+  assign req_op[ReqSnoop*2+:2] = OpUpdate;
+  assign req_set_mask[ReqSnoop*PRESENCE_W+:PRESENCE_W] = se_up_set_mask;
+  assign req_clear_mask[ReqSnoop*PRESENCE_W+:PRESENCE_W] = se_up_clear_mask;
+  assign req_u_write[ReqSnoop] = se_up_u_write;
+  assign req_u_value[ReqSnoop] = se_up_u_value;
+  assign req_set[ReqSweep*SetW+:SetW] = sweep_set_q;
+  assign req_tag[ReqSweep*TagW+:TagW] = {TagW{1'b0}};
+  assign req_op[ReqSweep*2+:2] = OpDrop;
+  assign req_set_mask[ReqSweep*PRESENCE_W+:PRESENCE_W] = {PRESENCE_W{1'b0}};
+  assign req_clear_mask[ReqSweep*PRESENCE_W+:PRESENCE_W] = sweep_mask_q;
+  assign req_u_write[ReqSweep] = 1'b0;
+  assign req_u_value[ReqSweep] = 1'b0;
+
+  // Keep room in the write buffer for every write in flight
+  assign wb_room = ({1'b0, wb_count} + {{WbCountW{1'b0}}, c_valid} + {{WbCountW{1'b0}}, w_valid}) <
+      WbDepth[WbCountW:0];
+
+  // Admit a request whose bank is not taken by a lookup and whose set has no write in flight
+  always @* begin : admit
+    integer index;
+    integer slot;
+    reg [SetW-1:0] set;
+    reg busy;
+    for (index = 0; index < Requesters; index = index + 1) begin
+      set  = req_set[index*SetW+:SetW];
+      busy = (c_valid && (c_set == set)) || (w_valid && (w_set == set));
+      for (slot = 0; slot < WbDepth; slot = slot + 1) begin
+        busy = busy || (wb_valid[slot] && (wb_set[slot*SetW+:SetW] == set));
+      end
+      req_ok[index] = req_valid[index] && !init_q && wb_room && !busy &&
+          !(lk_active && (lk_set[BankW-1:0] == set[BankW-1:0]));
+    end
+  end
+
+  mcb_rr_arb #(
+      .N(Requesters)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req_ok),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  assign flt_req_ready = grant[ReqProxy];
+  assign se_up_ready   = grant[ReqSnoop];
+
+  // Select the granted request
+  always @* begin : select
+    integer index;
+    issue_set = {SetW{1'b0}};
+    issue_tag = {TagW{1'b0}};
+    issue_op = 2'd0;
+    issue_set_mask = {PRESENCE_W{1'b0}};
+    issue_clear_mask = {PRESENCE_W{1'b0}};
+    issue_u_write = 1'b0;
+    issue_u_value = 1'b0;
+    for (index = 0; index < Requesters; index = index + 1) begin
+      if (grant[index]) begin
+        issue_set = issue_set | req_set[index*SetW+:SetW];
+        issue_tag = issue_tag | req_tag[index*TagW+:TagW];
+        issue_op = issue_op | req_op[index*2+:2];
+        issue_set_mask = issue_set_mask | req_set_mask[index*PRESENCE_W+:PRESENCE_W];
+        issue_clear_mask = issue_clear_mask | req_clear_mask[index*PRESENCE_W+:PRESENCE_W];
+        issue_u_write = issue_u_write | req_u_write[index];
+        issue_u_value = issue_u_value | req_u_value[index];
+      end
+    end
+  end
+
+  assign issue_valid = |grant;
+  assign issue_bank  = issue_set[BankW-1:0];
+
+  // Bank access: lookup, then the issue read, then the write stage, then the write buffer
+  genvar bank;
+  generate
+    for (bank = 0; bank < Banks; bank = bank + 1) begin : g_bank
+      localparam [BankW-1:0] BankIndex = bank;
+      wire drain = wb_drain_valid[bank];
+      wire [RowW-1:0] row;
+      wire [WordW-1:0] wdata;
+
+      assign bank_lookup[bank] = lk_active && (lk_set[BankW-1:0] == BankIndex);
+      assign bank_read[bank] = issue_valid && (issue_bank == BankIndex);
+      assign bank_write[bank] = w_valid && (w_bank == BankIndex) && !bank_lookup[bank] &&
+          !bank_read[bank];
+      assign wb_bank_free[bank] = !bank_lookup[bank] && !bank_read[bank] &&
+          !(w_valid && (w_bank == BankIndex));
+
+      assign row = init_q ? init_row_q :
+          bank_lookup[bank] ? lk_set[SetW-1:BankW] :
+          bank_read[bank] ? issue_set[SetW-1:BankW] :
+          bank_write[bank] ? w_set[SetW-1:BankW] : wb_drain_row[bank*RowW+:RowW];
+      assign wdata = init_q ? {WordW{1'b0}} :
+          bank_write[bank] ? w_word : wb_drain_word[bank*WordW+:WordW];
+
+      mcb_ram_sp #(
+          .DEPTH(Rows),
+          .WIDTH(WordW)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (init_q || bank_lookup[bank] || bank_read[bank] || bank_write[bank] || drain),
+          .we   (init_q || bank_write[bank] || drain),
+          .addr (row),
+          .wdata(wdata),
+          .rdata(bank_rdata[bank*WordW+:WordW])
+      );
+    end
+  endgenerate
+
+  // A write stage that lost its bank moves to the write buffer
+  assign w_push = w_valid && !bank_write[w_bank];
+
+  mcb_filter_wbuf #(
+      .DEPTH (WbDepth),
+      .SET_W (SetW),
+      .BANK_W(BankW),
+      .WORD_W(WordW)
+  ) u_wbuf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (w_push),
+      .push_set   (w_set),
+      .push_word  (w_word),
+      .bank_free  (wb_bank_free),
+      .drain_valid(wb_drain_valid),
+      .drain_row  (wb_drain_row),
+      .drain_word (wb_drain_word),
+      .entry_valid(wb_valid),
+      .entry_set  (wb_set),
+      .lk_set     (lk_set_s1),
+      .lk_hit     (wb_lk_hit),
+      .lk_word    (wb_lk_word),
+      .count      (wb_count)
+  );
+
+  // Compare stage: the set read needs no bypass because its set had no write in flight
+  assign c_word = bank_rdata[c_set[BankW-1:0]*WordW+:WordW];
+
+  mcb_filter_rmw #(
+      .WAYS      (WAYS),
+      .TAG_W     (TagW),
+      .PRESENCE_W(PRESENCE_W)
+  ) u_rmw (
+      .set_word       (c_word),
+      .op             (c_op),
+      .tag            (c_tag),
+      .set_mask       (c_set_mask),
+      .clear_mask     (c_clear_mask),
+      .u_write        (c_u_write),
+      .u_value        (c_u_value),
+      .new_word       (c_new_word),
+      .write          (c_write),
+      .status         (c_status),
+      .presence       (c_presence),
+      .unique_bit     (c_unique),
+      .victim_tag     (c_victim_tag),
+      .victim_presence(c_victim_presence),
+      .victim_unique  (c_victim_unique)
+  );
+
+  // Pipeline control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+      c_respond <= 1'b0;
+      w_valid <= 1'b0;
+      flt_rsp_valid <= 1'b0;
+    end else begin
+      c_valid <= issue_valid;
+      c_respond <= grant[ReqProxy];
+      w_valid <= c_valid && c_write;
+      flt_rsp_valid <= c_valid && c_respond;
+    end
+  end
+
+  // Pipeline payload; a dropped link never gains presence again
+  always @(posedge clk) begin
+    if (issue_valid) begin
+      c_id <= flt_req_tag;
+      c_set <= issue_set;
+      c_tag <= issue_tag;
+      c_op <= issue_op;
+      c_set_mask <= issue_set_mask & ~dropped_q;
+      c_clear_mask <= issue_clear_mask;
+      c_u_write <= issue_u_write;
+      c_u_value <= issue_u_value;
+    end
+    if (c_valid) begin
+      w_set  <= c_set;
+      w_word <= c_new_word;
+    end
+    if (c_valid && c_respond) begin
+      flt_rsp_tag <= c_id;
+      flt_rsp_status <= c_status;
+      flt_rsp_presence <= c_presence;
+      flt_rsp_u <= c_unique;
+      flt_rsp_victim_addr <= {c_victim_tag, c_set, {OffsetW{1'b0}}};
+      flt_rsp_victim_presence <= c_victim_presence;
+      flt_rsp_victim_u <= c_victim_unique;
+    end
+  end
+
+  // Lookup read stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_valid_s1 <= 1'b0;
+    end else begin
+      lk_valid_s1 <= lk_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lk_active) begin
+      lk_set_s1 <= lk_set;
+      lk_tag_s1 <= lk_line[LineW-1:SetW];
+    end
+  end
+
+  // Lookup compare stage: newest contents from the write stage, then the write buffer, then the RAM
+  assign lk_from_write_s1 = w_valid && (w_set == lk_set_s1);
+  assign lk_word_s1 = lk_from_write_s1 ? w_word :
+      wb_lk_hit ? wb_lk_word : bank_rdata[lk_set_s1[BankW-1:0]*WordW+:WordW];
+
+  always @* begin : lookup_compare
+    integer way;
+    reg [EntryW-1:0] entry;
+    lk_presence_s1 = {PRESENCE_W{1'b0}};
+    lk_unique_s1   = 1'b0;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      entry = lk_word_s1[way*EntryW+:EntryW];
+      lk_match_s1[way] = entry[0] && (entry[TagLsb+:TagW] == lk_tag_s1);
+      if (lk_match_s1[way]) begin
+        lk_presence_s1 = lk_presence_s1 | entry[PresenceLsb+:PRESENCE_W];
+        lk_unique_s1   = lk_unique_s1 | ((UseU != 0) && entry[UniqueBit]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_lk_hit <= 1'b0;
+      flt_lk_presence <= {PRESENCE_W{1'b0}};
+      flt_lk_u <= 1'b0;
+    end else begin
+      flt_lk_hit <= lk_valid_s1 && (lk_match_s1 != {WAYS{1'b0}});
+      flt_lk_presence <= lk_valid_s1 ? lk_presence_s1 : {PRESENCE_W{1'b0}};
+      flt_lk_u <= lk_valid_s1 && lk_unique_s1;
+    end
+  end
+
+  // Clear every set after reset, one row of every bank per cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b1;
+      init_row_q <= {RowW{1'b0}};
+    end else if (init_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == LastRow) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  // Decode a dropped link
+  always @* begin : drop_decode
+    integer link;
+    for (link = 0; link < PRESENCE_W; link = link + 1) begin
+      drop_new[link] = drop_valid && (drop_link == link[1:0]);
+    end
+  end
+
+  assign sweep_start = !sweep_active_q && (drop_pending_q != {PRESENCE_W{1'b0}});
+
+  // Sweep every set once per batch of dropped links
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= {PRESENCE_W{1'b0}};
+      drop_pending_q <= {PRESENCE_W{1'b0}};
+      sweep_active_q <= 1'b0;
+      sweep_mask_q <= {PRESENCE_W{1'b0}};
+      sweep_set_q <= {SetW{1'b0}};
+    end else begin
+      dropped_q <= dropped_q | drop_new;
+      drop_pending_q <= (sweep_start ? {PRESENCE_W{1'b0}} : drop_pending_q) | drop_new;
+      if (sweep_start) begin
+        sweep_active_q <= 1'b1;
+        sweep_mask_q <= drop_pending_q;
+        sweep_set_q <= {SetW{1'b0}};
+      end else if (grant[ReqSweep]) begin
+        sweep_set_q <= sweep_set_q + 1'b1;
+        if (sweep_set_q == LastSet) begin
+          sweep_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
