@@ -1,0 +1,124 @@
+// Inbound proxy snoop lookup
+
+module mcb_in_proxy_cam #(
+    parameter integer ENTRIES = 128,
+    parameter integer GRANT_ENTRIES = 128,
+    parameter integer PRESENCE_W = 1
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        se_cam_valid,
+    input  wire [                47:0] se_cam_addr,
+    input  wire [      ENTRIES*42-1:0] ent_line,
+    input  wire [       ENTRIES*2-1:0] ent_link,
+    input  wire [      ENTRIES*42-1:0] ent_victim_line,
+    input  wire [         ENTRIES-1:0] ent_home,
+    input  wire [         ENTRIES-1:0] ent_wb_wait,
+    input  wire [         ENTRIES-1:0] ent_wb_home,
+    input  wire [         ENTRIES-1:0] ent_victim_busy,
+    input  wire [         ENTRIES-1:0] ent_victim_wb,
+    input  wire                        victim_new_valid,
+    input  wire [                41:0] victim_new_line,
+    input  wire [   GRANT_ENTRIES-1:0] grant_valid,
+    input  wire [GRANT_ENTRIES*42-1:0] grant_line,
+    input  wire [ GRANT_ENTRIES*2-1:0] grant_link,
+    output reg                         prx_cam_busy,
+    output reg                         prx_cam_home,
+    output reg                         prx_cam_wb,
+    output reg  [                 6:0] prx_cam_wb_entry,
+    output reg  [                 1:0] prx_cam_wb_link,
+    output reg                         prx_cam_wb_home,
+    output reg  [      PRESENCE_W-1:0] prx_cam_grant
+);
+
+  localparam integer IndexW = $clog2(ENTRIES);
+
+  reg                      valid_s1;
+  reg     [          41:0] line_s1;
+
+  reg                      busy_s1;
+  reg                      home_s1;
+  reg                      wb_s1;
+  reg     [    IndexW-1:0] wb_entry_s1;
+  reg     [           1:0] wb_link_s1;
+  reg                      wb_home_s1;
+  reg     [PRESENCE_W-1:0] grant_s1;
+
+  // Only the low seven bits reach the port
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [    IndexW+6:0] wb_entry_wide = {7'd0, wb_entry_s1};
+  wire                     unused_offset = &{1'b0, se_cam_addr[5:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer                  i;
+  integer                  k;
+
+  // Register the lookup address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      line_s1  <= 42'd0;
+    end else begin
+      valid_s1 <= se_cam_valid;
+      if (se_cam_valid) begin
+        line_s1 <= se_cam_addr[47:6];
+      end
+    end
+  end
+
+  // Compare against every entry and every grant
+  always @(*) begin
+    busy_s1 = victim_new_valid && (victim_new_line == line_s1);
+    home_s1 = 1'b0;
+    wb_s1 = 1'b0;
+    wb_entry_s1 = {IndexW{1'b0}};
+    wb_link_s1 = 2'd0;
+    wb_home_s1 = 1'b0;
+    grant_s1 = {PRESENCE_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ent_line[42*i+:42] == line_s1) begin
+        home_s1 = home_s1 || ent_home[i];
+        wb_home_s1 = wb_home_s1 || ent_wb_home[i];
+        if (ent_wb_wait[i]) begin
+          wb_s1 = 1'b1;
+          wb_entry_s1 = i[IndexW-1:0];
+          wb_link_s1 = ent_link[2*i+:2];
+        end
+      end
+      if (ent_victim_line[42*i+:42] == line_s1) begin
+        busy_s1 = busy_s1 || ent_victim_busy[i];
+        wb_home_s1 = wb_home_s1 || ent_victim_wb[i];
+      end
+    end
+    for (i = 0; i < GRANT_ENTRIES; i = i + 1) begin
+      for (k = 0; k < PRESENCE_W; k = k + 1) begin
+        if (grant_valid[i] && (grant_line[42*i+:42] == line_s1) &&
+            (grant_link[2*i+:2] == k[1:0])) begin
+          grant_s1[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register the answer two cycles after the request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_cam_busy <= 1'b0;
+      prx_cam_home <= 1'b0;
+      prx_cam_wb <= 1'b0;
+      prx_cam_wb_entry <= 7'd0;
+      prx_cam_wb_link <= 2'd0;
+      prx_cam_wb_home <= 1'b0;
+      prx_cam_grant <= {PRESENCE_W{1'b0}};
+    end else begin
+      prx_cam_busy <= valid_s1 && busy_s1;
+      prx_cam_home <= valid_s1 && home_s1;
+      prx_cam_wb <= valid_s1 && wb_s1;
+      prx_cam_wb_entry <= wb_entry_wide[6:0];
+      prx_cam_wb_link <= wb_link_s1;
+      prx_cam_wb_home <= valid_s1 && wb_home_s1;
+      prx_cam_grant <= valid_s1 ? grant_s1 : {PRESENCE_W{1'b0}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// Inbound proxy output stages
+
+module mcb_in_proxy_issue #(
+    parameter integer PRESENCE_W = 1,
+    parameter integer ENTRIES = 128
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [                   1:0] cfg_socket_id,
+    // Entry fields
+    input  wire [        ENTRIES*42-1:0] ent_line,
+    input  wire [        ENTRIES*42-1:0] ent_victim_line,
+    input  wire [         ENTRIES*2-1:0] ent_link,
+    input  wire [         ENTRIES*3-1:0] ent_op,
+    input  wire [        ENTRIES*10-1:0] ent_txnid,
+    input  wire [        ENTRIES*10-1:0] ent_dbid,
+    input  wire [         ENTRIES*2-1:0] ent_state,
+    input  wire [         ENTRIES*2-1:0] ent_fop,
+    input  wire [ENTRIES*PRESENCE_W-1:0] ent_victim_pres,
+    input  wire [           ENTRIES-1:0] ent_wb,
+    // Work waiting per entry
+    input  wire [         2*ENTRIES-1:0] req_request,
+    input  wire [           ENTRIES-1:0] flt_request,
+    input  wire [           ENTRIES-1:0] se_request,
+    input  wire [           ENTRIES-1:0] rsp_request,
+    input  wire [           ENTRIES-1:0] ack_request,
+    // Read presented straight from the activation stage
+    input  wire                          direct_valid,
+    input  wire [   $clog2(ENTRIES)-1:0] direct_index,
+    input  wire [                  41:0] direct_line,
+    input  wire [                   2:0] direct_op,
+    // Work taken
+    output wire                          req_load,
+    output wire [     $clog2(ENTRIES):0] req_load_index,
+    output wire                          req_fire_wd,
+    output wire [     $clog2(ENTRIES):0] req_fire_index,
+    output wire                          flt_load,
+    output wire [   $clog2(ENTRIES)-1:0] flt_load_index,
+    output wire                          se_load,
+    output wire [   $clog2(ENTRIES)-1:0] se_load_index,
+    output wire                          rsp_load,
+    output wire [   $clog2(ENTRIES)-1:0] rsp_load_index,
+    output wire                          ack_load,
+    output wire [   $clog2(ENTRIES)-1:0] ack_load_index,
+    // Outputs
+    output reg                           prx_req_out_valid,
+    input  wire                          prx_req_out_ready,
+    output reg  [                   2:0] prx_req_out_opcode,
+    output reg  [                  47:0] prx_req_out_addr,
+    output reg  [                   9:0] prx_req_out_txnid,
+    output reg                           prx_rsp_out_valid,
+    input  wire                          prx_rsp_out_ready,
+    output wire [                   1:0] prx_rsp_out_opcode,
+    output reg  [                   9:0] prx_rsp_out_txnid,
+    output wire [                   9:0] prx_rsp_out_dbid,
+    output wire [                   1:0] prx_rsp_out_state,
+    output wire                          prx_rsp_out_err,
+    output reg                           flt_req_valid,
+    input  wire                          flt_req_ready,
+    output reg  [                   1:0] flt_req_op,
+    output reg  [                  47:0] flt_req_addr,
+    output reg  [                   7:0] flt_req_tag,
+    output reg  [        PRESENCE_W-1:0] flt_req_set_mask,
+    output reg  [        PRESENCE_W-1:0] flt_req_clear_mask,
+    output reg                           flt_req_u_write,
+    output reg                           flt_req_u_value,
+    output reg                           se_req_valid,
+    input  wire                          se_req_ready,
+    output wire [                   1:0] se_req_kind,
+    output reg  [                  47:0] se_req_addr,
+    output reg  [        PRESENCE_W-1:0] se_req_targets,
+    output wire [                   1:0] se_req_fwd_link,
+    output wire [                   9:0] se_req_fwd_txnid,
+    output reg  [                   6:0] se_req_entry,
+    output reg                           ltx_rsp_valid,
+    input  wire                          ltx_rsp_ready,
+    output reg  [                 127:0] ltx_rsp_hdr,
+    output reg  [                   1:0] ltx_rsp_link
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IndexW = $clog2(ENTRIES);
+  localparam integer LineW = MCB_LINE_ADDR_W;
+
+  localparam [1:0] FltAlloc = 2'd0;
+  localparam [1:0] FltUpdate = 2'd1;
+  localparam [1:0] FltRelease = 2'd2;
+  localparam [1:0] SeBackInv = 2'd0;
+
+  // Entry fields by index
+  wire [     LineW-1:0] line_of         [0:ENTRIES-1];
+  wire [     LineW-1:0] victim_line_of  [0:ENTRIES-1];
+  wire [           1:0] link_of         [0:ENTRIES-1];
+  wire [           2:0] op_of           [0:ENTRIES-1];
+  wire [           9:0] txnid_of        [0:ENTRIES-1];
+  wire [           9:0] dbid_of         [0:ENTRIES-1];
+  wire [           1:0] state_of        [0:ENTRIES-1];
+  wire [           1:0] fop_of          [0:ENTRIES-1];
+  wire [PRESENCE_W-1:0] victim_pres_of  [0:ENTRIES-1];
+
+  // Picks
+  wire                  req_valid;
+  wire [      IndexW:0] req_index;
+  wire                  req_advance;
+  wire                  req_out_free;
+  reg                   req_out_wd_q;
+  reg  [      IndexW:0] req_out_index_q;
+  wire                  flt_valid;
+  wire [    IndexW-1:0] flt_index;
+  wire                  flt_advance;
+  wire                  se_valid;
+  wire [    IndexW-1:0] se_index;
+  wire                  se_advance;
+  wire                  rsp_valid;
+  wire [    IndexW-1:0] rsp_index;
+  wire                  rsp_advance;
+  wire                  ack_valid;
+  wire [    IndexW-1:0] ack_index;
+  wire                  ack_advance;
+
+  // Entry numbers widened to their port fields, of which the upper bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           9:0] flt_tag_wide;
+  wire [           9:0] se_entry_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar g;
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_fields
+      assign line_of[g]        = ent_line[LineW*g+:LineW];
+      assign victim_line_of[g] = ent_victim_line[LineW*g+:LineW];
+      assign link_of[g]        = ent_link[2*g+:2];
+      assign op_of[g]          = ent_op[3*g+:3];
+      assign txnid_of[g]       = ent_txnid[10*g+:10];
+      assign dbid_of[g]        = ent_dbid[10*g+:10];
+      assign state_of[g]       = ent_state[2*g+:2];
+      assign fop_of[g]         = ent_fop[2*g+:2];
+      assign victim_pres_of[g] = ent_victim_pres[PRESENCE_W*g+:PRESENCE_W];
+    end
+  endgenerate
+
+  assign req_out_free = !prx_req_out_valid || prx_req_out_ready;
+  assign req_fire_wd = prx_req_out_valid && prx_req_out_ready && req_out_wd_q;
+  assign req_fire_index = req_out_index_q;
+
+  // Requests to the local home
+  mcb_in_proxy_pick #(
+      .N(2 * ENTRIES)
+  ) u_req_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (req_request),
+      .advance   (req_advance),
+      .load      (req_load),
+      .load_index(req_load_index),
+      .pick_valid(req_valid),
+      .pick_index(req_index)
+  );
+
+  assign req_advance = req_out_free && !direct_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_req_out_valid  <= 1'b0;
+      prx_req_out_opcode <= 3'd0;
+      prx_req_out_addr   <= 48'd0;
+      prx_req_out_txnid  <= 10'd0;
+      req_out_wd_q       <= 1'b0;
+      req_out_index_q    <= {(IndexW + 1) {1'b0}};
+    end else if (req_out_free) begin
+      prx_req_out_valid <= direct_valid || req_valid;
+      if (direct_valid) begin
+        prx_req_out_opcode <= (direct_op == MCB_LOP_READ_SHARED[2:0]) ? MCB_DREQ_READ_SHARED :
+            MCB_DREQ_READ_UNIQUE;
+        prx_req_out_addr <= {direct_line, 6'd0};
+        prx_req_out_txnid <= entry_txnid(1'b0, direct_index);
+        req_out_wd_q <= 1'b0;
+        req_out_index_q <= {1'b0, direct_index};
+      end else if (req_valid) begin
+        req_out_index_q   <= req_index;
+        prx_req_out_txnid <= entry_txnid(req_index[IndexW], req_index[IndexW-1:0]);
+        if (req_index[IndexW]) begin
+          prx_req_out_opcode <= MCB_DREQ_WRITE_BACK;
+          prx_req_out_addr <= {victim_line_of[req_index[IndexW-1:0]], 6'd0};
+          req_out_wd_q <= 1'b1;
+        end else begin
+          prx_req_out_addr <= {line_of[req_index[IndexW-1:0]], 6'd0};
+          req_out_wd_q <= ent_wb[req_index[IndexW-1:0]];
+          if (ent_wb[req_index[IndexW-1:0]]) begin
+            prx_req_out_opcode <= MCB_DREQ_WRITE_BACK;
+          end else if (op_of[req_index[IndexW-1:0]] == MCB_LOP_READ_SHARED[2:0]) begin
+            prx_req_out_opcode <= MCB_DREQ_READ_SHARED;
+          end else begin
+            prx_req_out_opcode <= MCB_DREQ_READ_UNIQUE;
+          end
+        end
+      end
+    end
+  end
+
+  // Filter requests
+  mcb_in_proxy_pick #(
+      .N(ENTRIES)
+  ) u_flt_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (flt_request),
+      .advance   (flt_advance),
+      .load      (flt_load),
+      .load_index(flt_load_index),
+      .pick_valid(flt_valid),
+      .pick_index(flt_index)
+  );
+
+  assign flt_advance = !flt_req_valid || flt_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flt_req_valid      <= 1'b0;
+      flt_req_op         <= 2'd0;
+      flt_req_addr       <= 48'd0;
+      flt_req_tag        <= 8'd0;
+      flt_req_set_mask   <= {PRESENCE_W{1'b0}};
+      flt_req_clear_mask <= {PRESENCE_W{1'b0}};
+      flt_req_u_write    <= 1'b0;
+      flt_req_u_value    <= 1'b0;
+    end else if (flt_advance) begin
+      flt_req_valid <= flt_valid;
+      if (flt_valid) begin
+        flt_req_op <= fop_of[flt_index];
+        flt_req_addr <= {line_of[flt_index], 6'd0};
+        flt_req_tag <= flt_tag_wide[7:0];
+        flt_req_set_mask <= (fop_of[flt_index] == FltUpdate) ? {PRESENCE_W{1'b0}} : link_bit(
+            link_of[flt_index]
+        );
+        flt_req_clear_mask <= (fop_of[flt_index] == FltUpdate) ? link_bit(
+            link_of[flt_index]
+        ) : {PRESENCE_W{1'b0}};
+        flt_req_u_write <= (fop_of[flt_index] != FltAlloc);
+        flt_req_u_value <= (fop_of[flt_index] == FltRelease) &&
+            ((state_of[flt_index] == MCB_STATE_E) || (state_of[flt_index] == MCB_STATE_M));
+      end
+    end
+  end
+
+  // Back-invalidation requests
+  mcb_in_proxy_pick #(
+      .N(ENTRIES)
+  ) u_se_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (se_request),
+      .advance   (se_advance),
+      .load      (se_load),
+      .load_index(se_load_index),
+      .pick_valid(se_valid),
+      .pick_index(se_index)
+  );
+
+  assign se_advance = !se_req_valid || se_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      se_req_valid   <= 1'b0;
+      se_req_addr    <= 48'd0;
+      se_req_targets <= {PRESENCE_W{1'b0}};
+      se_req_entry   <= 7'd0;
+    end else if (se_advance) begin
+      se_req_valid <= se_valid;
+      if (se_valid) begin
+        se_req_addr    <= {victim_line_of[se_index], 6'd0};
+        se_req_targets <= victim_pres_of[se_index];
+        se_req_entry   <= se_entry_wide[6:0];
+      end
+    end
+  end
+
+  assign flt_tag_wide = entry_txnid(1'b0, flt_index);
+  assign se_entry_wide = entry_txnid(1'b0, se_index);
+  assign se_req_kind = SeBackInv;
+  assign se_req_fwd_link = 2'd0;
+  assign se_req_fwd_txnid = 10'd0;
+
+  // Comp to requesters
+  mcb_in_proxy_pick #(
+      .N(ENTRIES)
+  ) u_rsp_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (rsp_request),
+      .advance   (rsp_advance),
+      .load      (rsp_load),
+      .load_index(rsp_load_index),
+      .pick_valid(rsp_valid),
+      .pick_index(rsp_index)
+  );
+
+  assign rsp_advance = !ltx_rsp_valid || ltx_rsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ltx_rsp_valid <= 1'b0;
+      ltx_rsp_hdr   <= 128'd0;
+      ltx_rsp_link  <= 2'd0;
+    end else if (rsp_advance) begin
+      ltx_rsp_valid <= rsp_valid;
+      if (rsp_valid) begin
+        ltx_rsp_hdr  <= response_hdr(MCB_LOP_COMP, 1'b0, MCB_STATE_I, txnid_of[rsp_index], 10'd0);
+        ltx_rsp_link <= link_of[rsp_index];
+      end
+    end
+  end
+
+  // CompAck to the local home
+  mcb_in_proxy_pick #(
+      .N(ENTRIES)
+  ) u_ack_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (ack_request),
+      .advance   (ack_advance),
+      .load      (ack_load),
+      .load_index(ack_load_index),
+      .pick_valid(ack_valid),
+      .pick_index(ack_index)
+  );
+
+  assign ack_advance = !prx_rsp_out_valid || prx_rsp_out_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_rsp_out_valid <= 1'b0;
+      prx_rsp_out_txnid <= 10'd0;
+    end else if (ack_advance) begin
+      prx_rsp_out_valid <= ack_valid;
+      if (ack_valid) begin
+        prx_rsp_out_txnid <= dbid_of[ack_index];
+      end
+    end
+  end
+
+  assign prx_rsp_out_opcode = MCB_DRSP_COMP_ACK;
+  assign prx_rsp_out_dbid = 10'd0;
+  assign prx_rsp_out_state = MCB_STATE_I;
+  assign prx_rsp_out_err = 1'b0;
+
+  // CA-B txnid: the entry, plus 128 for a victim WriteBack
+  function automatic [9:0] entry_txnid(input victim, input [IndexW-1:0] index);
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the low seven bits are kept
+    reg [IndexW+6:0] wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      wide = {7'd0, index};
+      entry_txnid = {2'b00, victim, wide[6:0]};
+    end
+  endfunction
+
+  // Presence bit of a link
+  function automatic [PRESENCE_W-1:0] link_bit(input [1:0] link);
+    integer k;
+    begin
+      link_bit = {PRESENCE_W{1'b0}};
+      for (k = 0; k < PRESENCE_W; k = k + 1) begin
+        if (link == k[1:0]) begin
+          link_bit[k] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // RSP or DAT header to a requester
+  function automatic [127:0] response_hdr(input [4:0] opcode, input err, input [1:0] state,
+                                          input [9:0] txnid, input [9:0] dbid);
+    begin
+      response_hdr = 128'd0;
+      response_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] = opcode;
+      response_hdr[MCB_HDR_ERR_BIT] = err;
+      response_hdr[MCB_HDR_STATE_LSB+:MCB_STATE_W] = state;
+      response_hdr[MCB_HDR_SRC_LSB+:MCB_SOCKET_W] = cfg_socket_id;
+      response_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W] = txnid;
+      response_hdr[MCB_HDR_DBID_LSB+:MCB_TXNID_W] = dbid;
+    end
+  endfunction
+
+endmodule
