@@ -52,6 +52,7 @@ test:
 
 -include dv/protocol/model.mk
 -include syn/syn.mk
+-include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(BUILD)

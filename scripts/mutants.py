@@ -1,0 +1,350 @@
+#!/usr/bin/env python3
+# RTL mutant draw and run
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import tempfile
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+FILE_LISTS = ["rtl/mcb_2s.f", "rtl/mcb_4s.f"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+HEADER = """\
+# Each row is a deliberate bug, kept here to test the tests. `make mutants` applies one row at a
+# time to a copy of the tree under the build folder, never to the RTL itself.
+# Rows keep their ids, and later draws only add rows. Status is ci once the unit's own tests pass
+# and pending before. An extra column may hold "waived: <reason>" for at most two survivors.
+"""
+TESTS = {"common": "dv/tests/common/test_common.py", "link": "dv/tests/test_link_pair.py",
+         "filter": "dv/tests/test_filter.py"}
+DEFAULT_TEST = "dv/tests/test_bridge_2s.py"
+MAX_WAIVERS = 2
+
+CONTROL_WORDS = ("valid", "ready", "state", "credit", "seq", "ack", "epoch", "busy", "hold", "stall",
+                 "take", "grant", "fire", "full", "empty", "count", "cnt", "pointer", "ptr", "enable", "en")
+SKIP_START = re.compile(r"^(`|\.|\)|#|input\b|output\b|inout\b|parameter\b|localparam\b|module\b|endmodule\b|"
+                        r"generate\b|endgenerate\b|genvar\b|for\b|function\b|endfunction\b|always\b|integer\b)")
+RESET_TEST = re.compile(r"^(end\s+)?(else\s+)?if\s*\(\s*!\s*rst_n\s*\)")
+UNUSED_SINK = re.compile(r"^(wire|assign)\b[^=]*\bunused\w*\s*=")
+ASSIGN_LHS = re.compile(r"^\s*(end\s+)?(else\s+)?([\w']+\s*:\s*)?(\{[^}]*\}|[A-Za-z_][\w.]*\s*(\[[^\]]*\]\s*)*)$")
+ONE = r"(1'b1|1)(?![\w'])"
+
+# Fault operators in order of preference: pattern, replacement
+OPERATORS = [
+    (r"(?<![=!<>])==(?!=)", "!="),
+    (r"!=(?!=)", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    ("compare_le", "<"),
+    (r"(?<![<])<(?![<=])", "<="),
+    (r"(?<![>])>=", ">"),
+    (r"(?<![>=-])>(?![>=])", ">="),
+    (r"\+(\s*)" + ONE, r"-\1\2"),
+    (r"(?<!-)-(\s*)" + ONE, r"+\1\2"),
+    (r"(?<![\w'])1'b1(?![\w])", "1'b0"),
+    (r"(?<![\w'])1'b0(?![\w])", "1'b1"),
+    ("negate_if", None),
+    (r"[~!](?!=)", ""),
+    (r"(?<![&~])&(?!&)", "|"),
+    (r"(?<![|~])\|(?!\|)", "&"),
+    (r"(?<![~])\^(?!~)", "~^"),
+]
+
+
+def log(text):
+    print(text, flush=True)
+
+
+def mask(text):
+    # Blank comments, strings, part-selects and replication counts so no fault lands in them
+    text = re.sub(r'//.*|/\*.*?\*/|"[^"]*"', lambda m: " " * len(m.group()), text)
+    before = None
+    while before != text:
+        before = text
+        text = re.sub(r"\[[^\[\]]*:[^\[\]]*\]", lambda m: "[" + " " * (len(m.group()) - 2) + "]", text)
+    return re.sub(r"(?<=\{)(\s*(\([^{}()]*\)|[\w']+)\s*)(?=\{)", lambda m: " " * len(m.group(1)), text)
+
+
+def fault(line):
+    """The first operator that applies to a line, as its new text, or None."""
+    masked = mask(line)
+    for pattern, replacement in OPERATORS:
+        if pattern == "compare_le":
+            found = list(re.finditer(r"(?<![<>=!])<=", masked))
+            if found and ASSIGN_LHS.match(masked[:found[0].start()]):
+                found = found[1:]
+            if found:
+                return line[:found[0].start()] + "<" + line[found[0].end():]
+        elif pattern == "negate_if":
+            match = re.match(r"^(\s*(end\s+)?(else\s+)?if\s*)\(", masked)
+            if match:
+                depth = 0
+                for index in range(match.end() - 1, len(masked)):
+                    depth += {"(": 1, ")": -1}.get(masked[index], 0)
+                    if depth == 0:
+                        start = match.end()
+                        return line[:start] + "!(" + line[start:index] + ")" + line[index:]
+        else:
+            match = re.search(pattern, masked)
+            if match:
+                return line[:match.start()] + match.expand(replacement) + line[match.end():]
+    return None
+
+
+def control(text):
+    if re.match(r"^(end\s+)?(else\s+)?(if|case[zx]?)\b", text.strip()):
+        return True
+    parts = [part for word in re.findall(r"[A-Za-z_]\w*", mask(text)) for part in word.lower().split("_")]
+    return any(part in (key, key + "s") or (len(key) >= 4 and part.startswith(key))
+               for part in parts for key in CONTROL_WORDS)
+
+
+def unit_of(path):
+    return Path(path).parts[1] if len(Path(path).parts) > 2 else "top"
+
+
+def read_file_lists(root, lists):
+    files = []
+    for name in lists:
+        for raw in (root / name).read_text().splitlines():
+            text = raw.split("//")[0].split("#")[0].strip()
+            if text and not text.startswith(("+", "-")) and "/sim/" not in text and text not in files:
+                files.append(text)
+    return files
+
+
+def candidates(root, files):
+    found = []
+    for name in files:
+        in_comment = False
+        reset_depth = 0
+        for number, line in enumerate((root / name).read_text().splitlines(), 1):
+            stripped = line.strip()
+            if in_comment or stripped.startswith("/*"):
+                in_comment = "*/" not in stripped
+                continue
+            if not stripped or stripped.startswith("//") or "\t" in line:
+                continue
+
+            # Track the reset branch of a clocked block
+            in_reset = reset_depth > 0
+            for word in re.findall(r"\b(begin|end)\b", mask(line)):
+                if reset_depth:
+                    reset_depth += 1 if word == "begin" else -1
+                    if not reset_depth:
+                        break
+            if RESET_TEST.match(stripped):
+                reset_depth = 1 if re.search(r"\bbegin\b", stripped) else 0
+                continue
+            if SKIP_START.match(stripped) or UNUSED_SINK.match(stripped):
+                continue
+            new = fault(line)
+            if new is None:
+                continue
+
+            # Data registers take any reset value, so a fault there cannot be seen
+            kind = "control" if control(line) else "data"
+            if not (in_reset and kind == "data"):
+                found.append((unit_of(name), name, number, kind, stripped, new.strip()))
+    return found
+
+
+def read_table(path):
+    rows = []
+    for raw in path.read_text().splitlines() if path.exists() else []:
+        if raw.strip() and not raw.startswith(("#", "id\t")):
+            fields = raw.split("\t")
+            rows.append({**dict(zip(COLUMNS, fields)), "waiver": "\t".join(fields[len(COLUMNS):])})
+    return rows
+
+
+def shuffled(items, source):
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="".join(f"{item}\n" for item in items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def draw(args):
+    table = Path(args.table)
+    rows = read_table(table)
+    # Leave out lines already drawn, also where edits above them have moved them
+    taken = {(row["file"], row["line"]) for row in rows} | {(row["file"], row["old"]) for row in rows}
+    files = read_file_lists(ROOT, args.file_list)
+    pool = {f"{c[1]}:{c[2]}": c for c in candidates(ROOT, files) if not {(c[1], str(c[2])), (c[1], c[4])} & taken}
+    log(f"draw: {len(files)} files, {len(pool)} candidate lines not yet in {table}")
+
+    # Build the random source from the seed
+    with tempfile.TemporaryDirectory() as folder:
+        source = Path(folder) / "random"
+        with source.open("wb") as handle:
+            for block in range(1 << 15):
+                handle.write(hashlib.sha256(f"{args.seed}:{block}".encode()).digest())
+
+        # Shuffle the units and each unit's lines of each class
+        units = shuffled(sorted({c[0] for c in pool.values()}), source)
+        pools = {(unit, kind): shuffled(sorted(key for key, c in pool.items() if c[0] == unit and c[3] == kind), source)
+                 for unit in units for kind in ("control", "data")}
+
+    # Take lines round robin over the units, control first
+    picks = []
+    turn = 0
+    for kind, quota in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+        wanted = len(picks) + quota
+        while len(picks) < wanted and any(pools[(unit, kind)] for unit in units):
+            lines = pools[(units[turn % len(units)], kind)]
+            turn += 1
+            if lines:
+                picks.append(pool[lines.pop(0)])
+        if len(picks) < wanted:
+            log(f"draw: {kind} lines ran out, {wanted - len(picks)} short")
+
+    # Append the rows
+    number = max([int(re.sub(r"\D", "", row["id"]) or 0) for row in rows] + [0])
+    table.parent.mkdir(parents=True, exist_ok=True)
+    fresh = not table.exists()
+    with table.open("a") as handle:
+        if fresh:
+            handle.write(HEADER + "\t".join(COLUMNS) + "\n")
+        for unit, name, line, kind, old, new in picks:
+            number += 1
+            row = [f"M{number:02d}", unit, name, str(line), kind, old, new, TESTS.get(unit, DEFAULT_TEST), "pending"]
+            handle.write("\t".join(row) + "\n")
+            log(f"draw: M{number:02d} {unit} {name}:{line} {kind}: {old}  ->  {new}")
+    log(f"draw: added {len(picks)} rows to {table}")
+
+
+def lint_messages(tree, files, top):
+    command = ["verilator", "--lint-only", "-Wall", "-Irtl/include", "-Irtl/common", "--top-module", top, *files]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    lines = (result.stdout + result.stderr).splitlines()
+    return result.returncode, {re.sub(r":(\d+):\d+:", r":\1:", text) for text in lines if text.startswith("%")}
+
+
+def run_one(row, args):
+    start = time.monotonic()
+    tree = Path(args.build).resolve() / row["id"]
+
+    def done(status, detail=""):
+        return row, status, time.monotonic() - start, detail
+
+    # Copy the tree
+    shutil.rmtree(tree, ignore_errors=True)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / part, tree / part, ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
+    shutil.copy2(ROOT / "Makefile", tree / "Makefile")
+
+    # Check the old text is still in place
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return done("gone", f"{row['file']}:{number} no longer reads as the table says")
+
+    # Apply the fault and compare lint with the original
+    files = read_file_lists(tree, FILE_LISTS)
+    top = Path(row["file"]).stem
+    _, before = lint_messages(tree, files, top)
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    code, after = lint_messages(tree, files, top)
+    if code != 0 and after - before:
+        return done("error", "lint: " + "; ".join(sorted(after - before))[:300])
+
+    # Run the row's test with a wall-clock limit
+    transcript = tree / "pytest.log"
+    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-s", f"--rootdir={tree}",
+               f"--junitxml={tree / 'pytest.xml'}", row["test"]]
+    environment = {**os.environ, "TMPDIR": "/tmp"}
+    with transcript.open("w") as handle:
+        process = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT, env=environment,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            # Stop the simulator too, which runs in pytest's process group
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return done("error", f"time-out after {args.timeout} s, see {transcript}")
+
+    # Sort a build failure from a test failure
+    text = transcript.read_text(errors="replace")
+    build_failed = re.search(r"%Error: Exiting due to|^make(\[\d+\])?: \*\*\*|ERROR at setup", text, re.M)
+    if code == 0:
+        return done("survived", f"see {transcript}")
+    if code == 1 and not build_failed:
+        failed = re.findall(r"^FAILED (\S+)", text, re.M)
+        return done("killed", failed[0] if failed else f"see {transcript}")
+    return done("error", f"pytest exit {code}, {'build failed' if build_failed else 'no test result'}, see {transcript}")
+
+
+def run(args):
+    if not Path(args.table).exists():
+        log(f"run: no table at {args.table}")
+        return 2
+    rows = read_table(Path(args.table))
+    waived = [row["id"] for row in rows if row["waiver"].startswith("waived:") and row["waiver"][7:].strip()]
+    if len(waived) > MAX_WAIVERS:
+        log(f"run: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVERS} are allowed")
+        return 2
+    chosen = [row for row in rows if (row["id"] in args.ids if args.ids else row["status"] == "ci")]
+    missing = set(args.ids) - {row["id"] for row in rows}
+    if missing:
+        log(f"run: no such rows: {' '.join(sorted(missing))}")
+        return 2
+    if not chosen:
+        log("run: no row has status ci, so nothing was checked")
+        return 1
+    log(f"run: {len(chosen)} mutants, {args.jobs} at a time, copies in {args.build}")
+
+    counts = {"killed": 0, "survived": 0, "error": 0, "gone": 0}
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, args): row for row in chosen}
+        for future in concurrent.futures.as_completed(futures):
+            try:
+                row, status, seconds, detail = future.result()
+            except Exception as problem:  # noqa: BLE001
+                row, status, seconds, detail = futures[future], "error", 0, f"runner failed: {problem!r}"
+            counts[status] += 1
+            excused = status == "survived" and row["id"] in waived
+            failures += status != "killed" and not excused
+            note = " (waived)" if excused else ""
+            log(f"{row['id']} {status}{note} {seconds:.0f} s {row['file']}:{row['line']} {row['test']}: {detail}")
+
+    log(f"run: {counts['killed']} killed, {counts['survived']} survived, {counts['error']} error"
+        + (f", {counts['gone']} gone" if counts["gone"] else ""))
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw one-line RTL mutants and run them against their tests.")
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/table.tsv"))
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw", help="append newly drawn rows to the table")
+    drawing.add_argument("--table", default=argparse.SUPPRESS)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--seed", default="1")
+    drawing.add_argument("--file-list", action="append", help="file list to read instead of the shipped ones")
+    running = commands.add_parser("run", help="run rows with status ci, or the ids given")
+    running.add_argument("ids", nargs="*")
+    running.add_argument("--table", default=argparse.SUPPRESS)
+    running.add_argument("--build", default=str(ROOT / "build/mutants"))
+    running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per mutant")
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.file_list = args.file_list or FILE_LISTS
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
