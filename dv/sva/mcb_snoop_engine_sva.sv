@@ -1,0 +1,156 @@
+// Snoop engine checker
+
+module mcb_snoop_engine_sva #(
+    parameter integer NUM_LINKS = 1,
+    parameter integer ENTRIES = 64,
+    parameter integer RESERVED = 8,
+    parameter integer TAKE_DEPTH = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        se_rsp_out_valid,
+    input logic                        se_rsp_out_ready,
+    input logic [                24:0] se_rsp_out_payload,
+    input logic                        se_dat_out_valid,
+    input logic                        se_dat_out_ready,
+    input logic [               537:0] se_dat_out_payload,
+    input logic                        ltx_snp_valid,
+    input logic                        ltx_snp_ready,
+    input logic [               129:0] ltx_snp_payload,
+    input logic [                 1:0] ltx_snp_link,
+    input logic                        se_up_valid,
+    input logic                        se_up_ready,
+    input logic [                47:0] se_up_addr,
+    input logic                        se_snp_in_valid,
+    input logic                        se_snp_in_ready,
+    input logic                        fast_s3,
+    input logic                        prx_cam_busy,
+    input logic                        prx_cam_wb_home,
+    input logic                        flt_lk_hit,
+    input logic [       NUM_LINKS-1:0] flt_lk_presence,
+    input logic [       ENTRIES*4-1:0] ent_state,
+    input logic [         ENTRIES-1:0] ent_local,
+    input logic [   $clog2(ENTRIES):0] local_count_q,
+    input logic [$clog2(TAKE_DEPTH):0] take_count_q,
+    input logic                        take_push,
+    input logic                        take_pop,
+    input logic                        se_done_valid,
+    input logic                        fb_local
+);
+
+  localparam int LocalMax = ENTRIES - RESERVED;
+  localparam logic [3:0] StFree = 4'd0;
+
+  // Checks start once reset has been seen, without a disable on the asynchronous reset
+  logic seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_q <= 1'b0;
+    else seen_q <= 1'b1;
+  end
+
+  // Count live local entries
+  int local_live;
+  always_comb begin
+    local_live = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ent_local[e] && ent_state[e*4+:4] != StFree) local_live++;
+    end
+  end
+
+  // Hold outputs until taken
+  a_rsp_out_hold :
+  assert property (@(posedge clk)
+      seen_q && se_rsp_out_valid && !se_rsp_out_ready |=> se_rsp_out_valid && $stable(
+      se_rsp_out_payload
+  ));
+  a_dat_out_hold :
+  assert property (@(posedge clk)
+      seen_q && se_dat_out_valid && !se_dat_out_ready |=> se_dat_out_valid && $stable(
+      se_dat_out_payload
+  ));
+  a_snp_out_hold :
+  assert property (@(posedge clk)
+      seen_q && ltx_snp_valid && !ltx_snp_ready |=> ltx_snp_valid && $stable(
+      ltx_snp_payload
+  ));
+  a_up_hold :
+  assert property (@(posedge clk) seen_q && se_up_valid && !se_up_ready |=> se_up_valid && $stable(
+      se_up_addr
+  ));
+
+  // Snoops go only to links the build has
+  a_snp_link :
+  assert property (@(posedge clk) seen_q && ltx_snp_valid |-> int'(ltx_snp_link) < NUM_LINKS);
+
+  // Local-home snoops never hold the reserved entries
+  a_local_count :
+  assert property (@(posedge clk) seen_q |-> int'(local_count_q) == local_live);
+  a_local_max :
+  assert property (@(posedge clk) seen_q |-> local_live <= LocalMax);
+  a_snp_ready_room :
+  assert property (@(posedge clk)
+      seen_q && se_snp_in_valid && se_snp_in_ready |-> local_live < LocalMax);
+
+  // The fast answer needs a filter miss and no hold
+  a_fast_miss :
+  assert property (@(posedge clk)
+      seen_q && fast_s3 |-> !prx_cam_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
+
+  // Taken WriteBacks stay within their queue
+  a_take_room :
+  assert property (@(posedge clk)
+      seen_q && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
+
+  // Completions are for proxy requests only
+  a_done_proxy :
+  assert property (@(posedge clk) seen_q && se_done_valid |-> !fb_local);
+
+endmodule
+
+bind mcb_snoop_engine mcb_snoop_engine_sva #(
+    .NUM_LINKS(NUM_LINKS),
+    .ENTRIES(ENTRIES),
+    .RESERVED(RESERVED),
+    .TAKE_DEPTH(TAKE_DEPTH)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .se_rsp_out_valid(se_rsp_out_valid),
+    .se_rsp_out_ready(se_rsp_out_ready),
+    .se_rsp_out_payload({
+      se_rsp_out_opcode, se_rsp_out_txnid, se_rsp_out_dbid, se_rsp_out_state, se_rsp_out_err
+    }),
+    .se_dat_out_valid(se_dat_out_valid),
+    .se_dat_out_ready(se_dat_out_ready),
+    .se_dat_out_payload({
+      se_dat_out_opcode,
+      se_dat_out_txnid,
+      se_dat_out_dbid,
+      se_dat_out_state,
+      se_dat_out_dirty,
+      se_dat_out_err,
+      se_dat_out_data
+    }),
+    .ltx_snp_valid(ltx_snp_valid),
+    .ltx_snp_ready(ltx_snp_ready),
+    .ltx_snp_payload({ltx_snp_hdr, ltx_snp_link}),
+    .ltx_snp_link(ltx_snp_link),
+    .se_up_valid(se_up_valid),
+    .se_up_ready(se_up_ready),
+    .se_up_addr(se_up_addr),
+    .se_snp_in_valid(se_snp_in_valid),
+    .se_snp_in_ready(se_snp_in_ready),
+    .fast_s3(fast_s3),
+    .prx_cam_busy(prx_cam_busy),
+    .prx_cam_wb_home(prx_cam_wb_home),
+    .flt_lk_hit(flt_lk_hit),
+    .flt_lk_presence(flt_lk_presence),
+    .ent_state(ent_state),
+    .ent_local(ent_local),
+    .local_count_q(local_count_q),
+    .take_count_q(take_count_q),
+    .take_push(take_push),
+    .take_pop(take_pop),
+    .se_done_valid(se_done_valid),
+    .fb_local(fb_local)
+);

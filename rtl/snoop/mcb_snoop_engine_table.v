@@ -1,0 +1,313 @@
+// Snoop table entries
+
+module mcb_snoop_engine_table #(
+    parameter integer NUM_LINKS = 1,
+    parameter integer ENTRIES   = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Allocation
+    input wire                       alloc_valid,
+    input wire [$clog2(ENTRIES)-1:0] alloc_idx,
+    input wire                       alloc_local,
+    input wire [               41:0] alloc_line,
+    input wire [                9:0] alloc_txnid,
+    input wire [                1:0] alloc_op,
+    input wire [      NUM_LINKS-1:0] alloc_targets,
+    input wire [                1:0] alloc_fwd_link,
+    input wire [                9:0] alloc_fwd_txnid,
+
+    // Retry of a held entry
+    input wire                       retry_valid,
+    input wire [$clog2(ENTRIES)-1:0] retry_idx,
+
+    // Lookup decision
+    input wire                       dec_valid,
+    input wire [$clog2(ENTRIES)-1:0] dec_idx,
+    input wire [                3:0] dec_state,
+    input wire [      NUM_LINKS-1:0] dec_targets,
+    input wire                       dec_set_targets,
+    input wire [                1:0] dec_hold_kind,
+    input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
+    input wire                       dec_wake,
+    input wire                       dec_home,
+
+    // Snoop sent
+    input wire                       send_valid,
+    input wire [$clog2(ENTRIES)-1:0] send_idx,
+    input wire [      NUM_LINKS-1:0] send_bit,
+
+    // SnpResp from a link
+    input wire                       ans_rsp_valid,
+    input wire [$clog2(ENTRIES)-1:0] ans_rsp_idx,
+    input wire [      NUM_LINKS-1:0] ans_rsp_bit,
+    input wire                       ans_rsp_kept,
+    input wire                       ans_rsp_dirty,
+    input wire                       ans_rsp_fwd,
+
+    // SnpRespData from a link
+    input wire                       ans_dat_valid,
+    input wire [$clog2(ENTRIES)-1:0] ans_dat_idx,
+    input wire [      NUM_LINKS-1:0] ans_dat_bit,
+    input wire                       ans_dat_kept,
+    input wire                       ans_dat_dirty,
+    input wire                       ans_dat_write,
+
+    // WriteBack data taken from the proxy
+    input wire                       take_valid,
+    input wire [$clog2(ENTRIES)-1:0] take_idx,
+
+    // Output engines
+    input wire                       upd_load_valid,
+    input wire [$clog2(ENTRIES)-1:0] upd_load_idx,
+    input wire                       upd_done_valid,
+    input wire [$clog2(ENTRIES)-1:0] upd_done_idx,
+    input wire                       rsp_load_valid,
+    input wire [$clog2(ENTRIES)-1:0] rsp_load_idx,
+    input wire                       fin_load_valid,
+    input wire [$clog2(ENTRIES)-1:0] fin_load_idx,
+    input wire                       free_rsp_valid,
+    input wire [$clog2(ENTRIES)-1:0] free_rsp_idx,
+    input wire                       free_dat_valid,
+    input wire [$clog2(ENTRIES)-1:0] free_dat_idx,
+    input wire                       free_done_valid,
+    input wire [$clog2(ENTRIES)-1:0] free_done_idx,
+
+    // Wake-up events
+    input wire        tick,
+    input wire        grant_free_valid,
+    input wire [41:0] grant_free_line,
+    input wire        wb_done_valid,
+    input wire [41:0] wb_done_line,
+
+    // Entry fields
+    output wire [        ENTRIES*4-1:0] ent_state,
+    output wire [          ENTRIES-1:0] ent_local,
+    output wire [       ENTRIES*42-1:0] ent_line,
+    output wire [       ENTRIES*10-1:0] ent_txnid,
+    output wire [        ENTRIES*2-1:0] ent_op,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_targets,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_send_left,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_pending,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_kept,
+    output wire [          ENTRIES-1:0] ent_data,
+    output wire [          ENTRIES-1:0] ent_dirty,
+    output wire [          ENTRIES-1:0] ent_any_dirty,
+    output wire [          ENTRIES-1:0] ent_fwd_sent,
+    output wire [          ENTRIES-1:0] ent_home,
+    output wire [        ENTRIES*2-1:0] ent_fwd_link,
+    output wire [       ENTRIES*10-1:0] ent_fwd_txnid,
+    output wire [          ENTRIES-1:0] ent_wake
+);
+
+  localparam integer IdxW = $clog2(ENTRIES);
+  localparam integer PW = NUM_LINKS;
+  localparam integer LineW = 42;
+
+  // Entry states
+  localparam [3:0] StFree = 4'd0;
+  localparam [3:0] StLookup = 4'd1;
+  localparam [3:0] StHold = 4'd2;
+  localparam [3:0] StOut = 4'd4;
+  localparam [3:0] StUpdate = 4'd5;
+  localparam [3:0] StUpdBusy = 4'd6;
+  localparam [3:0] StAnsRsp = 4'd7;
+  localparam [3:0] StAnsDat = 4'd8;
+  localparam [3:0] StDone = 4'd9;
+  localparam [3:0] StSending = 4'd10;
+
+  // Hold reasons
+  localparam [1:0] HoldEntry = 2'd1;
+  localparam [1:0] HoldGrant = 2'd2;
+  localparam [1:0] HoldWb = 2'd3;
+
+  // Entries another held entry can wait for
+  wire [ENTRIES-1:0] rel_free;
+  wire [ENTRIES-1:0] rel_idle;
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      localparam [IdxW-1:0] Me = e;
+
+      reg [3:0] state_q;
+      reg local_q;
+      reg [LineW-1:0] line_q;
+      reg [9:0] txnid_q;
+      reg [1:0] op_q;
+      reg [PW-1:0] targets_q;
+      reg [PW-1:0] send_left_q;
+      reg [PW-1:0] pending_q;
+      reg [PW-1:0] kept_q;
+      reg data_q;
+      reg dirty_q;
+      reg any_dirty_q;
+      reg fwd_sent_q;
+      reg home_q;
+      reg [1:0] fwd_link_q;
+      reg [9:0] fwd_txnid_q;
+      reg wake_q;
+      reg [1:0] hold_kind_q;
+      reg [IdxW-1:0] wait_idx_q;
+
+      wire hit_alloc = alloc_valid && (alloc_idx == Me);
+      wire hit_retry = retry_valid && (retry_idx == Me);
+      wire hit_dec = dec_valid && (dec_idx == Me);
+      wire hit_send = send_valid && (send_idx == Me);
+      wire hit_ans_rsp = ans_rsp_valid && (ans_rsp_idx == Me);
+      wire hit_ans_dat = ans_dat_valid && (ans_dat_idx == Me);
+      wire hit_take = take_valid && (take_idx == Me);
+      wire hit_upd_load = upd_load_valid && (upd_load_idx == Me);
+      wire hit_upd_done = upd_done_valid && (upd_done_idx == Me);
+      wire hit_rsp_load = rsp_load_valid && (rsp_load_idx == Me);
+      wire hit_fin_load = fin_load_valid && (fin_load_idx == Me);
+      wire hit_free = (free_rsp_valid && (free_rsp_idx == Me)) ||
+          (free_dat_valid && (free_dat_idx == Me)) || (free_done_valid && (free_done_idx == Me));
+
+      // Wake-up of a held entry
+      wire released = local_q ? rel_free[wait_idx_q] : rel_idle[wait_idx_q];
+      wire wake_event = tick ||
+          ((hold_kind_q == HoldEntry) && released) ||
+          ((hold_kind_q == HoldGrant) && grant_free_valid && (grant_free_line == line_q)) ||
+          ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q));
+
+      // Gathering ends when every snoop is out and answered
+      wire gathered = (state_q == StOut) && (send_left_q == {PW{1'b0}}) &&
+          (pending_q == {PW{1'b0}});
+
+      // Control state
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_q     <= StFree;
+          local_q     <= 1'b0;
+          targets_q   <= {PW{1'b0}};
+          send_left_q <= {PW{1'b0}};
+          pending_q   <= {PW{1'b0}};
+          kept_q      <= {PW{1'b0}};
+          data_q      <= 1'b0;
+          dirty_q     <= 1'b0;
+          any_dirty_q <= 1'b0;
+          fwd_sent_q  <= 1'b0;
+          home_q      <= 1'b0;
+          wake_q      <= 1'b0;
+          hold_kind_q <= 2'd0;
+          wait_idx_q  <= {IdxW{1'b0}};
+        end else begin
+          if (hit_alloc) begin
+            state_q     <= StLookup;
+            local_q     <= alloc_local;
+            targets_q   <= alloc_targets;
+            send_left_q <= {PW{1'b0}};
+            pending_q   <= {PW{1'b0}};
+            kept_q      <= {PW{1'b0}};
+            data_q      <= 1'b0;
+            dirty_q     <= 1'b0;
+            any_dirty_q <= 1'b0;
+            fwd_sent_q  <= 1'b0;
+            home_q      <= 1'b0;
+            wake_q      <= 1'b0;
+          end
+
+          if (hit_retry) begin
+            state_q <= StLookup;
+            wake_q  <= 1'b0;
+          end else if ((state_q == StHold) && wake_event) begin
+            wake_q <= 1'b1;
+          end
+
+          // Record the decision of the lookup
+          if (hit_dec) begin
+            state_q     <= dec_state;
+            hold_kind_q <= dec_hold_kind;
+            wait_idx_q  <= dec_wait_idx;
+            wake_q      <= dec_wake;
+            home_q      <= dec_home;
+            if (dec_set_targets) begin
+              targets_q <= dec_targets;
+            end
+            if (dec_state == StOut) begin
+              send_left_q <= dec_set_targets ? dec_targets : targets_q;
+              pending_q   <= dec_set_targets ? dec_targets : targets_q;
+            end
+          end
+
+          // Snoops out and answers in
+          if (hit_send) begin
+            send_left_q <= send_left_q & ~send_bit;
+          end
+          if (hit_ans_rsp || hit_ans_dat) begin
+            pending_q <= pending_q & ~(hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) &
+                ~(hit_ans_dat ? ans_dat_bit : {PW{1'b0}});
+            kept_q <= kept_q | ((hit_ans_rsp && ans_rsp_kept) ? ans_rsp_bit : {PW{1'b0}}) |
+                ((hit_ans_dat && ans_dat_kept) ? ans_dat_bit : {PW{1'b0}});
+            any_dirty_q <= any_dirty_q || (hit_ans_rsp && ans_rsp_dirty) ||
+                (hit_ans_dat && ans_dat_dirty);
+            fwd_sent_q <= fwd_sent_q || (hit_ans_rsp && ans_rsp_fwd);
+            data_q <= data_q || (hit_ans_dat && ans_dat_write);
+            dirty_q <= dirty_q || (hit_ans_dat && ans_dat_write && ans_dat_dirty);
+          end
+
+          if (gathered) begin
+            state_q <= local_q ? StUpdate : StDone;
+          end
+
+          // Taken WriteBack data is dirty
+          if (hit_take) begin
+            state_q     <= StUpdate;
+            data_q      <= 1'b1;
+            dirty_q     <= 1'b1;
+            any_dirty_q <= 1'b1;
+          end
+
+          // Answer path
+          if (hit_upd_load) begin
+            state_q <= StUpdBusy;
+          end
+          if (hit_upd_done) begin
+            state_q <= data_q ? StAnsDat : StAnsRsp;
+          end
+          if (hit_rsp_load || hit_fin_load) begin
+            state_q <= StSending;
+          end
+          if (hit_free) begin
+            state_q <= StFree;
+          end
+        end
+      end
+
+      // Fields written at allocation only
+      always @(posedge clk) begin
+        if (hit_alloc) begin
+          line_q      <= alloc_line;
+          txnid_q     <= alloc_txnid;
+          op_q        <= alloc_op;
+          fwd_link_q  <= alloc_fwd_link;
+          fwd_txnid_q <= alloc_fwd_txnid;
+        end
+      end
+
+      assign rel_free[e] = (state_q == StFree);
+      assign rel_idle[e] = (state_q == StFree) || (state_q == StHold);
+
+      assign ent_state[e*4+:4] = state_q;
+      assign ent_local[e] = local_q;
+      assign ent_line[e*LineW+:LineW] = line_q;
+      assign ent_txnid[e*10+:10] = txnid_q;
+      assign ent_op[e*2+:2] = op_q;
+      assign ent_targets[e*PW+:PW] = targets_q;
+      assign ent_send_left[e*PW+:PW] = send_left_q;
+      assign ent_pending[e*PW+:PW] = pending_q;
+      assign ent_kept[e*PW+:PW] = kept_q;
+      assign ent_data[e] = data_q;
+      assign ent_dirty[e] = dirty_q;
+      assign ent_any_dirty[e] = any_dirty_q;
+      assign ent_fwd_sent[e] = fwd_sent_q;
+      assign ent_home[e] = home_q;
+      assign ent_fwd_link[e*2+:2] = fwd_link_q;
+      assign ent_fwd_txnid[e*10+:10] = fwd_txnid_q;
+      assign ent_wake[e] = wake_q;
+    end
+  endgenerate
+
+endmodule
