@@ -1,0 +1,1488 @@
+# Remote-sharer filter tests
+
+import os
+import random
+import sys
+from collections import Counter, defaultdict, deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+DV_DIR = Path(__file__).resolve().parents[1]
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+from tlm.filter_model import (  # noqa: E402
+    ALLOC,
+    ALLOCATED,
+    HIT,
+    LINE_SHIFT,
+    MISS,
+    OP_NAMES,
+    RELEASE,
+    RETRY,
+    UPDATE,
+    VICTIM,
+    WAYS,
+    FilterModel,
+    status_name,
+)
+
+CLOCK_NS = 2.5
+LINE_BITS = 48 - LINE_SHIFT
+
+# Cycles a request may wait for flt_req_ready or se_up_ready once the filter is ready
+REQUEST_PATIENCE = 64
+
+# Failures kept before a test stops
+ERROR_LIMIT = 6
+
+# Cycles after reset from which every lookup must already miss
+LOOKUP_READY_CYCLE = 4
+
+
+class FilterCheckError(AssertionError):
+    pass
+
+
+class Op:
+    __slots__ = (
+        "port",
+        "op",
+        "line",
+        "offset",
+        "set_mask",
+        "clear_mask",
+        "unique_write",
+        "unique_value",
+        "tag",
+        "offered",
+        "handshake",
+        "decided",
+        "status",
+        "presence",
+        "unique",
+        "victim",
+    )
+
+    def __init__(self, port, op, line, set_mask, clear_mask, unique_write, unique_value, offset):
+        self.port = port
+        self.op = op
+        self.line = line
+        self.offset = offset
+        self.set_mask = set_mask
+        self.clear_mask = clear_mask
+        self.unique_write = unique_write
+        self.unique_value = unique_value
+        self.tag = None
+        self.offered = None
+        self.handshake = None
+        self.decided = None
+        self.status = None
+        self.presence = None
+        self.unique = None
+        self.victim = None
+
+    @property
+    def address(self):
+        return (self.line << LINE_SHIFT) | self.offset
+
+    def describe(self):
+        name = "se_up" if self.port == "up" else OP_NAMES[self.op]
+        text = f"{name} line {self.line:#x}"
+        if self.port == "up" or self.op != ALLOC:
+            text += f" clear {self.clear_mask:b} set {self.set_mask:b}"
+            if self.unique_write:
+                text += f" u<={self.unique_value}"
+        else:
+            text += f" set {self.set_mask:b}"
+        if self.handshake is not None:
+            text += f" (accepted cycle {self.handshake})"
+        return text
+
+
+class Signal:
+    """Cached handle that reads an integer and reports X or Z as None."""
+
+    def __init__(self, handle):
+        self.handle = handle
+
+    def read(self):
+        try:
+            return int(self.handle.value)
+        except ValueError:
+            return None
+
+    def write(self, value):
+        self.handle.value = value
+
+
+class FilterBench:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.log = dut._log
+        self.random = random.Random(seed)
+        self.sets = int(os.environ.get("FILTER_SETS", "16"))
+        self.presence_width = len(dut.flt_req_set_mask)
+        self.presence_mask = (1 << self.presence_width) - 1
+        self.set_bits = self.sets.bit_length() - 1
+        self.tag_bits = LINE_BITS - self.set_bits
+        self.model = FilterModel(self.sets, self.presence_width)
+
+        names = [
+            "flt_req_valid", "flt_req_ready", "flt_req_op", "flt_req_addr", "flt_req_tag",
+            "flt_req_set_mask", "flt_req_clear_mask", "flt_req_u_write", "flt_req_u_value",
+            "flt_rsp_valid", "flt_rsp_tag", "flt_rsp_status", "flt_rsp_presence", "flt_rsp_u",
+            "flt_rsp_victim_addr", "flt_rsp_victim_presence", "flt_rsp_victim_u",
+            "se_lk_valid", "se_lk_addr", "flt_lk_hit", "flt_lk_presence", "flt_lk_u",
+            "se_up_valid", "se_up_ready", "se_up_addr", "se_up_clear_mask", "se_up_set_mask",
+            "se_up_u_write", "se_up_u_value", "drop_valid", "drop_link",
+        ]  # fmt: skip
+        self.pin = {name: Signal(getattr(dut, name)) for name in names}
+
+        self.cycle = 0
+        self.cycle_limit = 20000
+        self.ready_cycle = None
+        self.latency = None
+        self.next_tag = 0
+
+        # Stimulus
+        self.proxy_queue = deque()
+        self.up_queue = deque()
+        self.proxy_current = None
+        self.up_current = None
+        self.proxy_rate = 1.0
+        self.up_rate = 1.0
+        self.lookup_queue = deque()
+        self.lookup_source = None
+
+        # Scoreboard
+        self.outstanding = deque()
+        self.pending = defaultdict(deque)
+        self.history = defaultdict(list)
+        self.history_base = {}
+        self.last_accept = {}
+        self.recent = deque()
+        self.lookups = deque()
+        self.lookup_checks = []
+        self.directed = False
+        self.handshakes = []
+        self.errors = []
+        self.stats = Counter()
+        self.same_set_gaps = Counter()
+        self.longest_wait = 0
+        self.longest_wait_case = None
+        self.cold_pools = {}
+        self.trace = deque(maxlen=int(os.environ.get("FILTER_TRACE", "40")))
+
+    # Addressing
+    def line(self, index, tag):
+        return (tag << self.set_bits) | index
+
+    def index_of(self, line):
+        return line % self.sets
+
+    def fresh_tags(self, count, avoid=()):
+        tags = set()
+        while len(tags) < count:
+            tag = self.random.getrandbits(self.tag_bits)
+            if tag not in avoid:
+                tags.add(tag)
+        return sorted(tags, key=lambda _: self.random.random())
+
+    def fresh_lines(self, index, count):
+        used = {line >> self.set_bits for line in self.model.set_of(index).ways}
+        return [self.line(index, tag) for tag in self.fresh_tags(count, used)]
+
+    def info(self, text):
+        self.log.info(text)
+
+    # Failure record: stimulus, expected, seen
+    def fail(self, stimulus, expected, seen, fatal=False):
+        case = f"cycle {self.cycle}: {stimulus}; expected {expected}; seen {seen}"
+        self.errors.append(case)
+        self.log.error("FAIL %s", case)
+        if fatal or len(self.errors) >= ERROR_LIMIT:
+            self.dump_trace()
+            raise FilterCheckError(f"{len(self.errors)} failures, first: {self.errors[0]}")
+
+    def dump_trace(self):
+        self.log.info("last %d cycles (cycle: proxy offered/accepted, update offered/accepted, lookup set, response)", len(self.trace))
+        for row in self.trace:
+            self.log.info("  %s", row)
+
+    # Stimulus queues
+    def request(self, op, line, set_mask=1, clear_mask=0, unique_write=0, unique_value=0):
+        item = Op("proxy", op, line, set_mask, clear_mask, unique_write, unique_value, self.random.getrandbits(6))
+        self.proxy_queue.append(item)
+        return item
+
+    def snoop_update(self, line, clear_mask=0, set_mask=0, unique_write=0, unique_value=0):
+        item = Op("up", UPDATE, line, set_mask, clear_mask, unique_write, unique_value, self.random.getrandbits(6))
+        self.up_queue.append(item)
+        return item
+
+    def lookup(self, line):
+        self.lookup_queue.append(line)
+
+    # Reset and start-up
+    async def start(self, ready_limit=None):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        self.quiet_inputs()
+        self.dut.rst_n.value = 0
+        for _ in range(5):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.info(f"reset released; SETS {self.sets}, PRESENCE_W {self.presence_width}")
+        await self.wait_ready(ready_limit)
+
+    async def wait_ready(self, limit=None):
+        # Probe with an UPDATE of an absent line, which must miss and change nothing
+        limit = limit if limit is not None else 2 * self.sets + 64
+        probe = self.request(UPDATE, self.line(0, (1 << self.tag_bits) - 1), set_mask=1)
+        while self.ready_cycle is None:
+            await self.step()
+            if self.cycle > limit:
+                self.fail(f"{probe.describe()} offered after reset", f"flt_req_ready high within {limit} cycles", "still low", fatal=True)
+        await self.drain()
+        self.expect(probe, MISS, "first request after reset")
+        self.info(f"first request accepted in cycle {self.ready_cycle} after reset")
+
+    def quiet_inputs(self):
+        for name, pin in self.pin.items():
+            if not name.startswith(("flt_rsp", "flt_lk", "flt_req_ready", "se_up_ready")):
+                pin.write(0)
+
+    # One clock cycle: drive at the falling edge, then sample settled values
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        cycle = self.cycle
+        if cycle > self.cycle_limit:
+            self.fail("test running", f"completion within {self.cycle_limit} cycles", "watchdog expired", fatal=True)
+
+        self._drive_proxy(cycle)
+        self._drive_update(cycle)
+        lookup_line = self._drive_lookup(cycle)
+
+        await ReadOnly()
+        ready = self.pin["flt_req_ready"].read()
+        up_ready = self.pin["se_up_ready"].read()
+        if self.ready_cycle is None and ready == 1 and self.proxy_current is not None:
+            self.ready_cycle = cycle
+        self._sample_response(cycle)
+        self._sample_lookup(cycle)
+        accepted_proxy = self._accept(cycle, self.proxy_current, ready, "flt_req_ready")
+        accepted_up = self._accept(cycle, self.up_current, up_ready, "se_up_ready")
+        if accepted_proxy and accepted_up and self.index_of(self.proxy_current.line) == self.index_of(self.up_current.line):
+            self.fail(
+                f"{self.proxy_current.describe()} and {self.up_current.describe()} offered together",
+                "one of them stalled, because both read-modify-write one set",
+                "both accepted in the same cycle",
+            )
+        self._trace(cycle, accepted_proxy, accepted_up, lookup_line)
+        if accepted_proxy:
+            self._handshake(self.proxy_current, cycle)
+            self.proxy_current = None
+        if accepted_up:
+            self._handshake(self.up_current, cycle)
+            self.up_current = None
+        if lookup_line is not None:
+            self.lookups.append((cycle, lookup_line, self.directed))
+        self._check_lookups()
+        self._check_progress(cycle)
+
+    def _trace(self, cycle, accepted_proxy, accepted_up, lookup_line):
+        proxy, update = self.proxy_current, self.up_current
+        row = f"{cycle}: "
+        row += f"req set {self.index_of(proxy.line)} {'acc' if accepted_proxy else 'wait'}" if proxy else "req -"
+        row += f", up set {self.index_of(update.line)} {'acc' if accepted_up else 'wait'}" if update else ", up -"
+        row += f", lk set {self.index_of(lookup_line)}" if lookup_line is not None else ", lk -"
+        if self.pin["flt_rsp_valid"].read():
+            row += ", rsp"
+        self.trace.append(row)
+
+    def _drive_proxy(self, cycle):
+        if self.proxy_current is None and self.proxy_queue and self.random.random() < self.proxy_rate:
+            item = self.proxy_queue.popleft()
+            item.tag = self.next_tag
+            self.next_tag = (self.next_tag + 1) % 256
+            item.offered = cycle
+            self.proxy_current = item
+        item = self.proxy_current
+        pin = self.pin
+        pin["flt_req_valid"].write(int(item is not None))
+        if item is not None:
+            pin["flt_req_op"].write(item.op)
+            pin["flt_req_addr"].write(item.address)
+            pin["flt_req_tag"].write(item.tag)
+            pin["flt_req_set_mask"].write(item.set_mask & self.presence_mask)
+            pin["flt_req_clear_mask"].write(item.clear_mask & self.presence_mask)
+            pin["flt_req_u_write"].write(item.unique_write)
+            pin["flt_req_u_value"].write(item.unique_value)
+
+    def _drive_update(self, cycle):
+        if self.up_current is None and self.up_queue and self.random.random() < self.up_rate:
+            item = self.up_queue.popleft()
+            item.offered = cycle
+            self.up_current = item
+        item = self.up_current
+        pin = self.pin
+        pin["se_up_valid"].write(int(item is not None))
+        if item is not None:
+            pin["se_up_addr"].write(item.address)
+            pin["se_up_clear_mask"].write(item.clear_mask & self.presence_mask)
+            pin["se_up_set_mask"].write(item.set_mask & self.presence_mask)
+            pin["se_up_u_write"].write(item.unique_write)
+            pin["se_up_u_value"].write(item.unique_value)
+
+    def _drive_lookup(self, cycle):
+        line = None
+        if self.lookup_queue:
+            line = self.lookup_queue.popleft()
+            self.directed = True
+        elif self.lookup_source is not None:
+            line = self.lookup_source(self, cycle)
+            self.directed = False
+        self.pin["se_lk_valid"].write(int(line is not None))
+        if line is not None:
+            self.pin["se_lk_addr"].write((line << LINE_SHIFT) | self.random.getrandbits(6))
+        return line
+
+    def _accept(self, cycle, item, ready, name):
+        if item is None:
+            return False
+        if ready is None:
+            self.fail(f"{item.describe()} offered", f"{name} 0 or 1", "X", fatal=True)
+        if ready == 1:
+            return True
+        if self.ready_cycle is not None:
+            wait = cycle - max(item.offered, self.ready_cycle)
+            if wait > self.longest_wait:
+                self.longest_wait = wait
+                self.longest_wait_case = (item.describe(), name, cycle)
+            if wait > REQUEST_PATIENCE:
+                self.fail(
+                    f"{item.describe()} offered from cycle {item.offered}",
+                    f"accepted within {REQUEST_PATIENCE} cycles",
+                    f"{name} low",
+                    fatal=True,
+                )
+        return False
+
+    def _handshake(self, item, cycle):
+        item.handshake = cycle
+        index = self.index_of(item.line)
+        self.stats["accepted_" + item.port] += 1
+        self.handshakes.append((cycle, item.port))
+        previous = self.last_accept.get(index)
+        if previous is not None:
+            gap = cycle - previous[0]
+            if gap < 8:
+                self.same_set_gaps[gap] += 1
+            if item.port == "proxy" and gap < 2:
+                self.fail(
+                    f"{previous[1].describe()} then {item.describe()} in set {index}",
+                    "the second stalled (flt_req_ready low) while the first read-modify-write is in flight",
+                    f"accepted {gap} cycle after the first",
+                )
+        self.last_accept[index] = (cycle, item)
+        self.recent.append((cycle, index, item.line))
+        while self.recent and self.recent[0][0] < cycle - 8:
+            self.recent.popleft()
+        self.pending[index].append(item)
+        if item.port == "proxy":
+            self.outstanding.append(item)
+        else:
+            self._apply_ready(index)
+
+    # Proxy responses
+    def _sample_response(self, cycle):
+        valid = self.pin["flt_rsp_valid"].read()
+        if valid is None:
+            self.fail("any cycle after reset", "flt_rsp_valid 0 or 1", "X", fatal=True)
+        if self.outstanding and self.latency is not None and cycle - self.outstanding[0].handshake > self.latency and not valid:
+            item = self.outstanding[0]
+            self.fail(item.describe(), f"response {self.latency} cycles after the handshake", "no response", fatal=True)
+        if not valid:
+            return
+        if not self.outstanding:
+            self.fail("no request outstanding", "flt_rsp_valid low", "a response", fatal=True)
+        item = self.outstanding.popleft()
+        pin = self.pin
+        tag = pin["flt_rsp_tag"].read()
+        if tag != item.tag:
+            self.fail(item.describe(), f"response tag {item.tag} (oldest request)", f"tag {tag}", fatal=True)
+        latency = cycle - item.handshake
+        if self.latency is None:
+            self.latency = latency
+            self.info(f"response latency {latency} cycles after the request handshake")
+        elif latency != self.latency:
+            self.fail(item.describe(), f"response {self.latency} cycles after the handshake", f"{latency} cycles")
+        item.decided = cycle
+        item.status = pin["flt_rsp_status"].read()
+        item.presence = pin["flt_rsp_presence"].read()
+        item.unique = pin["flt_rsp_u"].read()
+        if item.op == ALLOC and item.status == VICTIM:
+            victim_address = pin["flt_rsp_victim_addr"].read()
+            item.victim = (
+                None if victim_address is None else victim_address >> LINE_SHIFT,
+                pin["flt_rsp_victim_presence"].read(),
+                pin["flt_rsp_victim_u"].read(),
+            )
+        index = self.index_of(item.line)
+        if not self.pending[index] or self.pending[index][0] is not item:
+            self.fail(item.describe(), "every earlier operation on its set applied first", "out of order response", fatal=True)
+        self._apply_ready(index)
+
+    def _apply_ready(self, index):
+        # Apply operations of one set in handshake order; proxy ones need their response
+        queue = self.pending[index]
+        while queue:
+            item = queue[0]
+            if item.port == "proxy" and item.status is None:
+                return
+            queue.popleft()
+            if item.port == "proxy":
+                self._apply_proxy(item)
+            else:
+                was_valid = self.model.lookup(item.line)[0]
+                self.model.update(item.line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value)
+                self.stats["se_up"] += 1
+                if was_valid and not self.model.lookup(item.line)[0]:
+                    self.stats["invalidated"] += 1
+            self._record(index, item)
+
+    def _record(self, index, item):
+        decided = item.decided if item.decided is not None else item.handshake + (self.latency or 2)
+        history = self.history[index]
+        history.append((item.handshake, decided, self.model.snapshot(index), item))
+        if len(history) > 48:
+            self.history_base[index] = history.pop(0)[2]
+
+    def _apply_proxy(self, item):
+        model = self.model
+        line = item.line
+        name = OP_NAMES[item.op]
+        before = model.set_of(line).describe()
+        if item.op == ALLOC:
+            predicted = model.predict_alloc(line)
+        else:
+            hit, presence, unique = model.lookup(line)
+            predicted = None
+        stimulus = f"{item.describe()}, set {self.index_of(line)} before: {before}"
+
+        if item.op == ALLOC:
+            expected = (predicted.status, predicted.presence, predicted.unique)
+            self.stats[f"{name}_{status_name(ALLOC, predicted.status)}"] += 1
+            seen = (item.status, item.presence, item.unique)
+            if seen != expected:
+                self.fail(
+                    stimulus,
+                    f"status {status_name(ALLOC, expected[0])} presence {expected[1]:b} u {expected[2]}",
+                    f"status {status_name(ALLOC, item.status) if item.status is not None else 'X'} "
+                    f"presence {item.presence} u {item.unique}",
+                )
+            if predicted.status == VICTIM and item.status == VICTIM:
+                victim_line, victim_presence, victim_unique = item.victim
+                if victim_line is None:
+                    self.fail(stimulus, "a victim address", "X", fatal=True)
+                faults = model.victim_faults(line, victim_line)
+                if faults:
+                    self.fail(stimulus, f"a victim among eligible ways {[hex(x) for x in predicted.eligible]}", "; ".join(faults))
+                way = model.set_of(line).ways.get(victim_line)
+                if way is not None and (victim_presence, victim_unique) != (way.presence, way.unique):
+                    self.fail(
+                        stimulus,
+                        f"victim {victim_line:#x} presence {way.presence:b} u {way.unique}",
+                        f"victim presence {victim_presence} u {victim_unique}",
+                    )
+                if way is not None:
+                    model.alloc(line, item.set_mask, victim_line)
+                    self.stats["victims_checked"] += 1
+                    if len(predicted.eligible) == WAYS:
+                        self.stats["victims_all_eligible"] += 1
+            elif predicted.status == item.status:
+                model.alloc(line, item.set_mask)
+            return
+
+        expected_status = HIT if hit else MISS
+        self.stats[f"{name}_{status_name(UPDATE, expected_status)}"] += 1
+        expected = (expected_status, presence, unique)
+        seen = (item.status, item.presence, item.unique)
+        if seen != expected:
+            self.fail(
+                stimulus,
+                f"status {status_name(UPDATE, expected_status)} presence {presence:b} u {unique}",
+                f"status {item.status} presence {item.presence} u {item.unique}",
+            )
+        was_valid = hit
+        model.update(line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value, release=item.op == RELEASE)
+        if was_valid and not model.lookup(line)[0]:
+            self.stats["invalidated"] += 1
+
+    # Snoop lookups: compared against every set state the timing allows
+    def _sample_lookup(self, cycle):
+        if not self.lookups or self.lookups[0][0] != cycle - 2:
+            while self.lookups and self.lookups[0][0] < cycle - 2:
+                self.lookups.popleft()
+            return
+        issued, line, directed = self.lookups.popleft()
+        hit = self.pin["flt_lk_hit"].read()
+        presence = self.pin["flt_lk_presence"].read()
+        unique = self.pin["flt_lk_u"].read()
+        self.lookup_checks.append((issued, line, hit, presence, unique, directed))
+
+    def _check_lookups(self):
+        remaining = []
+        for check in self.lookup_checks:
+            issued, line = check[0], check[1]
+            queue = self.pending[self.index_of(line)]
+            if any(item.handshake <= issued for item in queue):
+                remaining.append(check)
+            else:
+                self._judge_lookup(*check[:5])
+        self.lookup_checks = remaining
+
+    def _judge_lookup(self, issued, line, hit, presence, unique):
+        # Every write decided before the lookup's compare cycle must show, none accepted after it may
+        index = self.index_of(line)
+        history = self.history[index]
+        first = -1
+        last = -1
+        for position, (handshake, decided, _, _) in enumerate(history):
+            if decided <= issued + 1:
+                first = position
+            if handshake <= issued:
+                last = position
+        base = self.history_base.get(index, {})
+        candidates = [(history[position][2], history[position][3]) if position >= 0 else (base, None)
+                      for position in range(first, last + 1)]
+
+        self.stats["lookups"] += 1
+        if len(candidates) > 1:
+            self.stats["lookups_in_window"] += 1
+        in_flight = any(handshake <= issued < decided for handshake, decided, _, _ in history)
+        if in_flight:
+            self.stats["lookups_under_rmw"] += 1
+        # A write that had to be bypassed: decided in the lookup's read or compare cycle and changing the line
+        if first >= 0 and history[first][1] >= issued:
+            newest = history[first][2].get(line)
+            older = (history[first - 1][2] if first > 0 else base).get(line)
+            if newest != older:
+                self.stats["lookups_needing_bypass"] += 1
+
+        if hit is None or (hit and (presence is None or unique is None)):
+            self.fail(
+                f"lookup of line {line:#x} in cycle {issued}",
+                "flt_lk_* resolved 2 cycles later",
+                f"hit {hit} presence {presence} u {unique}",
+            )
+            return
+        for snapshot, _ in candidates:
+            entry = snapshot.get(line)
+            if entry is None and not hit:
+                self.stats["lookup_miss"] += 1
+                return
+            if entry is not None and hit and (presence, unique) == entry:
+                self.stats["lookup_hit"] += 1
+                return
+        wanted = []
+        for snapshot, item in candidates:
+            entry = snapshot.get(line)
+            after = f" after {item.describe()}" if item is not None else ""
+            wanted.append(("miss" if entry is None else f"hit presence {entry[0]:b} u {entry[1]}") + after)
+        self.fail(
+            f"lookup of line {line:#x} (set {index}) in cycle {issued}",
+            " or ".join(wanted),
+            "miss" if not hit else f"hit presence {presence:b} u {unique}",
+        )
+
+    def _check_progress(self, cycle):
+        if self.latency is None and self.outstanding and cycle - self.outstanding[0].handshake > 32:
+            self.fail(self.outstanding[0].describe(), "a response", "none within 32 cycles", fatal=True)
+
+    # Running
+    def busy(self):
+        # Continuous lookups are judged as the test goes on; only queued ones hold a drain
+        directed = any(entry[2] for entry in self.lookups) or any(check[5] for check in self.lookup_checks)
+        return bool(
+            self.proxy_queue or self.up_queue or self.proxy_current or self.up_current
+            or self.outstanding or self.lookup_queue or directed or any(self.pending.values())
+        )
+
+    async def drain(self, limit=None):
+        # Allow a full read-modify-write turn per queued operation
+        if limit is None:
+            limit = 200 + 12 * (len(self.proxy_queue) + len(self.up_queue))
+        start = self.cycle
+        while self.busy():
+            await self.step()
+            if self.cycle - start > limit:
+                state = (
+                    f"{len(self.proxy_queue)} proxy and {len(self.up_queue)} update requests queued, "
+                    f"offered {self.proxy_current.describe() if self.proxy_current else 'none'} / "
+                    f"{self.up_current.describe() if self.up_current else 'none'}, {len(self.outstanding)} outstanding, "
+                    f"{sum(len(queue) for queue in self.pending.values())} unapplied"
+                )
+                self.fail("queued operations", f"all done within {limit} cycles", f"still busy: {state}", fatal=True)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def settle(self):
+        source = self.lookup_source
+        self.lookup_source = None
+        await self.drain()
+        await self.run(4)
+        if self.lookups or self.lookup_checks:
+            left = len(self.lookups) + len(self.lookup_checks)
+            self.fail("lookups after the last operation", "every lookup judged", f"{left} left", fatal=True)
+        self.lookup_source = source
+
+    def expect(self, item, status, what):
+        if item.status != status:
+            self.fail(
+                f"{what}: {item.describe()}",
+                f"status {status_name(item.op, status)}",
+                f"status {status_name(item.op, item.status) if item.status is not None else 'none'}",
+            )
+
+    def expect_lookup_now(self, line, hit, presence=None):
+        """Compare the model with the scenario the test meant to build."""
+        model_hit, model_presence, _ = self.model.lookup(line)
+        if model_hit != hit or (presence is not None and model_presence != presence):
+            raise FilterCheckError(f"test construction: line {line:#x} model hit {model_hit} presence {model_presence:b}")
+        self.lookup(line)
+
+    def finish(self, minimums=None):
+        gaps = ", ".join(f"{gap}:{count}" for gap, count in sorted(self.same_set_gaps.items()))
+        self.info(f"done at cycle {self.cycle}; stats {dict(sorted(self.stats.items()))}")
+        self.info(f"same-set accept gaps {gaps or 'none'}; longest request wait {self.longest_wait} cycles")
+        if self.longest_wait_case:
+            self.info("longest wait: %s, %s low until cycle %d" % self.longest_wait_case)
+        for name, least in (minimums or {}).items():
+            if self.stats[name] < least:
+                self.fail("coverage", f"{name} at least {least}", f"{self.stats[name]}")
+        if self.errors:
+            raise FilterCheckError(f"{len(self.errors)} failures, first: {self.errors[0]}")
+
+
+def any_mask(bench, allow_zero=False):
+    low = 0 if allow_zero else 1
+    return bench.random.randint(low, bench.presence_mask)
+
+
+async def fill_idle(bench, index, count=WAYS):
+    """Allocate and release count new lines in one set."""
+    lines = bench.fresh_lines(index, count)
+    for line in lines:
+        bench.request(ALLOC, line, set_mask=any_mask(bench))
+        bench.request(RELEASE, line, set_mask=0, clear_mask=0)
+    await bench.drain()
+    return lines
+
+
+# Tests
+@cocotb.test()
+async def test_reset_state(dut):
+    """Every lookup and request misses after reset, whatever the RAMs held."""
+    bench = FilterBench(dut, seed=11)
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    bench.quiet_inputs()
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.info("reset released; looking up random lines from cycle %d" % LOOKUP_READY_CYCLE)
+
+    probe = [bench.line(bench.random.randrange(bench.sets), bench.random.getrandbits(bench.tag_bits)) for _ in range(64)]
+    probe += [bench.line(index, 0) for index in range(min(bench.sets, 256))]
+    bench.lookup_source = lambda b, cycle: probe[cycle % len(probe)] if cycle >= LOOKUP_READY_CYCLE else None
+    await bench.wait_ready()
+    await bench.run(max(200, len(probe)))
+
+    bench.info("updates and releases of absent lines")
+    for line in probe[:32]:
+        bench.request(bench.random.choice((UPDATE, RELEASE)), line, set_mask=any_mask(bench), clear_mask=any_mask(bench))
+    await bench.drain()
+    bench.lookup_source = None
+    bench.info("first allocation in every probed set")
+    for index in range(min(bench.sets, 32)):
+        bench.request(ALLOC, bench.line(index, 1), set_mask=1)
+    await bench.drain()
+    bench.finish({"lookup_miss": 200, "UPDATE_MISS": 1, "RELEASE_MISS": 1, "ALLOC_ALLOCATED": min(bench.sets, 32)})
+
+
+@cocotb.test()
+async def test_fill_set(dut):
+    bench = FilterBench(dut, seed=21)
+    await bench.start()
+    index = 5 % bench.sets
+
+    bench.info("fill set with 16 allocations, each released")
+    lines = await fill_idle(bench, index)
+    for line in lines:
+        bench.expect_lookup_now(line, True)
+    await bench.drain()
+
+    bench.info("allocation hit sets presence and busy")
+    touched = lines[3]
+    hit = bench.request(ALLOC, touched, set_mask=bench.presence_mask)
+    bench.request(RELEASE, touched, set_mask=0)
+    await bench.drain()
+    bench.expect(hit, HIT, "allocation of a present line")
+
+    bench.info("seventeenth line takes a victim")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    victim = bench.request(ALLOC, newcomer, set_mask=1)
+    await bench.drain()
+    bench.expect(victim, VICTIM, "miss in a full idle set")
+    if victim.victim is not None:
+        bench.lookup(victim.victim[0])
+    bench.expect_lookup_now(newcomer, True, 1)
+    await bench.drain()
+
+    bench.info("reserved line keeps its way with presence 0")
+    bench.request(UPDATE, newcomer, clear_mask=bench.presence_mask, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(newcomer, True, 0)
+    await bench.drain()
+
+    bench.info("release of the empty reserved line frees its way")
+    bench.request(RELEASE, newcomer, clear_mask=0, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(newcomer, False)
+    again = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+    bench.expect(again, ALLOCATED, "miss after a way was freed")
+
+    bench.info("back-to-back fill of a second set")
+    second = (index + 3) % bench.sets
+    for line in bench.fresh_lines(second, WAYS):
+        bench.request(ALLOC, line, set_mask=any_mask(bench))
+    await bench.drain()
+    overflow = bench.request(ALLOC, bench.fresh_lines(second, 1)[0])
+    await bench.drain()
+    bench.expect(overflow, RETRY, "miss in a set of 16 busy ways")
+    bench.finish({"ALLOC_ALLOCATED": 2 * WAYS + 1, "victims_checked": 1, "ALLOC_RETRY": 1, "invalidated": 1})
+
+
+@cocotb.test()
+async def test_victim_choice(dut):
+    bench = FilterBench(dut, seed=31)
+    await bench.start()
+    rounds = 150
+    sets = [index % bench.sets for index in (1, 6, 11)]
+    for index in sets:
+        await fill_idle(bench, index)
+    bench.info(f"{rounds} victim rounds over sets {sets}")
+    for number in range(rounds):
+        index = bench.random.choice(sets)
+        ways = list(bench.model.set_of(index).ways.values())
+        # Touch a few lines, the last one kept as touched, optionally leave some ways busy
+        if number % 3 == 0:
+            for way in bench.random.sample(ways, bench.random.randint(1, 6)):
+                bench.request(ALLOC, way.line, set_mask=0)
+                bench.request(RELEASE, way.line, set_mask=0)
+        touched = bench.random.choice(ways).line
+        busy = []
+        if number % 3 == 1:
+            busy = [way.line for way in ways if way.line != touched and bench.random.random() < 0.6]
+        elif number % 3 == 2:
+            busy = [way.line for way in ways if way.line != touched]
+        bench.request(ALLOC, touched, set_mask=any_mask(bench))
+        if number % 5 != 4 or busy:
+            bench.request(RELEASE, touched, set_mask=0)
+        for line in busy:
+            bench.request(ALLOC, line, set_mask=0)
+        newcomer = bench.fresh_lines(index, 1)[0]
+        miss = bench.request(ALLOC, newcomer, set_mask=any_mask(bench))
+        await bench.drain()
+        bench.expect(miss, VICTIM, "miss in a full set with an eligible way")
+        bench.request(RELEASE, newcomer, set_mask=0)
+        for line in busy:
+            bench.request(RELEASE, line, set_mask=0)
+        if number % 5 == 4 and not busy:
+            bench.request(RELEASE, touched, set_mask=0)
+        await bench.drain()
+        if number % 25 == 0:
+            bench.info(f"round {number}: {bench.stats['victims_checked']} victims checked")
+    bench.finish({"victims_checked": rounds, "victims_all_eligible": rounds // 5})
+
+
+@cocotb.test()
+async def test_retry_all_busy(dut):
+    bench = FilterBench(dut, seed=41)
+    await bench.start()
+    index = 9 % bench.sets
+
+    bench.info("every way busy: RETRY writes nothing")
+    lines = bench.fresh_lines(index, WAYS)
+    for line in lines:
+        bench.request(ALLOC, line, set_mask=1)
+    await bench.drain()
+    newcomer = bench.fresh_lines(index, 1)[0]
+    retry = bench.request(ALLOC, newcomer, set_mask=1)
+    await bench.drain()
+    bench.expect(retry, RETRY, "all ways busy")
+    bench.expect_lookup_now(newcomer, False)
+    bench.request(UPDATE, newcomer, set_mask=1)
+    await bench.drain()
+
+    bench.info("one way released: it is the victim even when touched last")
+    bench.request(ALLOC, lines[7], set_mask=1)
+    bench.request(RELEASE, lines[7], set_mask=0)
+    only = bench.request(ALLOC, newcomer, set_mask=1)
+    await bench.drain()
+    bench.expect(only, VICTIM, "one eligible way")
+    if only.victim and only.victim[0] != lines[7]:
+        bench.fail(only.describe(), f"victim {lines[7]:#x}, the only eligible way", f"victim {only.victim[0]:#x}")
+
+    bench.info("every way busy or reserved")
+    for line in lines:
+        bench.request(RELEASE, line, set_mask=0)
+    await bench.drain()
+    reserved = []
+    for _ in range(WAYS):
+        line = bench.fresh_lines(index, 1)[0]
+        item = bench.request(ALLOC, line, set_mask=1)
+        await bench.drain()
+        if item.status == VICTIM:
+            reserved.append(line)
+    retry_reserved = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+    bench.expect(retry_reserved, RETRY, "all ways reserved")
+
+    bench.info("mixed busy and reserved ways")
+    for line in reserved[:6]:
+        bench.request(RELEASE, line, set_mask=0)
+    for line in reserved[:6]:
+        bench.request(ALLOC, line, set_mask=1)
+    mixed = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+    bench.expect(mixed, RETRY, "ways busy or reserved")
+    bench.request(RELEASE, reserved[2], set_mask=0)
+    freed = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+    bench.expect(freed, VICTIM, "one way released among busy and reserved")
+    bench.finish({"ALLOC_RETRY": 4, "victims_checked": WAYS + 1})
+
+
+@cocotb.test()
+async def test_release_reserved(dut):
+    bench = FilterBench(dut, seed=51)
+    await bench.start()
+    index = 2 % bench.sets
+    lines = await fill_idle(bench, index)
+
+    bench.info("victim way is reserved until released")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    first = bench.request(ALLOC, newcomer, set_mask=1)
+    await bench.drain()
+    bench.expect(first, VICTIM, "miss in a full idle set")
+    for line in lines:
+        if bench.model.lookup(line)[0]:
+            bench.request(ALLOC, line, set_mask=0)
+    blocked = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    await bench.drain()
+    bench.expect(blocked, RETRY, "others busy, new line reserved")
+
+    bench.info("update does not clear reserved")
+    bench.request(UPDATE, newcomer, clear_mask=0, set_mask=bench.presence_mask)
+    still = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    await bench.drain()
+    bench.expect(still, RETRY, "reserved line after UPDATE")
+
+    bench.info("release makes the reserved way the only victim")
+    bench.request(RELEASE, newcomer, clear_mask=0, set_mask=0)
+    taken = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+    bench.expect(taken, VICTIM, "released line is eligible")
+    if taken.victim and taken.victim[0] != newcomer:
+        bench.fail(taken.describe(), f"victim {newcomer:#x}", f"victim {taken.victim[0]:#x}")
+    bench.lookup(newcomer)
+
+    bench.info("release with presence 0 invalidates a reserved way")
+    replacement = taken.line
+    bench.request(RELEASE, replacement, clear_mask=bench.presence_mask, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(replacement, False)
+    free = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    await bench.drain()
+    bench.expect(free, ALLOCATED, "way freed by RELEASE")
+    bench.finish({"victims_checked": 2, "invalidated": 1})
+
+
+@cocotb.test()
+async def test_invalidate_on_zero(dut):
+    bench = FilterBench(dut, seed=61)
+    await bench.start()
+    index = 12 % bench.sets
+    lines = await fill_idle(bench, index)
+
+    bench.info("idle line: UPDATE to presence 0 invalidates")
+    line = lines[0]
+    presence = bench.model.lookup(line)[1]
+    bench.request(UPDATE, line, clear_mask=presence, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(line, False)
+    refill = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    bench.request(RELEASE, refill.line, set_mask=0)
+    await bench.drain()
+    bench.expect(refill, ALLOCATED, "way freed by UPDATE")
+
+    bench.info("busy line: UPDATE to presence 0 keeps the way, RELEASE frees it")
+    line = lines[1]
+    bench.request(ALLOC, line, set_mask=0)
+    bench.request(UPDATE, line, clear_mask=bench.presence_mask, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(line, True, 0)
+    full = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    await bench.drain()
+    bench.expect(full, VICTIM, "busy empty way still valid")
+    bench.request(RELEASE, full.line, set_mask=0)
+    bench.request(RELEASE, line, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(line, False)
+
+    bench.info("snoop-engine update to presence 0 invalidates")
+    line = lines[2] if bench.model.lookup(lines[2])[0] else lines[3]
+    bench.snoop_update(line, clear_mask=bench.presence_mask)
+    await bench.drain()
+    bench.expect_lookup_now(line, False)
+
+    bench.info("set mask applied after clear mask")
+    line = next(candidate for candidate in lines if bench.model.lookup(candidate)[0])
+    bench.request(UPDATE, line, clear_mask=bench.presence_mask, set_mask=1)
+    await bench.drain()
+    bench.expect_lookup_now(line, True, 1)
+    await bench.drain()
+    bench.finish({"invalidated": 3, "victims_checked": 1})
+
+
+@cocotb.test()
+async def test_unique_bit(dut):
+    bench = FilterBench(dut, seed=71)
+    await bench.start()
+    if bench.presence_width < 2:
+        bench.fail("PRESENCE_W 1 build", "a build with the U bit", "no U bit", fatal=True)
+    index = 4 % bench.sets
+    lines = await fill_idle(bench, index, 6)
+    line = lines[0]
+
+    bench.info("U written by UPDATE and kept by updates without a write")
+    bench.request(UPDATE, line, set_mask=2, unique_write=1, unique_value=1)
+    keep = bench.request(UPDATE, line, set_mask=4)
+    await bench.drain()
+    if keep.unique != 1:
+        bench.fail(keep.describe(), "u 1 before the operation", f"u {keep.unique}")
+    bench.expect_lookup_now(line, True)
+
+    bench.info("allocation hit keeps U")
+    bench.request(ALLOC, line, set_mask=1)
+    bench.request(RELEASE, line, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(line, True)
+
+    bench.info("U cleared by the snoop-engine update and by RELEASE")
+    bench.snoop_update(line, clear_mask=0, set_mask=0, unique_write=1, unique_value=0)
+    await bench.drain()
+    bench.expect_lookup_now(line, True)
+    other = lines[1]
+    bench.request(UPDATE, other, unique_write=1, unique_value=1)
+    bench.request(RELEASE, other, unique_write=1, unique_value=0, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(other, True)
+
+    bench.info("victim returns its U")
+    for candidate in lines:
+        bench.request(UPDATE, candidate, unique_write=1, unique_value=1)
+    await fill_idle(bench, index, WAYS - len(lines))
+    for _ in range(4):
+        miss = bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=2)
+        bench.request(RELEASE, miss.line, set_mask=0)
+        await bench.drain()
+    bench.info("random U traffic")
+    for _ in range(300):
+        if not bench.model.set_of(index).ways:
+            bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=any_mask(bench))
+            await bench.drain()
+        candidate = bench.random.choice(list(bench.model.set_of(index).ways))
+        if bench.random.random() < 0.5:
+            bench.snoop_update(candidate, clear_mask=any_mask(bench, True), set_mask=any_mask(bench, True),
+                               unique_write=bench.random.getrandbits(1), unique_value=bench.random.getrandbits(1))
+        else:
+            bench.request(bench.random.choice((UPDATE, RELEASE)), candidate, clear_mask=any_mask(bench, True),
+                          set_mask=any_mask(bench), unique_write=bench.random.getrandbits(1),
+                          unique_value=bench.random.getrandbits(1))
+        bench.lookup(candidate)
+        if len(bench.model.set_of(index).ways) < WAYS:
+            bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=any_mask(bench))
+        await bench.drain()
+    bench.finish({"victims_checked": 4, "lookup_hit": 100})
+
+
+def recent_target(bench, cycle, miss_chance=0.15):
+    """Pick a line in a set whose read-modify-write may still be open, or a random one."""
+    recent = [entry for entry in bench.recent if entry[0] >= cycle - 5]
+    if recent and bench.random.random() > 0.2:
+        _, index, line = bench.random.choice(recent[-4:])
+        roll = bench.random.random()
+        if roll < 0.45:
+            return line
+        ways = list(bench.model.set_of(index).ways)
+        if ways and roll < 1 - miss_chance:
+            return bench.random.choice(ways)
+        return bench.line(index, bench.random.getrandbits(bench.tag_bits))
+    index = bench.random.randrange(bench.sets)
+    ways = list(bench.model.set_of(index).ways)
+    return bench.random.choice(ways) if ways else bench.line(index, 7)
+
+
+def traffic_op(bench, pools, hot_chance=0.8, hold=False):
+    """One random proxy operation; with hold set, transactions are allocated and not released."""
+    if bench.random.random() < hot_chance:
+        index = bench.random.choice(list(pools))
+        line = bench.random.choice(pools[index])
+    else:
+        index = bench.random.randrange(bench.sets)
+        cold = bench.cold_pools.setdefault(index, [bench.line(index, tag) for tag in bench.fresh_tags(20)])
+        line = bench.random.choice(cold)
+    held = [way for way in bench.model.set_of(index).ways.values() if way.busy or way.reserved]
+    roll = bench.random.random()
+    if roll < (0.75 if hold else 0.45):
+        return bench.request(ALLOC, line, set_mask=any_mask(bench, bench.random.random() < 0.05))
+    if roll < 0.80 and held and not hold:
+        way = bench.random.choice(held)
+        unique = bench.presence_width > 1 and bench.random.random() < 0.5
+        return bench.request(RELEASE, way.line, clear_mask=any_mask(bench, True) if bench.random.random() < 0.1 else 0,
+                             set_mask=any_mask(bench, True), unique_write=int(unique),
+                             unique_value=bench.random.getrandbits(1))
+    unique = bench.presence_width > 1 and bench.random.random() < 0.3
+    return bench.request(UPDATE if hold else bench.random.choice((UPDATE, RELEASE)), line,
+                         clear_mask=any_mask(bench, True) if bench.random.random() < 0.3 else 0,
+                         set_mask=any_mask(bench, True) if bench.random.random() < 0.5 else 0,
+                         unique_write=int(unique), unique_value=bench.random.getrandbits(1))
+
+
+def up_op(bench, pools):
+    """One random snoop-engine update, mostly to a line the set holds."""
+    index = bench.random.choice(list(pools))
+    ways = list(bench.model.set_of(index).ways)
+    line = bench.random.choice(ways) if ways and bench.random.random() < 0.8 else bench.random.choice(pools[index])
+    unique = bench.presence_width > 1 and bench.random.random() < 0.4
+    return bench.snoop_update(line, clear_mask=any_mask(bench, True), set_mask=any_mask(bench, True) if bench.random.random() < 0.3 else 0,
+                              unique_write=int(unique), unique_value=bench.random.getrandbits(1))
+
+
+def make_pools(bench, sets):
+    return {index: [bench.line(index, tag) for tag in bench.fresh_tags(28)] for index in sets}
+
+
+@cocotb.test()
+async def test_lookup_bypass(dut):
+    """Lookups every cycle into sets with a read-modify-write in flight."""
+    bench = FilterBench(dut, seed=81)
+    await bench.start()
+
+    bench.info("directed: one line looked up around each write to it, then in every cycle")
+    index = 6 % bench.sets
+    line = bench.fresh_lines(index, 1)[0]
+    waiting = []
+
+    # Leave every other cycle free until the write is accepted, because a lookup in every cycle holds the bank
+    def around_write(b, cycle):
+        if waiting and waiting[-1].handshake is None and cycle % 2:
+            return None
+        return line
+
+    bench.lookup_source = around_write
+    steps = [
+        ("ALLOC of an absent line", lambda: bench.request(ALLOC, line, set_mask=1)),
+        ("UPDATE setting presence", lambda: bench.request(UPDATE, line, set_mask=bench.presence_mask)),
+        ("snoop-engine update clearing presence", lambda: bench.snoop_update(line, clear_mask=bench.presence_mask)),
+        ("RELEASE invalidating the empty way", lambda: bench.request(RELEASE, line, set_mask=0)),
+    ]
+    for label, issue in steps:
+        await bench.run(4)
+        before = bench.model.lookup(line)
+        item = issue()
+        waiting.append(item)
+        while item.handshake is None or bench.cycle < item.handshake + 6:
+            await bench.step()
+        await bench.drain()
+        after = bench.model.lookup(line)
+        bench.info(
+            f"{label}: (hit, presence, u) {before} -> {after}, accepted in cycle {item.handshake}, "
+            f"so every lookup from cycle {item.handshake + bench.latency - 1} on must show it"
+        )
+    bench.lookup_source = None
+    await bench.settle()
+
+    pools = make_pools(bench, [index % bench.sets for index in (0, 1, 2, 3, 4, 8)])
+    bench.lookup_source = recent_target
+    bench.info("back-to-back proxy operations with a lookup in every cycle")
+    for block in range(30):
+        for _ in range(40):
+            traffic_op(bench, pools, hot_chance=0.9)
+            if bench.random.random() < 0.3:
+                up_op(bench, pools)
+        await bench.drain()
+        if block % 10 == 0:
+            bench.info(f"block {block}: {bench.stats['lookups']} lookups, {bench.stats['lookups_under_rmw']} under read-modify-write")
+    bench.info("one set only: every operation stalls behind the last")
+    single = {3 % bench.sets: pools[3 % bench.sets]}
+    for _ in range(200):
+        traffic_op(bench, single, hot_chance=1.0)
+    await bench.drain()
+    bench.lookup_source = None
+    await bench.settle()
+    bench.finish({"lookups": 2000, "lookups_under_rmw": 500, "lookups_needing_bypass": 50, "victims_checked": 20})
+
+
+@cocotb.test()
+async def test_stall_same_set(dut):
+    bench = FilterBench(dut, seed=91)
+    await bench.start()
+    index = 7 % bench.sets
+
+    bench.info("dependent operations on one line, offered back to back")
+    line = bench.fresh_lines(index, 1)[0]
+    chain = [
+        bench.request(ALLOC, line, set_mask=1),
+        bench.request(ALLOC, line, set_mask=bench.presence_mask),
+        bench.request(UPDATE, line, clear_mask=bench.presence_mask, set_mask=0),
+        bench.request(RELEASE, line, set_mask=0),
+        bench.request(UPDATE, line, set_mask=1),
+        bench.request(ALLOC, line, set_mask=1),
+    ]
+    await bench.drain()
+    for item, status in zip(chain, (ALLOCATED, HIT, HIT, HIT, MISS, ALLOCATED)):
+        bench.expect(item, status, "same-line chain")
+
+    bench.info("fill to a victim with every request back to back")
+    for other in bench.fresh_lines(index, WAYS):
+        bench.request(ALLOC, other, set_mask=1)
+        bench.request(RELEASE, other, set_mask=0)
+    await bench.drain()
+
+    bench.info("alternating two sets, then three")
+    second = (index + 1) % bench.sets
+    third = (index + 2) % bench.sets
+    pools = make_pools(bench, [index, second])
+    for _ in range(300):
+        traffic_op(bench, pools, hot_chance=1.0)
+    await bench.drain()
+    pools = make_pools(bench, [index, second, third])
+    for _ in range(300):
+        traffic_op(bench, pools, hot_chance=1.0)
+    await bench.drain()
+    gaps = dict(sorted(bench.same_set_gaps.items()))
+    bench.info(f"same-set accept gaps {gaps}")
+    bench.finish({"victims_checked": 5})
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    bench = FilterBench(dut, seed=101)
+    await bench.start()
+    burst = 64
+
+    async def measure(label, lines):
+        bench.handshakes.clear()
+        for number, line in enumerate(lines):
+            bench.request((ALLOC, UPDATE, RELEASE)[number % 3], line, set_mask=1)
+        await bench.drain()
+        cycles = [cycle for cycle, port in bench.handshakes if port == "proxy"]
+        span = cycles[-1] - cycles[0] + 1
+        rate = len(cycles) / span
+        bench.info(f"{label}: {len(cycles)} requests accepted in {span} cycles, {rate:.3f} per cycle")
+        if span != len(cycles):
+            bench.fail(
+                f"{label}: {burst} requests to different sets offered back to back",
+                f"{burst} accepted in {burst} cycles",
+                f"{span} cycles",
+            )
+
+    consecutive = [bench.line(number % bench.sets, 5 + number // bench.sets) for number in range(burst)]
+    await measure("consecutive sets", consecutive)
+    picks = []
+    for _ in range(burst):
+        choices = [index for index in range(bench.sets) if index not in picks[-8:]]
+        picks.append(bench.random.choice(choices))
+    await measure("random sets, none repeated within 8", [bench.line(index, bench.random.getrandbits(bench.tag_bits)) for index in picks])
+    await measure("consecutive sets again, now hits", consecutive)
+
+    bench.info("same bursts with snoop lookups in every cycle (rate reported, not bounded)")
+    bench.lookup_source = recent_target
+    bench.handshakes.clear()
+    for number in range(burst):
+        bench.request(ALLOC, bench.line(number % bench.sets, 900 + number), set_mask=1)
+    await bench.drain()
+    cycles = [cycle for cycle, port in bench.handshakes if port == "proxy"]
+    bench.info(f"with lookups: {len(cycles)} requests in {cycles[-1] - cycles[0] + 1} cycles")
+    bench.lookup_source = None
+    await bench.settle()
+
+    bench.info("a lookup in every cycle to the request's own set (wait measured, no bound in the specification)")
+    target = bench.line(3 % bench.sets, 4242)
+    start = bench.cycle
+    held = bench.request(ALLOC, target, set_mask=1)
+    bench.lookup_source = lambda b, cycle: target if cycle - start < 48 else None
+    while held.handshake is None and bench.cycle - start < 60:
+        await bench.step()
+    bench.lookup_source = None
+    await bench.drain()
+    bench.info(f"request offered in cycle {start + 1} accepted in cycle {held.handshake} under lookups until cycle {start + 47}")
+    bench.finish({"ALLOC_ALLOCATED": 20})
+
+
+@cocotb.test()
+async def test_snoop_update_port(dut):
+    bench = FilterBench(dut, seed=111)
+    await bench.start()
+    index = 10 % bench.sets
+    lines = await fill_idle(bench, index, 8)
+
+    bench.info("snoop-engine updates alone")
+    for line in lines[:4]:
+        bench.snoop_update(line, clear_mask=0, set_mask=bench.presence_mask)
+        bench.lookup(line)
+    await bench.drain()
+    for line in lines[:4]:
+        bench.expect_lookup_now(line, True, bench.presence_mask)
+    await bench.drain()
+    bench.snoop_update(bench.fresh_lines(index, 1)[0], set_mask=1)
+    await bench.drain()
+
+    bench.info("both ports on one set every cycle")
+    pools = {index: lines + bench.fresh_lines(index, 12)}
+    for _ in range(400):
+        traffic_op(bench, pools, hot_chance=1.0)
+        up_op(bench, pools)
+    await bench.drain()
+
+    bench.info("both ports on different sets every cycle")
+    other = (index + 1) % bench.sets
+    proxy_pools = {index: pools[index]}
+    up_pools = make_pools(bench, [other])
+    await fill_idle(bench, other, 10)
+    bench.handshakes.clear()
+    for _ in range(200):
+        traffic_op(bench, proxy_pools, hot_chance=1.0)
+        up_op(bench, up_pools)
+    await bench.drain()
+    ports = Counter(port for _, port in bench.handshakes)
+    span = bench.handshakes[-1][0] - bench.handshakes[0][0] + 1
+    bench.info(f"different sets: {ports['proxy']} proxy and {ports['up']} snoop-engine updates in {span} cycles")
+
+    bench.info("random readiness on both ports")
+    bench.proxy_rate = 0.5
+    bench.up_rate = 0.5
+    bench.lookup_source = recent_target
+    pools[other] = up_pools[other]
+    for _ in range(600):
+        traffic_op(bench, pools, hot_chance=1.0)
+        if bench.random.random() < 0.7:
+            up_op(bench, pools)
+    await bench.drain()
+    bench.lookup_source = None
+    bench.finish({"se_up": 900, "accepted_up": 900})
+
+
+async def random_mixed(dut, seed, cycles):
+    bench = FilterBench(dut, seed=seed)
+    bench.cycle_limit = cycles * 3
+    await bench.start()
+    hot = sorted({bench.random.randrange(bench.sets) for _ in range(4)})
+    pools = make_pools(bench, hot)
+    bench.lookup_source = lambda b, cycle: recent_target(b, cycle) if b.random.random() < b.lookup_rate else None
+    bench.lookup_rate = 0.6
+    bench.info(f"seed {seed}: {cycles} cycles over hot sets {hot} and random sets")
+    # Proxy rate, update rate, lookup rate, transactions held
+    rates = [(1.0, 0.5, 0.6, False), (0.6, 0.9, 1.0, True), (0.3, 0.3, 0.2, False), (1.0, 1.0, 1.0, True),
+             (0.8, 0.1, 0.5, False), (0.9, 0.6, 0.8, False)]
+    start = bench.cycle
+    while bench.cycle - start < cycles:
+        phase = (bench.cycle - start) // 250
+        bench.proxy_rate, bench.up_rate, bench.lookup_rate, hold = rates[phase % len(rates)]
+        if (bench.cycle - start) % 1000 == 0:
+            bench.info(f"cycle {bench.cycle - start}: {dict(sorted(bench.stats.items()))}")
+        while len(bench.proxy_queue) < 4:
+            traffic_op(bench, pools, hot_chance=0.75, hold=hold)
+        while len(bench.up_queue) < 2 and bench.random.random() < 0.4:
+            up_op(bench, pools)
+        await bench.step()
+    bench.proxy_queue.clear()
+    bench.up_queue.clear()
+    bench.lookup_source = None
+    await bench.settle()
+    bench.finish({"victims_checked": 20, "ALLOC_RETRY": 3, "ALLOC_HIT": 50, "ALLOC_ALLOCATED": 50, "invalidated": 20,
+                  "lookups_under_rmw": 200, "se_up": 200})
+
+
+@cocotb.test()
+async def test_random_seed1(dut):
+    await random_mixed(dut, 1001, 4000)
+
+
+@cocotb.test()
+async def test_random_seed2(dut):
+    await random_mixed(dut, 2002, 4000)
+
+
+# Pytest entry: one build per configuration, one simulator run per test
+ROOT = DV_DIR.parent
+BUILD_ROOT = ROOT / "build" / "filter_tb"
+
+ALL_TESTS = [
+    "test_reset_state",
+    "test_fill_set",
+    "test_victim_choice",
+    "test_retry_all_busy",
+    "test_release_reserved",
+    "test_invalidate_on_zero",
+    "test_lookup_bypass",
+    "test_stall_same_set",
+    "test_throughput",
+    "test_snoop_update_port",
+    "test_random_seed1",
+    "test_random_seed2",
+]
+UNIQUE_TESTS = ["test_unique_bit"]
+CONFIGS = {
+    "sets16_p1": (dict(SETS=16, PRESENCE_W=1), ALL_TESTS),
+    "sets16_p3": (dict(SETS=16, PRESENCE_W=3), ALL_TESTS + UNIQUE_TESTS),
+    "sets4096_p1": (
+        dict(SETS=4096, PRESENCE_W=1),
+        ["test_reset_state", "test_fill_set", "test_victim_choice", "test_lookup_bypass", "test_throughput", "test_random_seed1"],
+    ),
+}
+CASES = [(config, name) for config, (_, names) in CONFIGS.items() for name in names]
+PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules"}
+
+
+def filter_sources():
+    sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "filter").glob("*.v"))
+    checker = ROOT / "dv" / "sva" / "mcb_filter_sva.sv"
+    if checker.exists():
+        sources.append(checker)
+    return sources
+
+
+_built = {}
+
+
+def build(config):
+    """Build one configuration once per pytest session."""
+    if config in _built:
+        return _built[config]
+    from cocotb_tools import runner as cocotb_runner
+
+    parameters, _ = CONFIGS[config]
+    sources = filter_sources()
+    for path in (str(Path(__file__).resolve().parent), str(DV_DIR)):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    print(f"filter {config}: building {parameters} from", " ".join(str(path.relative_to(ROOT)) for path in sources))
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+    sim = cocotb_runner.get_runner("verilator")
+    sim.build(
+        sources=sources,
+        includes=[ROOT / "rtl" / "include", ROOT / "rtl" / "common"],
+        hdl_toplevel="mcb_filter",
+        parameters=parameters,
+        build_dir=BUILD_ROOT / config,
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    _built[config] = sim
+    return sim
+
+
+def test_model_victim_rules():
+    """The victim rules of the model flag each kind of illegal choice."""
+    model = FilterModel(sets=4, presence_width=3)
+    lines = [tag * 4 + 1 for tag in range(1, WAYS + 1)]
+    for line in lines:
+        assert model.alloc(line, 1).status == ALLOCATED
+        model.update(line, 0, 0, 0, 0, release=True)
+    print("filter model: full idle set, every way eligible")
+    assert model.predict_alloc(99 * 4 + 1).status == VICTIM
+    assert model.victim_faults(99 * 4 + 1, lines[-1]), "the way allocated last must not be chosen"
+    assert not model.victim_faults(99 * 4 + 1, lines[0])
+    assert model.victim_faults(99 * 4 + 1, 99 * 4 + 2), "a line of another set"
+    assert model.victim_faults(99 * 4 + 1, 98 * 4 + 1), "a line that is not valid"
+    assert model.victim_faults(99 * 4 + 1, lines[-4]), "one of the four ways touched last"
+    assert not model.victim_faults(99 * 4 + 1, lines[-5])
+
+    print("filter model: busy, reserved and the only eligible way")
+    assert model.alloc(lines[3], 2).status == HIT
+    assert any("busy" in fault for fault in model.victim_faults(99 * 4 + 1, lines[3]))
+    for line in lines:
+        if line != lines[5]:
+            model.alloc(line, 0)
+    model.update(lines[5], 0, 0, 0, 0, release=True)
+    assert model.alloc(lines[5], 0).status == HIT
+    model.update(lines[5], 0, 0, 0, 0, release=True)
+    assert not model.victim_faults(99 * 4 + 1, lines[5]), "the only eligible way may be the one touched last"
+    outcome = model.alloc(99 * 4 + 1, 4, victim_line=lines[5])
+    assert outcome.status == VICTIM and model.lookup(lines[5])[0] is False
+    assert any("reserved" in fault for fault in model.victim_faults(98 * 4 + 1, 99 * 4 + 1))
+    assert model.predict_alloc(98 * 4 + 1).status == RETRY
+
+    print("filter model: U, invalidation and RELEASE")
+    assert model.update(99 * 4 + 1, 4, 0, 1, 1).status == HIT
+    assert model.lookup(99 * 4 + 1) == (True, 0, 1), "busy and reserved keep an empty way"
+    model.update(99 * 4 + 1, 0, 0, 0, 0, release=True)
+    assert model.lookup(99 * 4 + 1)[0] is False
+    assert model.predict_alloc(98 * 4 + 1).status == ALLOCATED
+
+
+def test_names_complete():
+    """Every cocotb test of the module runs in at least one configuration."""
+    defined = {name for name in globals() if name.startswith("test_") and name not in PYTEST_ONLY}
+    listed = {name for _, names in CONFIGS.values() for name in names}
+    assert defined == listed, defined ^ listed
+
+
+# Run each test in its own simulator so that an assertion stop fails only that test
+@pytest.mark.parametrize("config,name", CASES, ids=[f"{config}-{name}" for config, name in CASES])
+def test_filter(config, name):
+    import xml.etree.ElementTree as ElementTree
+
+    sim = build(config)
+    directory = BUILD_ROOT / config
+    results = directory / f"results_{name}.xml"
+    log = directory / f"{name}.log"
+    if results.exists():
+        results.unlink()
+    print(f"filter {config}: running {name}")
+    try:
+        sim.test(
+            hdl_toplevel="mcb_filter",
+            test_module="test_filter",
+            test_dir=directory,
+            build_dir=directory,
+            testcase=[name],
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+            extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])},
+            results_xml=str(results),
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit) as failure:
+        print(f"filter {config}: {name}: simulator reported failure ({failure})")
+    assert results.exists(), f"{name} wrote no results; see {log}"
+    cases = ElementTree.parse(results).findall(".//testcase")
+    assert cases, f"{name} ran no test case; see {log}"
+    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    assert not failed, f"{name} failed; see {log}"
+    print(f"filter {config}: {name} passed")

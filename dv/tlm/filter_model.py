@@ -1,0 +1,202 @@
+# Remote-sharer filter model
+
+import re
+from dataclasses import dataclass
+from pathlib import Path
+
+DEFS_FILE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "mcb_defs.vh"
+
+
+def read_localparam(name):
+    match = re.search(rf"localparam\s+integer\s+{name}\s*=\s*(\d+)\s*;", DEFS_FILE.read_text())
+    if match is None:
+        raise KeyError(f"{name} not found in {DEFS_FILE.name}")
+    return int(match.group(1))
+
+
+LINE_SHIFT = read_localparam("MCB_LINE_OFFSET_W")
+WAYS = read_localparam("MCB_FILTER_WAYS")
+
+# Proxy operations
+ALLOC = 0
+UPDATE = 1
+RELEASE = 2
+OP_NAMES = {ALLOC: "ALLOC", UPDATE: "UPDATE", RELEASE: "RELEASE"}
+
+# Response status
+HIT = 0
+ALLOCATED = 1
+VICTIM = 2
+RETRY = 3
+MISS = 1
+ALLOC_STATUS_NAMES = {HIT: "HIT", ALLOCATED: "ALLOCATED", VICTIM: "VICTIM", RETRY: "RETRY"}
+UPDATE_STATUS_NAMES = {HIT: "HIT", MISS: "MISS"}
+
+
+def status_name(op, status):
+    names = ALLOC_STATUS_NAMES if op == ALLOC else UPDATE_STATUS_NAMES
+    return names.get(status, str(status))
+
+
+@dataclass
+class Way:
+    line: int
+    presence: int
+    unique: int = 0
+    busy: bool = False
+    reserved: bool = False
+    touched: int = 0
+
+    @property
+    def eligible(self):
+        return not self.busy and not self.reserved
+
+    def describe(self):
+        flags = "".join(flag for flag, on in (("B", self.busy), ("R", self.reserved)) if on)
+        return f"line {self.line:#x} p{self.presence:b} u{self.unique}{(' ' + flags) if flags else ''}"
+
+
+@dataclass(frozen=True)
+class Outcome:
+    status: int
+    presence: int
+    unique: int
+    eligible: tuple = ()
+
+
+class FilterSet:
+    """Valid ways of one set, keyed by line, and the line touched last by the pseudo-LRU."""
+
+    def __init__(self):
+        self.ways = {}
+        self.recent = None
+
+    def snapshot(self):
+        return {line: (way.presence, way.unique) for line, way in self.ways.items()}
+
+    def describe(self):
+        return ", ".join(way.describe() for way in self.ways.values()) or "empty"
+
+
+class FilterModel:
+    """Set contents of mcb_filter at operation level.
+
+    Way positions are not modelled. The design names its victim, and the
+    model checks that choice against the eligibility rules and two tree
+    pseudo-LRU properties. The way touched last is never chosen while another
+    way is eligible. With every way eligible, each tree level on the victim's
+    path has a sibling subtree touched more recently than the victim, so at
+    least log2(WAYS) other ways were touched after it.
+    """
+
+    def __init__(self, sets, presence_width, ways=WAYS):
+        self.sets = sets
+        self.ways = ways
+        self.presence_width = presence_width
+        self.presence_mask = (1 << presence_width) - 1
+        self.has_unique = presence_width > 1
+        self.contents = {}
+        self.touches = 0
+        self.levels = ways.bit_length() - 1
+
+    # Addressing
+    @staticmethod
+    def line_of(address):
+        return address >> LINE_SHIFT
+
+    def index_of(self, line):
+        return line % self.sets
+
+    def set_of(self, line):
+        index = self.index_of(line)
+        if index not in self.contents:
+            self.contents[index] = FilterSet()
+        return self.contents[index]
+
+    def lookup(self, line):
+        way = self.set_of(line).ways.get(line)
+        if way is None:
+            return False, 0, 0
+        return True, way.presence, way.unique
+
+    def snapshot(self, index):
+        entry = self.contents.get(index)
+        return entry.snapshot() if entry else {}
+
+    # Proxy ALLOC
+    def predict_alloc(self, line):
+        entry = self.set_of(line)
+        way = entry.ways.get(line)
+        if way is not None:
+            return Outcome(HIT, way.presence, way.unique)
+        if len(entry.ways) < self.ways:
+            return Outcome(ALLOCATED, 0, 0)
+        eligible = tuple(candidate.line for candidate in entry.ways.values() if candidate.eligible)
+        return Outcome(VICTIM if eligible else RETRY, 0, 0, eligible)
+
+    def alloc(self, line, set_mask, victim_line=None):
+        """Apply an ALLOC. For a VICTIM outcome the caller passes the design's victim."""
+        outcome = self.predict_alloc(line)
+        entry = self.set_of(line)
+        set_mask &= self.presence_mask
+        self.touches += 1
+        if outcome.status == HIT:
+            way = entry.ways[line]
+            way.presence |= set_mask
+            way.busy = True
+            way.touched = self.touches
+            entry.recent = line
+        elif outcome.status == ALLOCATED:
+            entry.ways[line] = Way(line, set_mask, 0, busy=True, touched=self.touches)
+            entry.recent = line
+        elif outcome.status == VICTIM:
+            del entry.ways[victim_line]
+            entry.ways[line] = Way(line, set_mask, 0, busy=True, reserved=True, touched=self.touches)
+            entry.recent = line
+        return outcome
+
+    def victim_faults(self, line, victim_line):
+        """Reasons why victim_line is not a legal victim for an ALLOC of line."""
+        entry = self.set_of(line)
+        if self.index_of(victim_line) != self.index_of(line):
+            return [f"victim {victim_line:#x} is in set {self.index_of(victim_line)}, not set {self.index_of(line)}"]
+        way = entry.ways.get(victim_line)
+        if way is None:
+            return [f"victim {victim_line:#x} is not valid in set {self.index_of(line)}"]
+        faults = []
+        if way.busy:
+            faults.append(f"victim {victim_line:#x} is busy")
+        if way.reserved:
+            faults.append(f"victim {victim_line:#x} is reserved")
+        others = [candidate for candidate in entry.ways.values() if candidate.eligible and candidate.line != victim_line]
+        if victim_line == entry.recent and others:
+            faults.append(
+                f"victim {victim_line:#x} is the way touched last while {len(others)} other ways are eligible"
+            )
+        if len(entry.ways) == self.ways and all(candidate.eligible for candidate in entry.ways.values()):
+            newer = sum(1 for candidate in entry.ways.values() if candidate.touched > way.touched)
+            if newer < self.levels:
+                faults.append(
+                    f"victim {victim_line:#x} has only {newer} ways touched after it with every way eligible, "
+                    f"a tree of {self.ways} ways needs {self.levels}"
+                )
+        return faults
+
+    # UPDATE, RELEASE and the snoop-engine update
+    def update(self, line, clear_mask, set_mask, unique_write, unique_value, release=False):
+        entry = self.set_of(line)
+        way = entry.ways.get(line)
+        if way is None:
+            return Outcome(MISS, 0, 0)
+        outcome = Outcome(HIT, way.presence, way.unique)
+        way.presence = (way.presence & ~clear_mask & self.presence_mask) | (set_mask & self.presence_mask)
+        if unique_write and self.has_unique:
+            way.unique = unique_value & 1
+        if release:
+            way.busy = False
+            way.reserved = False
+        if way.presence == 0 and way.eligible:
+            del entry.ways[line]
+            if entry.recent == line:
+                entry.recent = None
+        return outcome
