@@ -1500,6 +1500,11 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
   later than the fourth rising edge, unless the bridge is applying
   backpressure. A die request offered in the first cycle in which ready is
   high is accepted, and it completes once its link is UP.
+* After reset the filter clears its sets, four at a time, which takes
+  FILTER_SETS / 4 cycles (1,024 in the full builds). During that time local
+  snoops are answered as filter misses, and remote requests at the home wait
+  for their filter allocation, so the home-side latency targets apply only
+  after this window.
 * After reset every link is DISABLED. Once you set its LINK_CTRL bit it sends
   init flits, and the link forms as described under `Link states`_ once the
   peer's link is enabled too.
@@ -1516,8 +1521,9 @@ Performance
 These targets belong to the specification. The testbench measures each one at
 the ports with a cycle counter. A latency of *N* cycles means that the end
 event is sampled no more than *N* rising edges after the start event. Latency
-targets are measured on an idle link with credits available and every die
-ready input high, in the 2S build unless stated.
+targets are measured on an idle link with credits available, every die
+ready input high and the filter's clearing after reset finished, in the 2S
+build unless stated.
 
 .. list-table::
    :header-rows: 1
