@@ -3,7 +3,8 @@
 module mcb_in_proxy_sva #(
     parameter int NUM_LINKS = 1,
     parameter int ENTRIES = 128,
-    parameter int GRANT_ENTRIES = 128
+    parameter int GRANT_ENTRIES = 128,
+    parameter int RETRY_PASS = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,8 @@ module mcb_in_proxy_sva #(
     // Streams into the proxy
     input logic lrx_req_valid,
     input logic lrx_req_ready,
+    input logic retry_valid,
+    input logic retry_take,
     input logic prx_wb_data_valid,
     input logic se_wb_take_valid,
     input logic [NUM_LINKS-1:0] req_credit_free,
@@ -134,6 +137,13 @@ module mcb_in_proxy_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       (lrx_req_valid && lrx_req_ready) == entry_pop);
 
+  // A waiting entry gets the activation stage within RETRY_PASS new requests
+  a_retry_not_starved :
+  assert property (@(posedge clk) disable iff (!checking)
+      (retry_valid && !retry_take) [* RETRY_PASS] |=> retry_take);
+  a_retry_take_valid :
+  assert property (@(posedge clk) disable iff (!checking) retry_take |-> retry_valid);
+
   // One active transaction per line
   logic line_twice;
   always_comb begin
@@ -208,7 +218,8 @@ endmodule
 bind mcb_in_proxy mcb_in_proxy_sva #(
     .NUM_LINKS    (NUM_LINKS),
     .ENTRIES      (ENTRIES),
-    .GRANT_ENTRIES(GRANT_ENTRIES)
+    .GRANT_ENTRIES(GRANT_ENTRIES),
+    .RETRY_PASS   (RetryPass)
 ) u_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -244,6 +255,8 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .se_req_entry      (se_req_entry),
     .lrx_req_valid     (lrx_req_valid),
     .lrx_req_ready     (lrx_req_ready),
+    .retry_valid       (retry_valid),
+    .retry_take        (s0_candidate),
     .prx_wb_data_valid (prx_wb_data_valid),
     .se_wb_take_valid  (se_wb_take_valid),
     .req_credit_free   (req_credit_free),

@@ -6,7 +6,10 @@ module mcb_reset_sync (
     output wire rst_n_out
 );
 
+  // The last stage drives the asynchronous reset of the whole block by intent
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two edges
   always @(posedge clk or negedge rst_n_in) begin

@@ -141,6 +141,8 @@ module mcb_in_proxy #(
   localparam integer IndexW = $clog2(ENTRIES);
   localparam integer GrantW = $clog2(GRANT_ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
+  localparam integer RetryPass = 3;
+  localparam integer PassW = 2;
 
   // Filter operations and answers
   localparam [1:0] FltAlloc = 2'd0;
@@ -210,6 +212,8 @@ module mcb_in_proxy #(
   // Input stage
   wire                              s0_new;
   wire                              s0_candidate;
+  reg     [              PassW-1:0] retry_passed_q;
+  wire                              retry_turn;
   wire    [                    4:0] s0_op;
   wire                              s0_op_good;
   wire    [              LineW-1:0] s0_line;
@@ -371,9 +375,23 @@ module mcb_in_proxy #(
   assign s0_op = lrx_req_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W];
   assign s0_op_good = (s0_op >= MCB_LOP_READ_SHARED) && (s0_op <= MCB_LOP_EVICT);
   assign s0_line = lrx_req_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:LineW];
-  assign lrx_req_ready = link_write_ready;
+  assign lrx_req_ready = link_write_ready && !retry_turn;
   assign s0_new = lrx_req_valid && lrx_req_ready;
   assign s0_candidate = !s0_new && retry_valid;
+
+  // Give a waiting entry the activation stage after RetryPass new requests went ahead of it.
+  // The link input stalls for that cycle, so continuous input cannot starve a retry.
+  assign retry_turn = retry_valid && (retry_passed_q == RetryPass[PassW-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_passed_q <= {PassW{1'b0}};
+    end else if (s0_candidate) begin
+      retry_passed_q <= {PassW{1'b0}};
+    end else if (retry_valid && s0_new) begin
+      retry_passed_q <= retry_passed_q + 1'b1;
+    end
+  end
   assign prx_sq_addr = s0_new ? {s0_line, 6'd0} : {ent_line_q[retry_index], 6'd0};
 
   mcb_in_proxy_free #(
