@@ -262,10 +262,8 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
        the local home reads stale memory before the victim's WriteBack.
      - critical
      - The back-invalidation of a line waits while a local-home snoop for it
-       is in the snoop table. The message model checks a different rule
-       that closes the same race (such a line is not eligible as a victim),
-       so the waiting rule itself is not yet model-checked.
-     - ``make model``; case ``model_backinv_skips_snooped_line``, top-level
+       is in the snoop table. Both models check this rule.
+     - ``make model``; case ``model_backinv_waits_for_local_snoop``, top-level
        test not yet written
    * - M5
      - A local snoop for the victim arrives in the cycle its way is rewritten
@@ -284,3 +282,17 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - The proxy reserves a grant-table entry before it presents the request.
      - ``make model``; case ``model_grant_entry_reserved_before_home``,
        top-level test not yet written
+   * - M7
+     - The back-invalidation of V waits behind a local snoop of V and keeps
+       the presence it captured. The owner meanwhile writes V back, answers
+       the local snoop from its writeback buffer, and the local core writes
+       V again. The SnpBackInv then gets the same buffered data a second time,
+       and the victim's WriteBack overwrites the newer value at the local
+       home.
+     - critical
+     - A requesting bridge answers only the first snoop that meets its
+       WriteBack with the buffered data. Every later snoop during that
+       WriteBack is answered SnpResp I without data.
+     - ``make model`` (``protocol_3s_backinv``); case
+       ``model_backinv_after_snoop_of_writeback``, top-level test not yet
+       written

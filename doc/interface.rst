@@ -1046,9 +1046,13 @@ tracker holds for its line.
      - Outcome
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
-   * - WriteBack, WriteData beat received
+   * - WriteBack, WriteData beat received, no snoop answered from it yet
      - Answered from the writeback buffer with SnpRespData (I, ``dirty`` = 1).
        The die is not snooped.
+   * - WriteBack whose buffer has already answered a snoop
+     - Answered SnpResp I without data. The buffer gives its data away once,
+       because the home that received it is now responsible for it. A second
+       copy could overwrite a newer value at the local home.
    * - WriteBack, WriteData beat not yet received
      - The snoop waits for the beat, then is answered as above.
    * - Evict in flight
@@ -1205,8 +1209,8 @@ Meetings on one line or one resource
        at the home
      - Before the WriteBack is presented, the snoop is answered from the
        proxy's line buffer and the WriteBack completes without a home phase.
-       Once presented, A's presence is clear, the snoop gets SnpResp I at
-       once, and the local home uses the WriteBack's data.
+       Once presented, the snoop waits until the local home's Comp for the
+       WriteBack, then gets SnpResp I because A is no longer present.
    * - Back-invalidation of V racing a new request for V from its owner R
      - At R, the SnpBackInv meets R's request like any remote snoop. At the
        home, R's request waits behind the back-invalidation, then allocates

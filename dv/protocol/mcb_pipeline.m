@@ -1,8 +1,11 @@
 -- Maunder-CCB filter, proxy and snoop-engine pipeline model
 
--- One rule is one clock cycle. Every request is presented to the local home
--- as in the 2S build, so 4S remote phases are left out (the message model
--- covers them), and every local-home snoop is SnpUnique. Read-modify-write
+-- One rule is one clock cycle. Every read is presented to the local home when
+-- it becomes active, as in the 2S build, and its grant may return before or
+-- after the filter allocation. 4S remote phases and WriteBacks are left out
+-- (the message model covers them), and every local-home snoop is SnpUnique.
+-- A read that finds no eligible victim stays active with its grant entry and
+-- retries whenever the pipeline is idle. Read-modify-write
 -- requesters are served in a fixed priority (snoop-engine updates, then
 -- back-invalidation finishes, then releases, then proxy entries by index).
 -- With two remote sockets the second one reads line 0 only and never evicts
@@ -53,7 +56,7 @@ type
   end;
 
   ProxyEntry: record
-    state: enum { P_FREE, P_WAIT, P_ALLOC, P_BIQUEUE, P_BACKINV, P_FINISH,
+    state: enum { P_FREE, P_WAIT, P_ALLOC, P_RETRY, P_BIQUEUE, P_BACKINV, P_FINISH,
                   P_FINISHING, P_HOME, P_RELEASE, P_RELEASING };
     socket: Remote;
     line: Line;
@@ -61,6 +64,7 @@ type
     victim: Line;
     victimPresent: array [Remote] of boolean;
     slot: GrantIndex;
+    granted: boolean;
   end;
 
   GrantEntry: record
@@ -167,6 +171,28 @@ begin
   return p.state != P_FREE & p.state != P_WAIT;
 end;
 
+function Presented(p: ProxyEntry): boolean;
+begin
+  return ProxyActive(p) & !p.evict & !p.granted &
+         p.state != P_RELEASE & p.state != P_RELEASING;
+end;
+
+-- Send CompData to the requester and CompAck to the local home
+procedure Complete(p: ProxyIndex);
+begin
+  holds[proxy[p].socket][proxy[p].line] := true;
+  proxy[p].state := P_RELEASE;
+end;
+
+-- The local home has granted a read of line l and has no CompAck yet
+function AckPending(l: Line): boolean;
+begin
+  return exists p: ProxyIndex do
+           ProxyActive(proxy[p]) & proxy[p].line = l & !proxy[p].evict & proxy[p].granted &
+           proxy[p].state != P_RELEASE & proxy[p].state != P_RELEASING
+         endexists;
+end;
+
 function LocalSnoops(t: SnoopTable): 0..2;
 var n: 0..2;
 begin
@@ -190,7 +216,7 @@ function EventReady(event: 1..6): boolean;
 begin
   switch event
   case 1, 2:
-    return proxy[event - 1].state = P_HOME &
+    return Presented(proxy[event - 1]) &
            !(exists e: SnoopIndex do
                snoop[e].state != S_FREE & snoop[e].local & snoop[e].line = proxy[event - 1].line
              endexists);
@@ -256,8 +282,12 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
        !(exists p: ProxyIndex do
            proxy[p].state != P_FREE & proxy[p].socket = requester & proxy[p].line = requestLine
          endexists))) &
+    -- The local home snoops a line only after the bridge's CompAck for it
     (snoopLine != LINES ->
-      (snoopLine < SNOOP_LINES &
+      (snoopLine < SNOOP_LINES & !AckPending(snoopLine) &
+       ((event = 1 | event = 2) ->
+         (proxy[event - 1].state = P_FREE | proxy[event - 1].state = P_HOME |
+          proxy[event - 1].line != snoopLine)) &
        LocalSnoops(snoop) < 2 - SNOOP_RESERVED &
        !(exists e: SnoopIndex do
            snoop[e].state != S_FREE & snoop[e].local & snoop[e].line = snoopLine
@@ -355,15 +385,13 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
             next.lru := 1 - w;
           endif;
         endfor;
-        if found then
+        if found & oldProxy[owner].granted then
+          Complete(owner);
+        elsif found then
           proxy[owner].state := P_HOME;
         else
           for w: WayIndex do
-            eligible[w] := next.way[w].valid & !next.way[w].busy & !next.way[w].reserved &
-                           !(exists e: SnoopIndex do
-                               oldSnoop[e].state != S_FREE & oldSnoop[e].local &
-                               oldSnoop[e].line = next.way[w].tag
-                             endexists);
+            eligible[w] := next.way[w].valid & !next.way[w].busy & !next.way[w].reserved;
           endfor;
           if eligible[next.lru] then
             victim := next.lru;
@@ -382,9 +410,7 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
             next.lru := 1 - victim;
             proxy[owner].state := P_BIQUEUE;
           else
-            grant[oldProxy[owner].slot].reserved := false;
-            undefine proxy[owner].slot;
-            proxy[owner].state := P_WAIT;
+            proxy[owner].state := P_RETRY;
           endif;
         endif;
       case A_EVICT:
@@ -409,7 +435,11 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           endif;
         endfor;
         if !found then error "reserved way lost"; endif;
-        proxy[owner].state := P_HOME;
+        if oldProxy[owner].granted then
+          Complete(owner);
+        else
+          proxy[owner].state := P_HOME;
+        endif;
       case A_RELEASE:
         l := oldProxy[owner].line;
         for w: WayIndex do
@@ -470,6 +500,14 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
         endif;
       endfor;
       for p: ProxyIndex do
+        if !issued & oldProxy[p].state = P_RETRY then
+          issued := true;
+          compare.kind := A_ALLOC;
+          compare.owner := p;
+          proxy[p].state := P_ALLOC;
+        endif;
+      endfor;
+      for p: ProxyIndex do
         if !issued & oldProxy[p].state = P_WAIT &
            !(exists q: ProxyIndex do
                q != p & ProxyActive(oldProxy[q]) & oldProxy[q].line = oldProxy[p].line
@@ -492,8 +530,8 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           if oldProxy[p].evict then
             compare.kind := A_EVICT;
           else
-            -- Reserve the grant entry now so it is written in the grant cycle,
-            -- before the local home can snoop again.
+            -- Reserve the grant entry now, because the read goes to the local
+            -- home at once and its grant can return before the allocation ends.
             compare.kind := A_ALLOC;
             placed := false;
             for g: GrantIndex do
@@ -577,7 +615,12 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
     for p: ProxyIndex do
       switch oldProxy[p].state
       case P_BIQUEUE:
-        placed := false;
+        -- Hold the back-invalidation while a local snoop of the victim that
+        -- is not itself held is in the table, so its answer goes first.
+        placed := exists e: SnoopIndex do
+                    oldSnoop[e].state != S_FREE & oldSnoop[e].state != S_HOLD &
+                    oldSnoop[e].local & oldSnoop[e].line = oldProxy[p].victim
+                  endexists;
         for e: SnoopIndex do
           if !placed & oldSnoop[e].state = S_FREE & snoop[e].state = S_FREE then
             placed := true;
@@ -602,9 +645,9 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
       grant[proxy[owner].slot].reserved := false;
       grant[proxy[owner].slot].socket := proxy[owner].socket;
       grant[proxy[owner].slot].line := proxy[owner].line;
-      holds[proxy[owner].socket][proxy[owner].line] := true;
       undefine proxy[owner].slot;
-      proxy[owner].state := P_RELEASE;
+      proxy[owner].granted := true;
+      if proxy[owner].state = P_HOME then Complete(owner); endif;
     case 3, 4:
       grant[event - 3].valid := false;
       undefine grant[event - 3].socket;
@@ -633,6 +676,7 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           proxy[p].socket := requester;
           proxy[p].line := requestLine;
           proxy[p].evict := evictIn;
+          proxy[p].granted := false;
         endif;
       endfor;
       if evictIn then holds[requester][requestLine] := false; endif;

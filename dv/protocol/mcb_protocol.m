@@ -595,7 +595,9 @@ ruleset a: Addr do
         error "home completion for no proxy entry";
       endif;
     else
+      -- The bridge's CompAck goes with the grant, so allocation must be done
       if proxy[q][a].state != P_HOME then error "home grant for no proxy entry"; endif;
+      if !filter[a].way | !filter[a].present[q] then error "CompAck before the allocation"; endif;
       if home[a].request.op = ReadShared then
         if cache[h][a].state = M then home[a].memory := cache[h][a].value; endif;
         if cache[h][a].state != I then SetLine(h, a, S, home[a].memory); endif;
@@ -653,9 +655,7 @@ ruleset q: Socket; a: Addr do
     (proxy[q][a].op = WriteBack | proxy[q][a].op = Evict | filter[a].way |
      WaysUsed(HomeOf(a)) < FILTER_WAYS |
      (HomeOf(Other(a)) = HomeOf(a) & filter[Other(a)].way &
-      !LineActive(Other(a)) & !VictimBusy(Other(a)) &
-      -- a line whose local snoop is out is busy too, or the two race for its data
-      localSnoop[Other(a)].state = G_IDLE))
+      !LineActive(Other(a)) & !VictimBusy(Other(a))))
   ==>
   var v: Addr;
   begin
@@ -703,9 +703,12 @@ ruleset q: Socket; a: Addr do
   end;
 endruleset;
 
+-- A back-invalidation is not sent while a local snoop of its victim is out,
+-- or the local snoop's answer could overtake the victim's WriteBack.
 ruleset a: Addr; s: Socket do
   rule "proxy sends snoop"
     proxySnoop[a].state = G_OUT & proxySnoop[a].send[s] & !granted[s][a] &
+    (proxySnoop[a].op != SnpBackInv | localSnoop[a].state != G_OUT) &
     Room(HomeOf(a), s, SNP)
   ==>
   var m: Message;
