@@ -3,7 +3,8 @@
 module mcb_filter_sva #(
     parameter int SETS = 4096,
     parameter int WAYS = 16,
-    parameter int PRESENCE_W = 1
+    parameter int PRESENCE_W = 1,
+    parameter int TAGS = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,8 @@ module mcb_filter_sva #(
     input logic flt_rsp_valid,
     input logic [7:0] flt_rsp_tag,
     input logic [1:0] flt_rsp_status,
+    input logic flt_free_valid,
+    input logic [7:0] flt_free_tag,
     input logic se_lk_valid,
     input logic se_up_valid,
     input logic se_up_ready,
@@ -33,6 +36,8 @@ module mcb_filter_sva #(
     input logic [WAYS-1:0] lk_match_s1,
     input logic issue_valid,
     input logic c_valid,
+    input logic c_respond,
+    input logic [7:0] c_id,
     input logic [1:0] c_op,
     input logic [$clog2(SETS)-1:0] c_set,
     input logic [1:0] c_status,
@@ -40,11 +45,23 @@ module mcb_filter_sva #(
     input logic [WAYS-1:0] c_eligible,
     input logic [WAYS-1:0] c_free,
     input logic [WAYS-1:0] c_victim,
+    input logic [WAYS-1:0] c_busy,
+    input logic [WAYS-1:0] c_way_valid,
+    input logic [WAYS-1:0] c_target,
+    input logic c_take,
+    input logic c_write,
+    // Only the valid bits of the new word are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] c_new_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [TAGS-1:0] mark_valid,
+    input logic [TAGS*$clog2(SETS)-1:0] mark_set,
+    input logic [TAGS*$clog2(WAYS)-1:0] mark_way,
     input logic w_valid,
     input logic [$clog2(SETS)-1:0] w_set,
     // The tree bits of a written set are not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [WAYS*(3+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] w_word,
+    input logic [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] w_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic w_push,
     input logic [3:0] wb_valid,
@@ -62,10 +79,12 @@ module mcb_filter_sva #(
   localparam int SetW = $clog2(SETS);
   localparam int TagW = 42 - SetW;
   localparam int UseU = (PRESENCE_W > 1) ? 1 : 0;
-  localparam int TagLsb = 3 + PRESENCE_W + UseU;
+  localparam int TagLsb = 2 + PRESENCE_W + UseU;
+  localparam int WayW = $clog2(WAYS);
   localparam int EntryW = TagLsb + TagW;
   localparam int WbDepth = 4;
   localparam logic [1:0] OpAlloc = 2'd0;
+  localparam logic [1:0] OpRelease = 2'd2;
   localparam logic [1:0] StatusVictim = 2'd2;
   localparam logic [1:0] StatusRetry = 2'd3;
 
@@ -215,6 +234,112 @@ module mcb_filter_sva #(
     end
   endgenerate
 
+  // Reference busy ways of the set in the compare stage, straight from the mark table. The
+  // table already holds every change ordered before this operation, and a RELEASE sees its own
+  // mark cleared.
+  logic [WAYS-1:0] ref_busy;
+  logic [WAYS-1:0] ref_busy_all;
+  logic [WAYS-1:0] new_valid;
+  logic [TAGS-1:0] mark_moved;
+  logic [255:0] set_event;
+  wire [255:0] mark_valid_wide = 256'(mark_valid);
+  wire c_alloc_take = c_valid && c_respond && c_op == OpAlloc && c_take;
+  wire c_release = c_valid && c_respond && c_op == OpRelease;
+
+  always_comb begin
+    ref_busy = '0;
+    ref_busy_all = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (mark_valid[tag] && mark_set[tag*SetW+:SetW] == c_set) begin
+        ref_busy_all[mark_way[tag*WayW+:WayW]] = 1'b1;
+        if (!(c_release && c_id == 8'(tag))) ref_busy[mark_way[tag*WayW+:WayW]] = 1'b1;
+      end
+    end
+    for (int way = 0; way < WAYS; way++) new_valid[way] = c_new_word[way*EntryW];
+    set_event = '0;
+    if (c_alloc_take) set_event[c_id] = 1'b1;
+  end
+
+  // Previous cycle of the mark table and of the changes made to it
+  logic [TAGS-1:0] last_valid;
+  logic [TAGS*SetW-1:0] last_set;
+  logic [TAGS*WayW-1:0] last_way;
+  logic [255:0] last_set_event;
+  logic last_alloc_take;
+  logic last_release;
+  logic [7:0] last_id;
+  logic [SetW-1:0] last_c_set;
+  logic [WAYS-1:0] last_target;
+  logic last_free_valid;
+  logic [7:0] last_free_tag;
+
+  always_ff @(posedge clk) begin
+    last_valid <= mark_valid;
+    last_set <= mark_set;
+    last_way <= mark_way;
+    last_set_event <= set_event;
+    last_alloc_take <= c_alloc_take;
+    last_release <= c_release;
+    last_id <= c_id;
+    last_c_set <= c_set;
+    last_target <= c_target;
+    last_free_valid <= flt_free_valid;
+    last_free_tag <= flt_free_tag;
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      mark_moved[tag] = mark_valid[tag] && (!last_valid[tag] ||
+          mark_set[tag*SetW+:SetW] != last_set[tag*SetW+:SetW] ||
+          mark_way[tag*WayW+:WayW] != last_way[tag*WayW+:WayW]);
+    end
+  end
+
+  function automatic logic [WayW-1:0] way_index(logic [WAYS-1:0] onehot);
+    way_index = '0;
+    for (int way = 0; way < WAYS; way++) if (onehot[way]) way_index = WayW'(way);
+  endfunction
+
+  // Tags index the mark table
+  a_req_tag_range :
+  assert property (@(posedge clk) disable iff (!checking) flt_req_valid |-> 32'(flt_req_tag) < TAGS);
+  a_free_tag_range :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_free_valid |-> 32'(flt_free_tag) < TAGS);
+
+  // A mark is set or moved only by an ALLOC that took a way, and names that way
+  a_mark_set_by_alloc :
+  assert property (@(posedge clk) disable iff (!checking) (256'(mark_moved) & ~last_set_event) == '0);
+  a_mark_alloc :
+  assert property (@(posedge clk) disable iff (!checking)
+      last_alloc_take && !(last_free_valid && last_free_tag == last_id) |->
+      mark_valid_wide[last_id] && mark_set[last_id*SetW+:SetW] == last_c_set &&
+      mark_way[last_id*WayW+:WayW] == way_index(
+      last_target
+  ));
+
+  // A free or a RELEASE clears its tag's mark
+  a_mark_free :
+  assert property (@(posedge clk) disable iff (!checking)
+      last_free_valid |-> !mark_valid_wide[last_free_tag]);
+  a_mark_release :
+  assert property (@(posedge clk) disable iff (!checking) last_release |-> !mark_valid_wide[last_id]);
+
+  // The bypassed busy mask equals the mark table, and marked ways are valid
+  a_busy_marks :
+  assert property (@(posedge clk) disable iff (!checking) c_valid |-> c_busy == ref_busy);
+  a_marked_way_valid :
+  assert property (@(posedge clk) disable iff (!checking)
+      c_valid |-> (ref_busy_all & ~c_way_valid) == '0);
+
+  // No victim is a marked way, and no marked way is invalidated
+  a_victim_unmarked :
+  assert property (@(posedge clk) disable iff (!checking)
+      c_valid && c_op == OpAlloc && c_status == StatusVictim |-> (c_victim & ref_busy) == '0);
+  a_marked_kept :
+  assert property (@(posedge clk) disable iff (!checking)
+      c_valid && c_write |-> (c_way_valid & ~new_valid & ref_busy) == '0);
+
   // A sweep clears only dropped links
   a_sweep_mask :
   assert property (@(posedge clk) disable iff (!checking)
@@ -225,7 +350,8 @@ endmodule
 bind mcb_filter mcb_filter_sva #(
     .SETS(SETS),
     .WAYS(WAYS),
-    .PRESENCE_W(PRESENCE_W)
+    .PRESENCE_W(PRESENCE_W),
+    .TAGS(TAGS)
 ) u_mcb_filter_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -241,6 +367,8 @@ bind mcb_filter mcb_filter_sva #(
     .flt_rsp_valid     (flt_rsp_valid),
     .flt_rsp_tag       (flt_rsp_tag),
     .flt_rsp_status    (flt_rsp_status),
+    .flt_free_valid    (flt_free_valid),
+    .flt_free_tag      (flt_free_tag),
     .se_lk_valid       (se_lk_valid),
     .se_up_valid       (se_up_valid),
     .se_up_ready       (se_up_ready),
@@ -255,6 +383,8 @@ bind mcb_filter mcb_filter_sva #(
     .lk_match_s1       (lk_match_s1),
     .issue_valid       (issue_valid),
     .c_valid           (c_valid),
+    .c_respond         (c_respond),
+    .c_id              (c_id),
     .c_op              (c_op),
     .c_set             (c_set),
     .c_status          (c_status),
@@ -262,6 +392,15 @@ bind mcb_filter mcb_filter_sva #(
     .c_eligible        (u_rmw.eligible),
     .c_free            (u_rmw.free),
     .c_victim          (u_rmw.victim),
+    .c_busy            (c_busy),
+    .c_way_valid       (u_rmw.way_valid),
+    .c_target          (c_target),
+    .c_take            (c_take),
+    .c_write           (c_write),
+    .c_new_word        (c_new_word),
+    .mark_valid        (u_marks.valid_q),
+    .mark_set          (u_marks.set_q),
+    .mark_way          (u_marks.way_q),
     .w_valid           (w_valid),
     .w_set             (w_set),
     .w_word            (w_word),

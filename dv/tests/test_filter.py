@@ -1,5 +1,6 @@
 # Remote-sharer filter tests
 
+import heapq
 import os
 import random
 import sys
@@ -36,6 +37,9 @@ LINE_BITS = 48 - LINE_SHIFT
 
 # Cycles a request may wait for flt_req_ready or se_up_ready once the filter is ready
 REQUEST_PATIENCE = 64
+
+# Request tags, one busy mark each
+TAGS = 256
 
 # Failures kept before a test stops
 ERROR_LIMIT = 6
@@ -99,6 +103,8 @@ class Op:
                 text += f" u<={self.unique_value}"
         else:
             text += f" set {self.set_mask:b}"
+        if self.port == "proxy":
+            text += f" tag {self.tag}"
         if self.handshake is not None:
             text += f" (accepted cycle {self.handshake})"
         return text
@@ -139,7 +145,7 @@ class FilterBench:
             "flt_rsp_victim_addr", "flt_rsp_victim_presence", "flt_rsp_victim_u",
             "se_lk_valid", "se_lk_addr", "flt_lk_hit", "flt_lk_presence", "flt_lk_u",
             "se_up_valid", "se_up_ready", "se_up_addr", "se_up_clear_mask", "se_up_set_mask",
-            "se_up_u_write", "se_up_u_value", "drop_valid", "drop_link",
+            "se_up_u_write", "se_up_u_value", "drop_valid", "drop_link", "flt_free_valid", "flt_free_tag",
         ]  # fmt: skip
         self.pin = {name: Signal(getattr(dut, name)) for name in names}
 
@@ -147,7 +153,19 @@ class FilterBench:
         self.cycle_limit = 20000
         self.ready_cycle = None
         self.latency = None
-        self.next_tag = 0
+
+        # Request tags as the proxy holds them: idle, holding a line, or waiting for a free pulse
+        self.tag_pool = deque(range(TAGS))
+        self.tag_line = {}
+        self.line_holder = {}
+        self.tag_alloc = {}
+        self.freeing = set()
+        self.free_queue = deque()
+        self.pinned_frees = []
+        self.free_noise = 0.0
+        self.free_log = []
+        self.free_cycles = []
+        self.free_sequence = 0
 
         # Stimulus
         self.proxy_queue = deque()
@@ -215,10 +233,88 @@ class FilterBench:
             self.log.info("  %s", row)
 
     # Stimulus queues
-    def request(self, op, line, set_mask=1, clear_mask=0, unique_write=0, unique_value=0):
+    def request(self, op, line, set_mask=1, clear_mask=0, unique_write=0, unique_value=0, tag=None):
         item = Op("proxy", op, line, set_mask, clear_mask, unique_write, unique_value, self.random.getrandbits(6))
+        if op == ALLOC:
+            if tag is None:
+                tag = self.line_holder.get(line)
+            if tag is None:
+                tag = self.take_tag()
+            self.hold(tag, line)
+            self.tag_alloc[tag] = item
+        elif op == RELEASE:
+            if tag is None:
+                tag = self.line_holder.get(line)
+            if tag is None:
+                tag = self.spare_tag()
+            self.unhold(tag)
+        elif tag is None:
+            tag = self.random.randrange(TAGS)
+        item.tag = tag
         self.proxy_queue.append(item)
         return item
+
+    # Tag bookkeeping at issue time
+    def hold(self, tag, line):
+        if tag in self.freeing:
+            raise FilterCheckError(f"test construction: tag {tag} reused before its free pulse")
+        self.unhold(tag, to_pool=False)
+        if tag in self.tag_pool:
+            self.tag_pool.remove(tag)
+        self.tag_line[tag] = line
+        self.line_holder.setdefault(line, tag)
+
+    def unhold(self, tag, to_pool=True):
+        line = self.tag_line.pop(tag, None)
+        if line is not None and self.line_holder.get(line) == tag:
+            del self.line_holder[line]
+            others = [other for other, held in self.tag_line.items() if held == line]
+            if others:
+                self.line_holder[line] = others[0]
+        if to_pool and tag not in self.tag_pool and tag not in self.freeing:
+            self.tag_pool.append(tag)
+
+    def take_tag(self):
+        if not self.tag_pool:
+            # Every tag is held, so end the oldest hold with a RELEASE as the proxy would
+            tag, line = next(iter(self.tag_line.items()))
+            self.request(RELEASE, line, set_mask=0, tag=tag)
+        return self.tag_pool.popleft()
+
+    def spare_tag(self):
+        return self.tag_pool[-1] if self.tag_pool else self.random.randrange(TAGS)
+
+    def holder(self, line):
+        return self.line_holder.get(line)
+
+    def free(self, tag):
+        """Queue a free pulse; the tag is reused only after the pulse."""
+        self.unhold(tag, to_pool=False)
+        if tag in self.tag_pool:
+            self.tag_pool.remove(tag)
+        self.freeing.add(tag)
+        self.free_queue.append(tag)
+
+    def free_line(self, line):
+        tag = self.line_holder.get(line)
+        if tag is None:
+            raise FilterCheckError(f"test construction: line {line:#x} has no holder to free")
+        self.free(tag)
+        return tag
+
+    def free_with(self, item, tag):
+        """Pulse a free of tag in every cycle item is offered, the accepting cycle included."""
+        self.unhold(tag, to_pool=False)
+        if tag in self.tag_pool:
+            self.tag_pool.remove(tag)
+        self.freeing.add(tag)
+        self.pinned_frees.append((item, tag))
+
+    def sync_frees(self):
+        """Bring the model's marks up to date once nothing is in flight."""
+        if self.busy():
+            raise FilterCheckError("test construction: marks synchronised while operations are in flight")
+        self._apply_frees(self.cycle)
 
     def snoop_update(self, line, clear_mask=0, set_mask=0, unique_write=0, unique_value=0):
         item = Op("up", UPDATE, line, set_mask, clear_mask, unique_write, unique_value, self.random.getrandbits(6))
@@ -267,6 +363,7 @@ class FilterBench:
         self._drive_proxy(cycle)
         self._drive_update(cycle)
         lookup_line = self._drive_lookup(cycle)
+        freed = self._drive_free(cycle)
 
         await ReadOnly()
         ready = self.pin["flt_req_ready"].read()
@@ -283,9 +380,15 @@ class FilterBench:
                 "one of them stalled, because both read-modify-write one set",
                 "both accepted in the same cycle",
             )
-        self._trace(cycle, accepted_proxy, accepted_up, lookup_line)
+        self._trace(cycle, accepted_proxy, accepted_up, lookup_line, freed)
+        if freed is not None and self.model.marks.get(freed) is not None:
+            marked_set = self.index_of(self.model.marks[freed])
+            if any(accepted and item is not None and self.index_of(item.line) == marked_set
+                   for accepted, item in ((accepted_proxy, self.proxy_current), (accepted_up, self.up_current))):
+                self.stats["frees_with_same_set_handshake"] += 1
         if accepted_proxy:
             self._handshake(self.proxy_current, cycle)
+            self._release_pinned(self.proxy_current)
             self.proxy_current = None
         if accepted_up:
             self._handshake(self.up_current, cycle)
@@ -295,12 +398,13 @@ class FilterBench:
         self._check_lookups()
         self._check_progress(cycle)
 
-    def _trace(self, cycle, accepted_proxy, accepted_up, lookup_line):
+    def _trace(self, cycle, accepted_proxy, accepted_up, lookup_line, freed):
         proxy, update = self.proxy_current, self.up_current
         row = f"{cycle}: "
         row += f"req set {self.index_of(proxy.line)} {'acc' if accepted_proxy else 'wait'}" if proxy else "req -"
         row += f", up set {self.index_of(update.line)} {'acc' if accepted_up else 'wait'}" if update else ", up -"
         row += f", lk set {self.index_of(lookup_line)}" if lookup_line is not None else ", lk -"
+        row += f", free {freed}" if freed is not None else ", free -"
         if self.pin["flt_rsp_valid"].read():
             row += ", rsp"
         self.trace.append(row)
@@ -308,8 +412,6 @@ class FilterBench:
     def _drive_proxy(self, cycle):
         if self.proxy_current is None and self.proxy_queue and self.random.random() < self.proxy_rate:
             item = self.proxy_queue.popleft()
-            item.tag = self.next_tag
-            self.next_tag = (self.next_tag + 1) % 256
             item.offered = cycle
             self.proxy_current = item
         item = self.proxy_current
@@ -338,6 +440,64 @@ class FilterBench:
             pin["se_up_set_mask"].write(item.set_mask & self.presence_mask)
             pin["se_up_u_write"].write(item.unique_write)
             pin["se_up_u_value"].write(item.unique_value)
+
+    def _free_safe(self, tag, cycle):
+        # Skip a free in the compare cycle of an operation on the marked set, where either order is legal
+        item = self.tag_alloc.get(tag)
+        if item is not None and item.status is None:
+            return False
+        line = self.model.marks.get(tag)
+        if line is None:
+            return True
+        previous = self.last_accept.get(self.index_of(line))
+        window = (self.latency or 2) - 1
+        return previous is None or previous[0] < cycle - window
+
+    def _drive_free(self, cycle):
+        tag = None
+        self.pinned_frees = [(item, pinned) for item, pinned in self.pinned_frees if item.handshake is None]
+        for item, pinned in self.pinned_frees:
+            if item is self.proxy_current:
+                tag = pinned
+                break
+        if tag is None:
+            for position, candidate in enumerate(list(self.free_queue)[:8]):
+                if self._free_safe(candidate, cycle):
+                    tag = candidate
+                    del self.free_queue[position]
+                    break
+        if tag is None and self.free_noise and self.random.random() < self.free_noise:
+            idle = [candidate for candidate in list(self.tag_pool)[:16] if self._free_safe(candidate, cycle)]
+            if idle:
+                tag = self.random.choice(idle)
+                self.stats["frees_idle_tag"] += 1
+        self.pin["flt_free_valid"].write(int(tag is not None))
+        self.pin["flt_free_tag"].write(tag if tag is not None else 0)
+        if tag is not None:
+            self.free_sequence += 1
+            heapq.heappush(self.free_log, (cycle, self.free_sequence, tag))
+            self.free_cycles.append(cycle)
+            self.stats["frees"] += 1
+            if tag in self.freeing and not any(pinned == tag for item, pinned in self.pinned_frees):
+                self.freeing.discard(tag)
+                self.tag_pool.append(tag)
+        return tag
+
+    def _release_pinned(self, item):
+        for pinned_item, tag in self.pinned_frees:
+            if pinned_item is item:
+                self.freeing.discard(tag)
+                if item.op == ALLOC and item.tag == tag:
+                    self.hold(tag, item.line)
+                elif tag not in self.tag_pool and tag not in self.tag_line:
+                    self.tag_pool.append(tag)
+
+    def _apply_frees(self, until):
+        # A free pulse is seen by every operation accepted in its cycle or later
+        while self.free_log and self.free_log[0][0] <= until:
+            _, _, tag = heapq.heappop(self.free_log)
+            if self.model.free(tag) is not None:
+                self.stats["frees_clearing"] += 1
 
     def _drive_lookup(self, cycle):
         line = None
@@ -437,6 +597,8 @@ class FilterBench:
         if not self.pending[index] or self.pending[index][0] is not item:
             self.fail(item.describe(), "every earlier operation on its set applied first", "out of order response", fatal=True)
         self._apply_ready(index)
+        for other in [other for other, queue in self.pending.items() if queue and other != index]:
+            self._apply_ready(other)
 
     def _apply_ready(self, index):
         # Apply operations of one set in handshake order; proxy ones need their response
@@ -445,7 +607,11 @@ class FilterBench:
             item = queue[0]
             if item.port == "proxy" and item.status is None:
                 return
+            # Mark changes are global, so an update waits for every earlier proxy decision
+            if item.port == "up" and self.outstanding and self.outstanding[0].handshake < item.handshake:
+                return
             queue.popleft()
+            self._apply_frees(item.handshake)
             if item.port == "proxy":
                 self._apply_proxy(item)
             else:
@@ -467,7 +633,7 @@ class FilterBench:
         model = self.model
         line = item.line
         name = OP_NAMES[item.op]
-        before = model.set_of(line).describe()
+        before = model.describe_set(line)
         if item.op == ALLOC:
             predicted = model.predict_alloc(line)
         else:
@@ -501,12 +667,12 @@ class FilterBench:
                         f"victim presence {victim_presence} u {victim_unique}",
                     )
                 if way is not None:
-                    model.alloc(line, item.set_mask, victim_line)
+                    model.alloc(line, item.set_mask, item.tag, victim_line)
                     self.stats["victims_checked"] += 1
                     if len(predicted.eligible) == WAYS:
                         self.stats["victims_all_eligible"] += 1
             elif predicted.status == item.status:
-                model.alloc(line, item.set_mask)
+                model.alloc(line, item.set_mask, item.tag)
             return
 
         expected_status = HIT if hit else MISS
@@ -520,7 +686,8 @@ class FilterBench:
                 f"status {item.status} presence {item.presence} u {item.unique}",
             )
         was_valid = hit
-        model.update(line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value, release=item.op == RELEASE)
+        model.update(line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value,
+                     release=item.op == RELEASE, tag=item.tag)
         if was_valid and not model.lookup(line)[0]:
             self.stats["invalidated"] += 1
 
@@ -612,6 +779,7 @@ class FilterBench:
         return bool(
             self.proxy_queue or self.up_queue or self.proxy_current or self.up_current
             or self.outstanding or self.lookup_queue or directed or any(self.pending.values())
+            or self.free_queue
         )
 
     async def drain(self, limit=None):
@@ -639,6 +807,7 @@ class FilterBench:
         self.lookup_source = None
         await self.drain()
         await self.run(4)
+        self._apply_frees(self.cycle)
         if self.lookups or self.lookup_checks:
             left = len(self.lookups) + len(self.lookup_checks)
             self.fail("lookups after the last operation", "every lookup judged", f"{left} left", fatal=True)
@@ -1027,6 +1196,378 @@ async def test_unique_bit(dut):
     bench.finish({"victims_checked": 4, "lookup_hit": 100})
 
 
+async def fill_busy(bench, index, count=WAYS):
+    """Allocate count new lines in one set and keep each marked by its own tag."""
+    lines = bench.fresh_lines(index, count)
+    for line in lines:
+        bench.request(ALLOC, line, set_mask=1)
+    await bench.drain()
+    return lines
+
+
+def intend(bench, line, status, eligible=None):
+    """Check that the scenario built so far is the one the test means, before the design is asked."""
+    bench.sync_frees()
+    outcome = bench.model.predict_alloc(line)
+    if outcome.status != status or (eligible is not None and set(outcome.eligible) != set(eligible)):
+        raise FilterCheckError(
+            f"test construction: ALLOC of {line:#x} predicted {status_name(ALLOC, outcome.status)} "
+            f"eligible {[hex(way) for way in outcome.eligible]}, meant {status_name(ALLOC, status)}"
+        )
+
+
+def expect_victim(bench, item, line):
+    bench.expect(item, VICTIM, "one eligible way")
+    if item.victim is not None and item.victim[0] != line:
+        bench.fail(item.describe(), f"victim {line:#x}, the only eligible way", f"victim {item.victim[0]:#x}")
+
+
+@cocotb.test()
+async def test_free_victim(dut):
+    bench = FilterBench(dut, seed=121)
+    await bench.start()
+    index = 13 % bench.sets
+    lines = await fill_busy(bench, index)
+
+    bench.info("every way marked: RETRY")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, RETRY)
+    retry = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    bench.expect(retry, RETRY, "every way marked")
+
+    bench.info("free of one tag makes its way the only victim")
+    bench.free_line(lines[5])
+    await bench.drain()
+    intend(bench, newcomer, VICTIM, [lines[5]])
+    again = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    expect_victim(bench, again, lines[5])
+
+    bench.info("a way marked by two tags stays busy until both are cleared")
+    second = bench.take_tag()
+    bench.request(ALLOC, lines[6], set_mask=0, tag=second)
+    first = bench.holder(lines[6])
+    bench.free(first)
+    await bench.drain()
+    probe = bench.fresh_lines(index, 1)[0]
+    intend(bench, probe, RETRY)
+    blocked = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "way still marked by its second tag")
+    bench.free(second)
+    await bench.drain()
+    intend(bench, probe, VICTIM, [lines[6]])
+    taken = bench.request(ALLOC, probe)
+    await bench.drain()
+    expect_victim(bench, taken, lines[6])
+
+    bench.info("RELEASE with another tag leaves the mark, RELEASE with the holder clears it")
+    other = bench.spare_tag()
+    bench.request(RELEASE, lines[8], set_mask=0, tag=other)
+    await bench.drain()
+    probe = bench.fresh_lines(index, 1)[0]
+    intend(bench, probe, RETRY)
+    blocked = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "RELEASE by a tag that marks nothing")
+    bench.request(RELEASE, lines[8], set_mask=0)
+    await bench.drain()
+    taken = bench.request(ALLOC, probe)
+    await bench.drain()
+    expect_victim(bench, taken, lines[8])
+
+    bench.info("UPDATE with the holder's tag leaves the mark")
+    bench.request(UPDATE, lines[11], set_mask=1, tag=bench.holder(lines[11]))
+    await bench.drain()
+    probe = bench.fresh_lines(index, 1)[0]
+    intend(bench, probe, RETRY)
+    blocked = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "UPDATE never clears a mark")
+
+    bench.info("a free keeps an empty way valid, and the way is a victim with presence 0")
+    bench.request(UPDATE, lines[9], clear_mask=bench.presence_mask, set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(lines[9], True, 0)
+    bench.free_line(lines[9])
+    await bench.drain()
+    bench.expect_lookup_now(lines[9], True, 0)
+    await bench.drain()
+    intend(bench, probe, VICTIM, [lines[9]])
+    taken = bench.request(ALLOC, probe)
+    await bench.drain()
+    expect_victim(bench, taken, lines[9])
+    if taken.victim is not None and taken.victim[1] != 0:
+        bench.fail(taken.describe(), "victim presence 0", f"victim presence {taken.victim[1]}")
+
+    bench.info("an UPDATE after the free invalidates the empty way")
+    bench.request(UPDATE, lines[10], clear_mask=bench.presence_mask, set_mask=0)
+    bench.free_line(lines[10])
+    await bench.drain()
+    bench.request(UPDATE, lines[10], set_mask=0)
+    await bench.drain()
+    bench.expect_lookup_now(lines[10], False)
+    await bench.drain()
+    refill = bench.request(ALLOC, bench.fresh_lines(index, 1)[0])
+    await bench.drain()
+    bench.expect(refill, ALLOCATED, "way invalidated after its free")
+    bench.finish({"frees_clearing": 5, "victims_checked": 4, "ALLOC_RETRY": 4, "invalidated": 1})
+
+
+@cocotb.test()
+async def test_alloc_replaces_mark(dut):
+    bench = FilterBench(dut, seed=131)
+    await bench.start()
+    index = 14 % bench.sets
+    other = (index + 1) % bench.sets
+    lines = await fill_busy(bench, index)
+
+    bench.info("ALLOC of a line in another set with a marked tag frees the old way")
+    moved = bench.holder(lines[2])
+    elsewhere = bench.request(ALLOC, bench.fresh_lines(other, 1)[0], tag=moved)
+    await bench.drain()
+    bench.expect(elsewhere, ALLOCATED, "line in an empty set")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, VICTIM, [lines[2]])
+    taken = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    expect_victim(bench, taken, lines[2])
+
+    bench.info("ALLOC hit in the same set with a marked tag moves the mark")
+    moved = bench.holder(lines[4])
+    hit = bench.request(ALLOC, lines[7], set_mask=0, tag=moved)
+    await bench.drain()
+    bench.expect(hit, HIT, "line already valid")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, VICTIM, [lines[4]])
+    taken = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    expect_victim(bench, taken, lines[4])
+
+    bench.info("replacement decided in the cycle before the next ALLOC's compare")
+    moved = bench.holder(lines[9])
+    first = bench.request(ALLOC, bench.fresh_lines(other, 1)[0], tag=moved)
+    newcomer = bench.fresh_lines(index, 1)[0]
+    second = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    bench.info(f"replacing ALLOC accepted in cycle {first.handshake}, ALLOC of the set in cycle {second.handshake}")
+    if second.handshake - first.handshake != 1:
+        bench.fail("two ALLOCs to different sets offered back to back", "accepted in consecutive cycles",
+                   f"{second.handshake - first.handshake} cycles apart")
+    expect_victim(bench, second, lines[9])
+
+    bench.info("replaced mark on a way that another tag still marks")
+    moved = bench.holder(lines[11])
+    extra = bench.take_tag()
+    bench.request(ALLOC, lines[11], set_mask=0, tag=extra)
+    bench.request(ALLOC, bench.fresh_lines(other, 1)[0], tag=moved)
+    await bench.drain()
+    probe = bench.fresh_lines(index, 1)[0]
+    intend(bench, probe, RETRY)
+    blocked = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "way still marked by its second tag")
+
+    bench.info("RELEASE in another set by a marked tag, back to back with the retry")
+    moved = bench.holder(lines[13])
+    outside = next(line for line in bench.model.set_of(other).ways if bench.model.lookup(line)[1])
+    release = bench.request(RELEASE, outside, set_mask=0, tag=moved)
+    retried = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.info(f"RELEASE accepted in cycle {release.handshake}, retry in cycle {retried.handshake}")
+    if retried.handshake - release.handshake != 1:
+        bench.fail("RELEASE and ALLOC to different sets offered back to back", "accepted in consecutive cycles",
+                   f"{retried.handshake - release.handshake} cycles apart")
+    expect_victim(bench, retried, lines[13])
+    bench.finish({"victims_checked": 4, "ALLOC_RETRY": 1})
+
+
+@cocotb.test()
+async def test_free_same_cycle(dut):
+    bench = FilterBench(dut, seed=141)
+    await bench.start()
+    index = 3 % bench.sets
+    lines = await fill_busy(bench, index)
+    spare = list(lines)
+
+    for lead in (0, 1, 2):
+        freed = spare.pop(0)
+        tag = bench.holder(freed)
+        newcomer = bench.fresh_lines(index, 1)[0]
+        bench.info(f"free pulsed {lead} cycles before the ALLOC of the set is accepted")
+        if lead == 0:
+            item = bench.request(ALLOC, newcomer)
+            bench.free_with(item, tag)
+        else:
+            bench.free(tag)
+            for _ in range(lead):
+                await bench.step()
+            item = bench.request(ALLOC, newcomer)
+        await bench.drain()
+        if item.handshake - lead not in bench.free_cycles:
+            bench.fail(f"free of tag {tag} then {item.describe()}", f"free pulse {lead} cycles before the handshake",
+                       f"pulses in cycles {bench.free_cycles[-3:]}")
+        expect_victim(bench, item, freed)
+
+    bench.info("free and ALLOC of the same tag in one cycle: the new mark stays")
+    kept = spare.pop(0)
+    bench.request(RELEASE, kept, set_mask=0)
+    await bench.drain()
+    freed = spare.pop(0)
+    tag = bench.holder(freed)
+    item = bench.request(ALLOC, kept, set_mask=0, tag=tag)
+    bench.free_with(item, tag)
+    await bench.drain()
+    if item.handshake not in bench.free_cycles:
+        bench.fail(item.describe(), "free pulse in the handshake cycle", f"pulses in cycles {bench.free_cycles[-3:]}")
+    bench.expect(item, HIT, "line already valid")
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, VICTIM, [freed])
+    taken = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    expect_victim(bench, taken, freed)
+    probe = bench.fresh_lines(index, 1)[0]
+    intend(bench, probe, RETRY)
+    blocked = bench.request(ALLOC, probe)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "mark set by the ALLOC after the free")
+
+    bench.info("free of a way in the cycle an ALLOC to another set is accepted, then that set's ALLOC")
+    freed = spare.pop(0)
+    tag = bench.holder(freed)
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, RETRY)
+    item = bench.request(ALLOC, bench.fresh_lines((index + 1) % bench.sets, 1)[0])
+    bench.free_with(item, tag)
+    follower = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    bench.info(f"free in cycle {item.handshake}, ALLOC of the set accepted in cycle {follower.handshake}")
+    expect_victim(bench, follower, freed)
+
+    bench.info("free in the cycle of an UPDATE that empties the marked way: the way is invalidated")
+    emptied = spare.pop(0)
+    tag = bench.holder(emptied)
+    item = bench.request(UPDATE, emptied, clear_mask=bench.presence_mask, set_mask=0)
+    bench.free_with(item, tag)
+    await bench.drain()
+    bench.expect_lookup_now(emptied, False)
+    await bench.drain()
+
+    bench.info("free in the cycle of a RELEASE by another tag that empties the marked way")
+    emptied = spare.pop(0)
+    tag = bench.holder(emptied)
+    item = bench.request(RELEASE, emptied, clear_mask=bench.presence_mask, set_mask=0, tag=bench.spare_tag())
+    bench.free_with(item, tag)
+    await bench.drain()
+    bench.expect_lookup_now(emptied, False)
+    await bench.drain()
+
+    bench.finish({"victims_checked": 5, "invalidated": 2, "ALLOC_RETRY": 1})
+
+
+@cocotb.test()
+async def test_retry_marked_reserved(dut):
+    bench = FilterBench(dut, seed=151)
+    await bench.start()
+    index = 8 % bench.sets
+    lines = await fill_busy(bench, index)
+
+    bench.info("half the ways reserved for new lines with their marks freed, half marked")
+    newcomers = []
+    for line in lines[:8]:
+        bench.request(RELEASE, line, set_mask=0)
+        await bench.drain()
+        newcomer = bench.fresh_lines(index, 1)[0]
+        bench.request(ALLOC, newcomer)
+        await bench.drain()
+        newcomers.append(newcomer)
+        bench.free_line(newcomer)
+    await bench.drain()
+    bench.sync_frees()
+    for line in newcomers:
+        if bench.model.busy(line) or not bench.model.set_of(line).ways.get(line, None):
+            raise FilterCheckError(f"test construction: {line:#x} should be reserved and unmarked")
+
+    waiting = bench.fresh_lines(index, 1)[0]
+    intend(bench, waiting, RETRY)
+    first = bench.request(ALLOC, waiting)
+    await bench.drain()
+    bench.expect(first, RETRY, "every way marked or reserved")
+
+    bench.info("free of an idle tag changes nothing")
+    bench.free(bench.spare_tag())
+    await bench.drain()
+    second = bench.request(ALLOC, waiting)
+    await bench.drain()
+    bench.expect(second, RETRY, "every way marked or reserved after an idle free")
+
+    bench.info("free of a marked way, then the retry takes it")
+    bench.free_line(lines[12])
+    await bench.drain()
+    intend(bench, waiting, VICTIM, [lines[12]])
+    third = bench.request(ALLOC, waiting)
+    await bench.drain()
+    expect_victim(bench, third, lines[12])
+
+    bench.info("RELEASE of a reserved way by an idle tag, then the next retry takes it")
+    waiting = bench.fresh_lines(index, 1)[0]
+    intend(bench, waiting, RETRY)
+    blocked = bench.request(ALLOC, waiting)
+    await bench.drain()
+    bench.expect(blocked, RETRY, "every way marked or reserved")
+    bench.request(RELEASE, newcomers[3], set_mask=0, tag=bench.spare_tag())
+    await bench.drain()
+    intend(bench, waiting, VICTIM, [newcomers[3]])
+    retried = bench.request(ALLOC, waiting)
+    await bench.drain()
+    expect_victim(bench, retried, newcomers[3])
+    bench.finish({"ALLOC_RETRY": 3, "victims_checked": 10, "frees_clearing": 9})
+
+
+@cocotb.test()
+async def test_throughput_with_frees(dut):
+    bench = FilterBench(dut, seed=161)
+    await bench.start()
+    groups = 16
+    full = [index % bench.sets for index in range(8)]
+
+    bench.info(f"mark every way of sets {full}")
+    for index in full:
+        await fill_busy(bench, index)
+    held = list(bench.tag_line)
+    bench.random.shuffle(held)
+
+    for round_number in range(3):
+        bench.info(f"round {round_number}: 64 requests back to back while the free port pulses every cycle")
+        for tag in held[:40]:
+            bench.free(tag)
+        held = held[40:]
+        bench.free_noise = 1.0
+        bench.handshakes.clear()
+        start = len(bench.free_cycles)
+        for number in range(64):
+            index = (number + round_number) % groups % bench.sets
+            ways = list(bench.model.set_of(index).ways)
+            if number % 4 == 3 and ways:
+                bench.request(UPDATE, bench.random.choice(ways), set_mask=1)
+            else:
+                bench.request(ALLOC, bench.fresh_lines(index, 1)[0], set_mask=1)
+        await bench.drain()
+        bench.free_noise = 0.0
+        cycles = [cycle for cycle, port in bench.handshakes if port == "proxy"]
+        span = cycles[-1] - cycles[0] + 1
+        pulses = sum(1 for cycle in bench.free_cycles[start:] if cycles[0] <= cycle <= cycles[-1])
+        bench.info(f"round {round_number}: {len(cycles)} requests in {span} cycles, free pulses in {pulses} of them")
+        if span != len(cycles):
+            bench.fail(f"round {round_number}: {len(cycles)} requests to rotating sets with frees every cycle",
+                       f"{len(cycles)} accepted in {len(cycles)} cycles", f"{span} cycles")
+        if pulses != span:
+            raise FilterCheckError(f"test construction: free port pulsed in {pulses} of {span} cycles")
+        held += [tag for tag in bench.tag_line if tag not in held]
+    bench.finish({"frees_clearing": 100, "victims_checked": 20})
+
+
 def recent_target(bench, cycle, miss_chance=0.15):
     """Pick a line in a set whose read-modify-write may still be open, or a random one."""
     recent = [entry for entry in bench.recent if entry[0] >= cycle - 5]
@@ -1044,8 +1585,14 @@ def recent_target(bench, cycle, miss_chance=0.15):
     return bench.random.choice(ways) if ways else bench.line(index, 7)
 
 
-def traffic_op(bench, pools, hot_chance=0.8, hold=False):
-    """One random proxy operation; with hold set, transactions are allocated and not released."""
+def traffic_op(bench, pools, hot_chance=0.8, hold=False, frees=0.0):
+    """One random proxy operation; with hold set, transactions are allocated and not released.
+
+    With frees above zero, some transactions end on the free port instead, and
+    some allocations take a second tag for a line that already has one.
+    """
+    if frees and bench.tag_line and bench.random.random() < frees:
+        bench.free(bench.random.choice(list(bench.tag_line)))
     if bench.random.random() < hot_chance:
         index = bench.random.choice(list(pools))
         line = bench.random.choice(pools[index])
@@ -1053,10 +1600,13 @@ def traffic_op(bench, pools, hot_chance=0.8, hold=False):
         index = bench.random.randrange(bench.sets)
         cold = bench.cold_pools.setdefault(index, [bench.line(index, tag) for tag in bench.fresh_tags(20)])
         line = bench.random.choice(cold)
-    held = [way for way in bench.model.set_of(index).ways.values() if way.busy or way.reserved]
+    held = [way for way in bench.model.set_of(index).ways.values() if bench.model.busy(way.line) or way.reserved]
     roll = bench.random.random()
     if roll < (0.75 if hold else 0.45):
-        return bench.request(ALLOC, line, set_mask=any_mask(bench, bench.random.random() < 0.05))
+        tag = None
+        if frees and bench.holder(line) is not None and bench.random.random() < 0.3:
+            tag = bench.take_tag()
+        return bench.request(ALLOC, line, set_mask=any_mask(bench, bench.random.random() < 0.05), tag=tag)
     if roll < 0.80 and held and not hold:
         way = bench.random.choice(held)
         unique = bench.presence_width > 1 and bench.random.random() < 0.5
@@ -1303,7 +1853,8 @@ async def random_mixed(dut, seed, cycles):
     pools = make_pools(bench, hot)
     bench.lookup_source = lambda b, cycle: recent_target(b, cycle) if b.random.random() < b.lookup_rate else None
     bench.lookup_rate = 0.6
-    bench.info(f"seed {seed}: {cycles} cycles over hot sets {hot} and random sets")
+    bench.free_noise = 0.1
+    bench.info(f"seed {seed}: {cycles} cycles over hot sets {hot} and random sets, with free pulses")
     # Proxy rate, update rate, lookup rate, transactions held
     rates = [(1.0, 0.5, 0.6, False), (0.6, 0.9, 1.0, True), (0.3, 0.3, 0.2, False), (1.0, 1.0, 1.0, True),
              (0.8, 0.1, 0.5, False), (0.9, 0.6, 0.8, False)]
@@ -1314,7 +1865,7 @@ async def random_mixed(dut, seed, cycles):
         if (bench.cycle - start) % 1000 == 0:
             bench.info(f"cycle {bench.cycle - start}: {dict(sorted(bench.stats.items()))}")
         while len(bench.proxy_queue) < 4:
-            traffic_op(bench, pools, hot_chance=0.75, hold=hold)
+            traffic_op(bench, pools, hot_chance=0.75, hold=hold, frees=0.15)
         while len(bench.up_queue) < 2 and bench.random.random() < 0.4:
             up_op(bench, pools)
         await bench.step()
@@ -1323,7 +1874,7 @@ async def random_mixed(dut, seed, cycles):
     bench.lookup_source = None
     await bench.settle()
     bench.finish({"victims_checked": 20, "ALLOC_RETRY": 3, "ALLOC_HIT": 50, "ALLOC_ALLOCATED": 50, "invalidated": 20,
-                  "lookups_under_rmw": 200, "se_up": 200})
+                  "lookups_under_rmw": 200, "se_up": 200, "frees_clearing": 100})
 
 
 @cocotb.test()
@@ -1353,6 +1904,11 @@ ALL_TESTS = [
     "test_snoop_update_port",
     "test_random_seed1",
     "test_random_seed2",
+    "test_free_victim",
+    "test_alloc_replaces_mark",
+    "test_free_same_cycle",
+    "test_retry_marked_reserved",
+    "test_throughput_with_frees",
 ]
 UNIQUE_TESTS = ["test_unique_bit"]
 CONFIGS = {
@@ -1360,11 +1916,12 @@ CONFIGS = {
     "sets16_p3": (dict(SETS=16, PRESENCE_W=3), ALL_TESTS + UNIQUE_TESTS),
     "sets4096_p1": (
         dict(SETS=4096, PRESENCE_W=1),
-        ["test_reset_state", "test_fill_set", "test_victim_choice", "test_lookup_bypass", "test_throughput", "test_random_seed1"],
+        ["test_reset_state", "test_fill_set", "test_victim_choice", "test_lookup_bypass", "test_throughput", "test_random_seed1",
+         "test_free_victim", "test_throughput_with_frees"],
     ),
 }
 CASES = [(config, name) for config, (_, names) in CONFIGS.items() for name in names]
-PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules"}
+PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules", "test_model_busy_marks"}
 
 
 def filter_sources():
@@ -1412,9 +1969,9 @@ def test_model_victim_rules():
     """The victim rules of the model flag each kind of illegal choice."""
     model = FilterModel(sets=4, presence_width=3)
     lines = [tag * 4 + 1 for tag in range(1, WAYS + 1)]
-    for line in lines:
-        assert model.alloc(line, 1).status == ALLOCATED
-        model.update(line, 0, 0, 0, 0, release=True)
+    for number, line in enumerate(lines):
+        assert model.alloc(line, 1, number).status == ALLOCATED
+        model.update(line, 0, 0, 0, 0, release=True, tag=number)
     print("filter model: full idle set, every way eligible")
     assert model.predict_alloc(99 * 4 + 1).status == VICTIM
     assert model.victim_faults(99 * 4 + 1, lines[-1]), "the way allocated last must not be chosen"
@@ -1425,16 +1982,16 @@ def test_model_victim_rules():
     assert not model.victim_faults(99 * 4 + 1, lines[-5])
 
     print("filter model: busy, reserved and the only eligible way")
-    assert model.alloc(lines[3], 2).status == HIT
+    assert model.alloc(lines[3], 2, 40).status == HIT
     assert any("busy" in fault for fault in model.victim_faults(99 * 4 + 1, lines[3]))
-    for line in lines:
+    for number, line in enumerate(lines):
         if line != lines[5]:
-            model.alloc(line, 0)
-    model.update(lines[5], 0, 0, 0, 0, release=True)
-    assert model.alloc(lines[5], 0).status == HIT
-    model.update(lines[5], 0, 0, 0, 0, release=True)
+            model.alloc(line, 0, 50 + number)
+    model.update(lines[5], 0, 0, 0, 0, release=True, tag=5)
+    assert model.alloc(lines[5], 0, 45).status == HIT
+    model.update(lines[5], 0, 0, 0, 0, release=True, tag=45)
     assert not model.victim_faults(99 * 4 + 1, lines[5]), "the only eligible way may be the one touched last"
-    outcome = model.alloc(99 * 4 + 1, 4, victim_line=lines[5])
+    outcome = model.alloc(99 * 4 + 1, 4, 99, victim_line=lines[5])
     assert outcome.status == VICTIM and model.lookup(lines[5])[0] is False
     assert any("reserved" in fault for fault in model.victim_faults(98 * 4 + 1, 99 * 4 + 1))
     assert model.predict_alloc(98 * 4 + 1).status == RETRY
@@ -1442,9 +1999,50 @@ def test_model_victim_rules():
     print("filter model: U, invalidation and RELEASE")
     assert model.update(99 * 4 + 1, 4, 0, 1, 1).status == HIT
     assert model.lookup(99 * 4 + 1) == (True, 0, 1), "busy and reserved keep an empty way"
-    model.update(99 * 4 + 1, 0, 0, 0, 0, release=True)
+    model.update(99 * 4 + 1, 0, 0, 0, 0, release=True, tag=99)
     assert model.lookup(99 * 4 + 1)[0] is False
     assert model.predict_alloc(98 * 4 + 1).status == ALLOCATED
+
+
+def test_model_busy_marks():
+    """Marks follow their tags: free, RELEASE by tag, replacement, and two marks on one way."""
+    model = FilterModel(sets=4, presence_width=1)
+    lines = [tag * 4 + 2 for tag in range(1, WAYS + 1)]
+    for number, line in enumerate(lines):
+        assert model.alloc(line, 1, number).status == ALLOCATED
+    newcomer = 77 * 4 + 2
+    print("filter model: every way marked, then one free")
+    assert model.predict_alloc(newcomer).status == RETRY
+    assert model.free(3) == lines[3]
+    assert model.predict_alloc(newcomer).eligible == (lines[3],)
+    assert model.free(3) is None, "a second free of the tag changes nothing"
+
+    print("filter model: a second tag keeps the way busy")
+    model.alloc(lines[3], 0, 200)
+    model.alloc(lines[3], 0, 201)
+    model.free(200)
+    assert model.predict_alloc(newcomer).status == RETRY
+    model.update(lines[3], 0, 0, 0, 0, release=True, tag=7)
+    assert model.predict_alloc(newcomer).eligible == (lines[7],), "RELEASE clears its own tag's mark"
+    assert model.busy(lines[3])
+
+    print("filter model: replacement moves the mark")
+    model.alloc(lines[9], 0, 201)
+    assert set(model.predict_alloc(newcomer).eligible) == {lines[3], lines[7]}
+    assert model.busy(lines[9])
+
+    print("filter model: RETRY keeps the old mark, UPDATE never touches marks")
+    model.alloc(lines[3], 0, 210)
+    model.alloc(lines[7], 0, 211)
+    assert model.alloc(newcomer, 1, 12).status == RETRY
+    assert model.busy(lines[12]), "RETRY keeps the tag's earlier mark"
+    model.update(lines[12], 1, 0, 0, 0, tag=12)
+    assert model.lookup(lines[12]) == (True, 0, 0), "a marked way keeps presence 0"
+    model.free(12)
+    assert model.lookup(lines[12]) == (True, 0, 0), "a free alone never invalidates"
+    model.update(lines[12], 0, 0, 0, 0)
+    assert model.lookup(lines[12])[0] is False, "an UPDATE of the empty way after the free invalidates it"
+    assert model.alloc(newcomer, 1, 12).status == ALLOCATED
 
 
 def test_names_complete():

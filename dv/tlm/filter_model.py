@@ -43,16 +43,11 @@ class Way:
     line: int
     presence: int
     unique: int = 0
-    busy: bool = False
     reserved: bool = False
     touched: int = 0
 
-    @property
-    def eligible(self):
-        return not self.busy and not self.reserved
-
-    def describe(self):
-        flags = "".join(flag for flag, on in (("B", self.busy), ("R", self.reserved)) if on)
+    def describe(self, busy=False):
+        flags = "".join(flag for flag, on in (("B", busy), ("R", self.reserved)) if on)
         return f"line {self.line:#x} p{self.presence:b} u{self.unique}{(' ' + flags) if flags else ''}"
 
 
@@ -74,12 +69,9 @@ class FilterSet:
     def snapshot(self):
         return {line: (way.presence, way.unique) for line, way in self.ways.items()}
 
-    def describe(self):
-        return ", ".join(way.describe() for way in self.ways.values()) or "empty"
-
 
 class FilterModel:
-    """Set contents of mcb_filter at operation level.
+    """Set contents and busy marks of mcb_filter at operation level.
 
     Way positions are not modelled. The design names its victim, and the
     model checks that choice against the eligibility rules and two tree
@@ -87,6 +79,10 @@ class FilterModel:
     way is eligible. With every way eligible, each tree level on the victim's
     path has a sibling subtree touched more recently than the victim, so at
     least log2(WAYS) other ways were touched after it.
+
+    A busy mark belongs to a request tag and names a line, which stands for
+    its way because a marked way is never victimised or invalidated. A way is
+    busy while any mark names it.
     """
 
     def __init__(self, sets, presence_width, ways=WAYS):
@@ -96,6 +92,7 @@ class FilterModel:
         self.presence_mask = (1 << presence_width) - 1
         self.has_unique = presence_width > 1
         self.contents = {}
+        self.marks = {}
         self.touches = 0
         self.levels = ways.bit_length() - 1
 
@@ -123,6 +120,25 @@ class FilterModel:
         entry = self.contents.get(index)
         return entry.snapshot() if entry else {}
 
+    # Busy marks
+    def busy(self, line):
+        return line in self.marks.values()
+
+    def marked_tags(self, line):
+        return sorted(tag for tag, marked in self.marks.items() if marked == line)
+
+    def eligible(self, way):
+        return not way.reserved and not self.busy(way.line)
+
+    def free(self, tag):
+        """Clear one tag's mark, as the free port does; return the line it named."""
+        return self.marks.pop(tag, None)
+
+    def describe_set(self, line):
+        entry = self.set_of(line)
+        busy = set(self.marks.values())
+        return ", ".join(way.describe(way.line in busy) for way in entry.ways.values()) or "empty"
+
     # Proxy ALLOC
     def predict_alloc(self, line):
         entry = self.set_of(line)
@@ -131,10 +147,10 @@ class FilterModel:
             return Outcome(HIT, way.presence, way.unique)
         if len(entry.ways) < self.ways:
             return Outcome(ALLOCATED, 0, 0)
-        eligible = tuple(candidate.line for candidate in entry.ways.values() if candidate.eligible)
+        eligible = tuple(candidate.line for candidate in entry.ways.values() if self.eligible(candidate))
         return Outcome(VICTIM if eligible else RETRY, 0, 0, eligible)
 
-    def alloc(self, line, set_mask, victim_line=None):
+    def alloc(self, line, set_mask, tag, victim_line=None):
         """Apply an ALLOC. For a VICTIM outcome the caller passes the design's victim."""
         outcome = self.predict_alloc(line)
         entry = self.set_of(line)
@@ -143,15 +159,14 @@ class FilterModel:
         if outcome.status == HIT:
             way = entry.ways[line]
             way.presence |= set_mask
-            way.busy = True
             way.touched = self.touches
-            entry.recent = line
         elif outcome.status == ALLOCATED:
-            entry.ways[line] = Way(line, set_mask, 0, busy=True, touched=self.touches)
-            entry.recent = line
+            entry.ways[line] = Way(line, set_mask, 0, touched=self.touches)
         elif outcome.status == VICTIM:
             del entry.ways[victim_line]
-            entry.ways[line] = Way(line, set_mask, 0, busy=True, reserved=True, touched=self.touches)
+            entry.ways[line] = Way(line, set_mask, 0, reserved=True, touched=self.touches)
+        if outcome.status != RETRY:
+            self.marks[tag] = line
             entry.recent = line
         return outcome
 
@@ -164,16 +179,16 @@ class FilterModel:
         if way is None:
             return [f"victim {victim_line:#x} is not valid in set {self.index_of(line)}"]
         faults = []
-        if way.busy:
-            faults.append(f"victim {victim_line:#x} is busy")
+        if self.busy(victim_line):
+            faults.append(f"victim {victim_line:#x} is busy (marked by tags {self.marked_tags(victim_line)})")
         if way.reserved:
             faults.append(f"victim {victim_line:#x} is reserved")
-        others = [candidate for candidate in entry.ways.values() if candidate.eligible and candidate.line != victim_line]
+        others = [candidate for candidate in entry.ways.values() if self.eligible(candidate) and candidate.line != victim_line]
         if victim_line == entry.recent and others:
             faults.append(
                 f"victim {victim_line:#x} is the way touched last while {len(others)} other ways are eligible"
             )
-        if len(entry.ways) == self.ways and all(candidate.eligible for candidate in entry.ways.values()):
+        if len(entry.ways) == self.ways and all(self.eligible(candidate) for candidate in entry.ways.values()):
             newer = sum(1 for candidate in entry.ways.values() if candidate.touched > way.touched)
             if newer < self.levels:
                 faults.append(
@@ -183,7 +198,9 @@ class FilterModel:
         return faults
 
     # UPDATE, RELEASE and the snoop-engine update
-    def update(self, line, clear_mask, set_mask, unique_write, unique_value, release=False):
+    def update(self, line, clear_mask, set_mask, unique_write, unique_value, release=False, tag=None):
+        if release and tag is not None:
+            self.marks.pop(tag, None)
         entry = self.set_of(line)
         way = entry.ways.get(line)
         if way is None:
@@ -193,9 +210,8 @@ class FilterModel:
         if unique_write and self.has_unique:
             way.unique = unique_value & 1
         if release:
-            way.busy = False
             way.reserved = False
-        if way.presence == 0 and way.eligible:
+        if way.presence == 0 and self.eligible(way):
             del entry.ways[line]
             if entry.recent == line:
                 entry.recent = None

@@ -3,7 +3,8 @@
 module mcb_filter #(
     parameter integer SETS = 4096,
     parameter integer WAYS = 16,
-    parameter integer PRESENCE_W = 1
+    parameter integer PRESENCE_W = 1,
+    parameter integer TAGS = 256
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -27,6 +28,8 @@ module mcb_filter #(
     output reg  [          47:0] flt_rsp_victim_addr,
     output reg  [PRESENCE_W-1:0] flt_rsp_victim_presence,
     output reg                   flt_rsp_victim_u,
+    input  wire                  flt_free_valid,
+    input  wire [           7:0] flt_free_tag,
     input  wire                  se_lk_valid,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -64,7 +67,7 @@ module mcb_filter #(
   localparam integer OffsetW = MCB_LINE_OFFSET_W;
   localparam integer TagW = LineW - SetW;
   localparam integer UseU = (PRESENCE_W > 1) ? 1 : 0;
-  localparam integer PresenceLsb = 3;
+  localparam integer PresenceLsb = 2;
   localparam integer UniqueBit = PresenceLsb + PRESENCE_W;
   localparam integer TagLsb = UniqueBit + UseU;
   localparam integer EntryW = TagLsb + TagW;
@@ -80,7 +83,9 @@ module mcb_filter #(
   localparam integer ReqSweep = 2;
 
   // Operations
+  localparam [1:0] OpAlloc = 2'd0;
   localparam [1:0] OpUpdate = 2'd1;
+  localparam [1:0] OpRelease = 2'd2;
   localparam [1:0] OpDrop = 2'd3;
 
   localparam integer LastRowIndex = Rows - 1;
@@ -125,6 +130,7 @@ module mcb_filter #(
   reg                              issue_u_value;
   wire                             issue_valid;
   wire [                BankW-1:0] issue_bank;
+  wire                             issue_release;
   wire                             wb_room;
 
   // Compare stage
@@ -147,6 +153,11 @@ module mcb_filter #(
   wire [                 TagW-1:0] c_victim_tag;
   wire [           PRESENCE_W-1:0] c_victim_presence;
   wire                             c_victim_unique;
+  wire [                 WAYS-1:0] c_busy;
+  wire                             c_take;
+  wire [                 WAYS-1:0] c_target;
+  wire                             c_alloc;
+  wire                             c_release;
 
   // Write stage
   reg                              w_valid;
@@ -268,7 +279,8 @@ module mcb_filter #(
   end
 
   assign issue_valid = |grant;
-  assign issue_bank  = issue_set[BankW-1:0];
+  assign issue_bank = issue_set[BankW-1:0];
+  assign issue_release = grant[ReqProxy] && (flt_req_op == OpRelease);
 
   // Bank access: lookup, then the issue read, then the write stage, then the write buffer
   genvar bank;
@@ -335,6 +347,30 @@ module mcb_filter #(
 
   // Compare stage: the set read needs no bypass because its set had no write in flight
   assign c_word = bank_rdata[c_set[BankW-1:0]*WordW+:WordW];
+  assign c_alloc = c_valid && c_respond && (c_op == OpAlloc);
+  assign c_release = c_valid && c_respond && (c_op == OpRelease);
+
+  // Busy ways of the set being read, from the marks
+  mcb_filter_marks #(
+      .TAGS (TAGS),
+      .WAYS (WAYS),
+      .SET_W(SetW)
+  ) u_marks (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .free_valid   (flt_free_valid),
+      .free_tag     (flt_free_tag),
+      .issue_set    (issue_set),
+      .issue_release(issue_release),
+      .issue_tag    (flt_req_tag),
+      .c_alloc      (c_alloc),
+      .c_release    (c_release),
+      .c_take       (c_take),
+      .c_tag        (c_id),
+      .c_set        (c_set),
+      .c_target     (c_target),
+      .c_busy       (c_busy)
+  );
 
   mcb_filter_rmw #(
       .WAYS      (WAYS),
@@ -348,8 +384,11 @@ module mcb_filter #(
       .clear_mask     (c_clear_mask),
       .u_write        (c_u_write),
       .u_value        (c_u_value),
+      .busy           (c_busy),
       .new_word       (c_new_word),
       .write          (c_write),
+      .take           (c_take),
+      .target         (c_target),
       .status         (c_status),
       .presence       (c_presence),
       .unique_bit     (c_unique),

@@ -5,15 +5,18 @@ module mcb_filter_rmw #(
     parameter integer TAG_W = 30,
     parameter integer PRESENCE_W = 1
 ) (
-    input  wire [WAYS*(3+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] set_word,
+    input  wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] set_word,
     input  wire [                                                      1:0] op,
     input  wire [                                                TAG_W-1:0] tag,
     input  wire [                                           PRESENCE_W-1:0] set_mask,
     input  wire [                                           PRESENCE_W-1:0] clear_mask,
     input  wire                                                             u_write,
     input  wire                                                             u_value,
-    output wire [WAYS*(3+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] new_word,
+    input  wire [                                                 WAYS-1:0] busy,
+    output wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] new_word,
     output reg                                                              write,
+    output wire                                                             take,
+    output wire [                                                 WAYS-1:0] target,
     output reg  [                                                      1:0] status,
     output reg  [                                           PRESENCE_W-1:0] presence,
     output reg                                                              unique_bit,
@@ -38,9 +41,8 @@ module mcb_filter_rmw #(
   // Way entry layout, the tree sits above the ways
   localparam integer UseU = (PRESENCE_W > 1) ? 1 : 0;
   localparam integer ValidBit = 0;
-  localparam integer BusyBit = 1;
-  localparam integer ReservedBit = 2;
-  localparam integer PresenceLsb = 3;
+  localparam integer ReservedBit = 1;
+  localparam integer PresenceLsb = 2;
   localparam integer UniqueBit = PresenceLsb + PRESENCE_W;
   localparam integer TagLsb = UniqueBit + UseU;
   localparam integer EntryW = TagLsb + TAG_W;
@@ -49,7 +51,6 @@ module mcb_filter_rmw #(
 
   // Unpacked ways
   wire [           WAYS-1:0] way_valid;
-  wire [           WAYS-1:0] way_busy;
   wire [           WAYS-1:0] way_reserved;
   wire [           WAYS-1:0] way_unique;
   wire [WAYS*PRESENCE_W-1:0] way_presence;
@@ -62,7 +63,6 @@ module mcb_filter_rmw #(
   wire [           WAYS-1:0] first_free;
   wire [           WAYS-1:0] eligible;
   wire [           WAYS-1:0] victim;
-  wire [           WAYS-1:0] target;
   wire [          TreeW-1:0] tree_next;
   wire                       hit;
   wire                       any_free;
@@ -71,7 +71,6 @@ module mcb_filter_rmw #(
 
   // Updated ways
   reg  [           WAYS-1:0] next_valid;
-  reg  [           WAYS-1:0] next_busy;
   reg  [           WAYS-1:0] next_reserved;
   /* verilator lint_off UNUSEDSIGNAL */
   // U is stored only when there is more than one presence bit
@@ -88,7 +87,6 @@ module mcb_filter_rmw #(
 
       // Unpack one way
       assign way_valid[way] = entry[ValidBit];
-      assign way_busy[way] = entry[BusyBit];
       assign way_reserved[way] = entry[ReservedBit];
       assign way_presence[way*PRESENCE_W+:PRESENCE_W] = entry[PresenceLsb+:PRESENCE_W];
       assign way_tag[way*TAG_W+:TAG_W] = entry[TagLsb+:TAG_W];
@@ -99,7 +97,6 @@ module mcb_filter_rmw #(
           next_unique[way],
           next_presence[way*PRESENCE_W+:PRESENCE_W],
           next_reserved[way],
-          next_busy[way],
           next_valid[way]
         };
       end else begin : g_no_unique
@@ -108,7 +105,6 @@ module mcb_filter_rmw #(
           next_tag[way*TAG_W+:TAG_W],
           next_presence[way*PRESENCE_W+:PRESENCE_W],
           next_reserved[way],
-          next_busy[way],
           next_valid[way]
         };
       end
@@ -116,7 +112,7 @@ module mcb_filter_rmw #(
       // Compare the tag
       assign match[way] = entry[ValidBit] && (entry[TagLsb+:TAG_W] == tag);
       assign free[way] = !entry[ValidBit];
-      assign eligible[way] = entry[ValidBit] && !entry[BusyBit] && !entry[ReservedBit];
+      assign eligible[way] = entry[ValidBit] && !busy[way] && !entry[ReservedBit];
     end
   endgenerate
 
@@ -127,6 +123,7 @@ module mcb_filter_rmw #(
   assign any_victim = |victim;
   assign target = hit ? match : (any_free ? first_free : victim);
   assign allocating = (op == OpAlloc) && (hit || any_free || any_victim);
+  assign take = allocating;
 
   mcb_filter_plru #(
       .WAYS(WAYS)
@@ -149,7 +146,6 @@ module mcb_filter_rmw #(
     for (index = 0; index < WAYS; index = index + 1) begin
       old_presence = way_presence[index*PRESENCE_W+:PRESENCE_W];
       next_valid[index] = way_valid[index];
-      next_busy[index] = way_busy[index];
       next_reserved[index] = way_reserved[index];
       next_unique[index] = way_unique[index];
       next_presence[index*PRESENCE_W+:PRESENCE_W] = old_presence;
@@ -170,7 +166,6 @@ module mcb_filter_rmw #(
               next_unique[index] = u_write && u_value;
               next_tag[index*TAG_W+:TAG_W] = tag;
             end
-            next_busy[index] = 1'b1;
           end
         end
         OpUpdate, OpRelease: begin
@@ -179,10 +174,9 @@ module mcb_filter_rmw #(
             next_presence[index*PRESENCE_W+:PRESENCE_W] = merged;
             next_unique[index] = u_write ? u_value : way_unique[index];
             if (op == OpRelease) begin
-              next_busy[index] = 1'b0;
               next_reserved[index] = 1'b0;
             end
-            keep = (merged != {PRESENCE_W{1'b0}}) || next_busy[index] || next_reserved[index];
+            keep = (merged != {PRESENCE_W{1'b0}}) || busy[index] || next_reserved[index];
           end
         end
         OpDrop: begin
@@ -190,7 +184,7 @@ module mcb_filter_rmw #(
             merged = old_presence & ~clear_mask;
             next_presence[index*PRESENCE_W+:PRESENCE_W] = merged;
             changed[index] = (merged != old_presence);
-            keep = (merged != {PRESENCE_W{1'b0}}) || way_busy[index] || way_reserved[index];
+            keep = (merged != {PRESENCE_W{1'b0}}) || busy[index] || way_reserved[index];
           end
         end
       endcase
@@ -198,7 +192,6 @@ module mcb_filter_rmw #(
       // Clear an emptied way whole
       if (!keep) begin
         next_valid[index] = 1'b0;
-        next_busy[index] = 1'b0;
         next_reserved[index] = 1'b0;
         next_unique[index] = 1'b0;
         next_presence[index*PRESENCE_W+:PRESENCE_W] = {PRESENCE_W{1'b0}};
