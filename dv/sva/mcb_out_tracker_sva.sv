@@ -47,6 +47,9 @@ module mcb_out_tracker_sva #(
     input logic                       ram_we,
     input logic                       wb_rd_grant,
     input logic                       lb_rd_grant,
+    input logic [$clog2(ENTRIES)-1:0] lb_rd_idx,
+    input logic                       lb_pick_waiting,
+    input logic [        ENTRIES-1:0] ent_answered,
 
     // Remote-snoop table
     input logic                 lrx_snp_valid,
@@ -66,6 +69,20 @@ module mcb_out_tracker_sva #(
     end
     return found;
   endfunction
+
+  // Line buffer answers since each entry's allocation
+  logic [ENTRIES-1:0] answered_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_seen <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_fire && (int'(free_idx) == e)) answered_seen[e] <= 1'b0;
+        else if (lb_rd_grant && (int'(lb_rd_idx) == e)) answered_seen[e] <= 1'b1;
+      end
+    end
+  end
 
   // Hold link and die outputs until taken
   a_ltx_req_hold :
@@ -137,6 +154,18 @@ module mcb_out_tracker_sva #(
   a_ram_write_is_wd :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ram_ce && wd_fire);
 
+  // Give a WriteBack's buffered data to one snoop only
+  a_buffer_answers_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_grant |-> !answered_seen[lb_rd_idx]);
+  a_buffer_answer_of_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lb_rd_grant |-> ent_valid[lb_rd_idx] && ent_wb[lb_rd_idx] && ent_wd[lb_rd_idx]);
+  a_buffer_read_for_waiting_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_grant |-> lb_pick_waiting);
+  a_answered_flag_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ent_answered ^ answered_seen) & ent_valid) == '0);
+
   // Always take a remote snoop with a valid opcode, as credits promise
   a_snoop_taken :
   assert property (@(posedge clk) disable iff (!rst_n) lrx_snp_valid |-> lrx_snp_ready);
@@ -195,6 +224,9 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ram_we(u_line_ram.we),
     .wb_rd_grant(wb_rd_grant),
     .lb_rd_grant(lb_rd_grant),
+    .lb_rd_idx(lb_rd_idx),
+    .lb_pick_waiting(u_rsnp.rs_ans_lb[u_rsnp.lb_pick_idx]),
+    .ent_answered(ent_answered_q),
     .lrx_snp_valid(lrx_snp_valid),
     .lrx_snp_ready(lrx_snp_ready),
     .snp_credit_free(snp_credit_free)

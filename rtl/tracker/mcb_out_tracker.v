@@ -177,11 +177,12 @@ module mcb_out_tracker #(
   reg [       ENTRIES-1:0] ent_comp_q;
   reg [       ENTRIES-1:0] ent_fwd_q;
   reg [       ENTRIES-1:0] ent_ack_q;
+  reg [       ENTRIES-1:0] ent_answered_q;
   reg [ENTRIES*LINE_W-1:0] ent_line_q;
-  reg [               2:0] ent_op_q    [0:ENTRIES-1];
-  reg [       TXNID_W-1:0] ent_txnid_q [0:ENTRIES-1];
-  reg [               1:0] ent_link_q  [0:ENTRIES-1];
-  reg [       TXNID_W-1:0] ent_dbid_q  [0:ENTRIES-1];
+  reg [               2:0] ent_op_q       [0:ENTRIES-1];
+  reg [       TXNID_W-1:0] ent_txnid_q    [0:ENTRIES-1];
+  reg [               1:0] ent_link_q     [0:ENTRIES-1];
+  reg [       TXNID_W-1:0] ent_dbid_q     [0:ENTRIES-1];
 
   reg [       ENTRIES-1:0] ent_read;
   reg [       ENTRIES-1:0] ent_wb;
@@ -651,6 +652,7 @@ module mcb_out_tracker #(
       ent_comp_q  <= {ENTRIES{1'b0}};
       ent_fwd_q   <= {ENTRIES{1'b0}};
       ent_ack_q   <= {ENTRIES{1'b0}};
+      ent_answered_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (alloc_fire && (free_idx == e[EW-1:0])) begin
@@ -661,6 +663,7 @@ module mcb_out_tracker #(
           ent_comp_q[e]  <= 1'b0;
           ent_fwd_q[e]   <= 1'b0;
           ent_ack_q[e]   <= 1'b0;
+          ent_answered_q[e] <= 1'b0;
         end else begin
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
@@ -677,6 +680,9 @@ module mcb_out_tracker #(
           end
           if (ack_fire && (ack_idx == e[EW-1:0])) begin
             ent_ack_q[e] <= 1'b1;
+          end
+          if (lb_rd_grant && (lb_rd_idx == e[EW-1:0])) begin
+            ent_answered_q[e] <= 1'b1;
           end
           if ((down_read_data || down_read_fwd) && (down_idx == e[EW-1:0])) begin
             ent_data_q[e] <= 1'b1;
@@ -738,6 +744,7 @@ module mcb_out_tracker #(
       .ent_evict         (ent_evict),
       .ent_wd            (ent_wd_q),
       .ent_partial       (ent_partial),
+      .ent_answered      (ent_answered_q),
       .wd_event_valid    (wd_fire),
       .wd_event_idx      (wd_idx),
       .retire_valid      (retire_valid),

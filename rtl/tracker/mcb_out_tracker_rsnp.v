@@ -23,6 +23,7 @@ module mcb_out_tracker_rsnp #(
     input wire [                ENTRIES-1:0] ent_evict,
     input wire [                ENTRIES-1:0] ent_wd,
     input wire [                ENTRIES-1:0] ent_partial,
+    input wire [                ENTRIES-1:0] ent_answered,
     input wire                               wd_event_valid,
     input wire [        $clog2(ENTRIES)-1:0] wd_event_idx,
     input wire [                RETIRES-1:0] retire_valid,
@@ -294,6 +295,7 @@ module mcb_out_tracker_rsnp #(
   wire               s2_wd = |(s2_live & ent_wd);
   wire               s2_evict = |(s2_live & ent_evict);
   wire               s2_partial = |(s2_live & ent_partial);
+  wire               s2_answered = |(s2_live & ent_answered);
   reg  [     EW-1:0] s2_idx;
   reg                s2_retire_now;
 
@@ -311,11 +313,14 @@ module mcb_out_tracker_rsnp #(
   end
 
   wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
+  wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
   reg  [2:0] s2_state;
 
   always @* begin
     if (!s2_any) begin
       s2_state = ST_DIE;
+    end else if (s2_wb && (s2_answered || s2_answered_now)) begin
+      s2_state = ST_ANS_I;
     end else if (s2_wb) begin
       s2_state = (s2_wd || s2_wd_now) ? ST_ANS_LB : ST_WAIT_WD;
     end else if (s2_evict) begin
@@ -408,7 +413,7 @@ module mcb_out_tracker_rsnp #(
   wire rsp_bad = ans_rsp_valid && !(rsp_ok);
   assign ans_rsp_ready = !(rsp_ok) || resp_q_ready;
 
-  // SnpResp I for an Evict in flight
+  // SnpResp I for an Evict in flight, or a WriteBack whose buffer already answered
   assign ans_i_push = ans_i_pick_valid && resp_q_ready && !rsp_push;
 
   wire [FW-1:0] resp_flat = rsp_push ? rsp_flat : ans_i_pick_idx;
@@ -642,6 +647,10 @@ module mcb_out_tracker_rsnp #(
         default: begin
           if (lb_rd_grant && (lb_pick_idx == t[FW-1:0])) begin
             rs_state_next[t*3+:3] = ST_FREE;
+          end else if (lb_rd_grant && (lb_rd_idx == rs_wait_q[t])) begin
+            // The buffer has given its data away, so a snoop still waiting on it leaves without
+            // take. Its stale pick in the next cycle is harmless because lb_pend_q blocks a read.
+            rs_state_next[t*3+:3] = ST_ANS_I;
           end
         end
       endcase
