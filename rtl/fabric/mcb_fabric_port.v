@@ -588,6 +588,10 @@ module mcb_fabric_port #(
   wire                   rsp_out_ready_s0;
   reg  [      RSP_W-1:0] rsp_out_data_s0;
 
+  wire [OUT_SOURCES-1:0] rsp_out_pick;
+  reg  [OUT_SOURCES-1:0] rsp_out_held_q;
+  reg                    rsp_out_hold_q;
+
   assign rsp_out_req = {cmp_rsp_valid, prx_rsp_out_valid, se_rsp_out_valid, trk_rsp_out_valid};
   assign rsp_out_valid_s0 = |rsp_out_req;
 
@@ -598,8 +602,22 @@ module mcb_fabric_port #(
       .rst_n  (rst_n),
       .req    (rsp_out_req),
       .advance(rsp_out_valid_s0 && rsp_out_ready_s0),
-      .grant  (rsp_out_grant)
+      .grant  (rsp_out_pick)
   );
+
+  // Hold the grant while the skid is full, so the merged stream stays stable. The held source
+  // keeps its valid until it is taken, so the held grant still names a requester.
+  assign rsp_out_grant = rsp_out_hold_q ? rsp_out_held_q : rsp_out_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_out_hold_q <= 1'b0;
+      rsp_out_held_q <= {OUT_SOURCES{1'b0}};
+    end else begin
+      rsp_out_hold_q <= rsp_out_valid_s0 && !rsp_out_ready_s0;
+      rsp_out_held_q <= rsp_out_grant;
+    end
+  end
 
   always @* begin
     case (1'b1)
@@ -642,11 +660,35 @@ module mcb_fabric_port #(
   // Merge DAT sources
   wire [OUT_SOURCES-1:0] dat_out_req;
   wire [OUT_SOURCES-1:0] dat_out_grant;
-  wire                   dat_out_valid_s0;
-  wire                   dat_out_ready_s0;
-  reg  [      DAT_W-1:0] dat_out_data_s0;
+  wire dat_out_valid_s0;
+  wire dat_out_ready_s0;
+  reg [DAT_W-1:0] dat_out_data_s0;
 
-  assign dat_out_req = {cmp_dat_valid, prx_dat_out_valid, se_dat_out_valid, trk_dat_out_valid};
+  wire [OUT_SOURCES-1:0] dat_out_pick;
+  reg [OUT_SOURCES-1:0] dat_out_held_q;
+  reg dat_out_hold_q;
+
+  // Count CA-B WriteBacks still in the request skid. Their WriteData waits until every one has
+  // crossed die_req_out, because the die must see the WriteBack before its data.
+  reg [1:0] wb_in_skid_q;
+  wire                   wb_skid_push = prx_req_out_valid && prx_req_out_ready &&
+      (prx_req_out_opcode == MCB_DREQ_WRITE_BACK);
+  wire                   wb_skid_pop = die_req_out_valid && die_req_out_ready &&
+      (die_req_out_opcode == MCB_DREQ_WRITE_BACK);
+  wire prx_write_data = prx_dat_out_opcode == MCB_DDAT_WRITE_DATA;
+  wire prx_dat_allowed = !prx_write_data || (wb_in_skid_q == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_in_skid_q <= 2'd0;
+    end else begin
+      wb_in_skid_q <= wb_in_skid_q + {1'b0, wb_skid_push} - {1'b0, wb_skid_pop};
+    end
+  end
+
+  assign dat_out_req = {
+    cmp_dat_valid, prx_dat_out_valid && prx_dat_allowed, se_dat_out_valid, trk_dat_out_valid
+  };
   assign dat_out_valid_s0 = |dat_out_req;
 
   mcb_rr_arb #(
@@ -656,8 +698,21 @@ module mcb_fabric_port #(
       .rst_n  (rst_n),
       .req    (dat_out_req),
       .advance(dat_out_valid_s0 && dat_out_ready_s0),
-      .grant  (dat_out_grant)
+      .grant  (dat_out_pick)
   );
+
+  // Hold the grant while the skid is full, as for RSP
+  assign dat_out_grant = dat_out_hold_q ? dat_out_held_q : dat_out_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_out_hold_q <= 1'b0;
+      dat_out_held_q <= {OUT_SOURCES{1'b0}};
+    end else begin
+      dat_out_hold_q <= dat_out_valid_s0 && !dat_out_ready_s0;
+      dat_out_held_q <= dat_out_grant;
+    end
+  end
 
   always @* begin
     case (1'b1)
