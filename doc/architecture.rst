@@ -2,536 +2,635 @@
 Maunder-CCB architecture
 ========================
 
-The bridge is built from seven units around a top, ``mcb_bridge``, with two
-thin build tops, ``mcb_bridge_2s`` and ``mcb_bridge_4s``. One clock and one
-reset, released through ``mcb_reset_sync``, drive every unit. Field layouts,
-opcodes and table sizes are ``localparam`` include files in ``rtl/include``,
-and every table size is a parameter. Each unit has a bound SystemVerilog
-checker in ``dv/sva`` that holds its handshake, FIFO and invariant assertions.
+The bridge is one top, ``mcb_bridge``, that holds seven units and the routing
+between them. Two build tops set its parameters, ``mcb_bridge_2s`` with one
+link and ``mcb_bridge_4s`` with three. One clock drives every flop, and
+``rst_n`` reaches the units through ``mcb_reset_sync``. Field layouts, opcodes
+and table sizes are ``localparam`` include files in ``rtl/include``, and every
+table size is also a parameter of ``mcb_bridge``. Each unit has a bound
+SystemVerilog checker in ``dv/sva``.
 
-What you see at the ports is specified in the interface specification. This
-document describes how the design meets it.
+The ports, messages and targets are given in the interface specification, and
+this document describes how the RTL meets them.
 
 Units
 =====
 
-The RTL is being written in stages. The status column says which units have
-RTL in the repository and which exist only in this plan and the interface
-specification.
-
 .. list-table::
    :header-rows: 1
-   :widths: 18 20 9 38 15
+   :widths: 17 27 9 47
 
    * - Unit
-     - Module
+     - Modules
      - 2S / 4S
      - Main state
-     - Status
    * - Common library
      - ``mcb_ram_sp``, ``mcb_fifo``, ``mcb_skid``, ``mcb_rr_arb``,
-       ``mcb_reset_sync``, ``mcb_crc32*``
+       ``mcb_reset_sync``, ``mcb_crc32``, ``mcb_crc32_slots``,
+       ``mcb_crc32_ctrl``
      - shared
-     - RAM wrapper, FIFO, skid buffer, round-robin arbiter, reset
-       synchronizer, CRC-32 matrix
-     - in RTL
+     - RAM wrapper, FIFO, two-entry skid buffer, round-robin arbiter, reset
+       synchronizer, CRC-32 over the body, the slots and the control field
    * - Link transmit
-     - ``mcb_link_tx``
+     - ``mcb_link_tx`` with ``_queue``, ``_credit``, ``_pack``, ``_replay``
      - 1 / 3
-     - four class queues, credit counters, slot packer, 128-flit replay
-       buffer, CRC
-     - in RTL
+     - four class queues, credit counters, slot packer, sequence window,
+       128-flit replay buffer
    * - Link receive
-     - ``mcb_link_rx``
+     - ``mcb_link_rx`` with ``_state``, ``_unpack``, ``_buffer``
      - 1 / 3
-     - CRC and sequence check, link state, unpacker, class buffers, pending
-       credit returns
-     - in RTL
+     - link state, sequence check, slot unpacker, REQ and SNP FIFOs, RSP and
+       DAT buffers, pending credit returns
    * - Fabric port
-     - ``mcb_fabric_port``
+     - ``mcb_fabric_port`` with ``mcb_fabric_decode``, ``mcb_fabric_error``
      - 1 / 1
-     - skid registers of the eight die channels, range decode, decode-error
-       completion, output arbiters
-     - in RTL
+     - skids on the eight die channels, range decode, decode-error completion,
+       output merges
    * - CSR
      - ``mcb_csr``
      - 1 / 1
-     - APB registers, error log, counters, interrupt
-     - in RTL
+     - APB registers, range table, link control, counters, error log, interrupt
    * - Outbound tracker
-     - ``mcb_out_tracker``
+     - ``mcb_out_tracker`` with ``_rsnp``, ``_pick``, ``_merge``
      - 1 / 1
-     - 128 entries with a same-line CAM and a line buffer each, a 64-entry
+     - 128 entries with a same-line CAM, 128-line buffer, 64-entry
        remote-snoop table per link
-     - planned
    * - Inbound proxy
-     - ``mcb_in_proxy``
+     - ``mcb_in_proxy`` with ``_cam``, ``_data``, ``_free``, ``_grant``,
+       ``_issue``, ``_pick``
      - 1 / 1
-     - 128 entries with a same-line CAM and a line buffer each, a 128-entry
-       grant table
-     - planned
+     - 128 entries with an activation CAM, 128-entry grant table, entry and
+       victim line buffers
    * - Remote-sharer filter
-     - ``mcb_filter``
+     - ``mcb_filter`` with ``_marks``, ``_plru``, ``_rmw``, ``_wbuf``
      - 1 / 1
-     - 4,096 sets of 16 ways in single-port RAM, pseudo-LRU state
-     - planned
+     - 4,096 sets of 16 ways in four RAM banks, write buffer, busy marks
    * - Snoop engine
-     - ``mcb_snoop_engine``
+     - ``mcb_snoop_engine`` with ``_table``, ``_pick``
      - 1 / 1
-     - 64-entry snoop table with a line buffer each, 8 entries reserved
-     - planned
+     - 64-entry snoop table with a line buffer, 8 entries reserved for the
+       proxy
 
-Builds
-======
+The two builds differ only in ``NUM_LINKS``. Everything that depends on the
+number of remote sockets follows from it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 40 30 30
 
    * - Parameter
      - 2S
      - 4S
-     - ``make pnr``
-   * - Links
+   * - Links, and presence bits per filter way
      - 1
      - 3
-     - 1
-   * - Presence bits per filter entry
-     - 1
-     - 3 and U
-     - 1
-   * - Filter sets (16 ways each)
-     - 4,096
-     - 4,096
-     - 256
-   * - REQ credits per link
+   * - U bit per filter way
+     - no
+     - yes
+   * - Filter set word (16 ways and the pseudo-LRU tree)
+     - 543 bits
+     - 591 bits
+   * - REQ credits advertised per link
      - 128
-     - 43, 43, 42 from the CSR
-     - 128
+     - from REQ_CREDIT_SPLIT
    * - Other tables
      - full size
      - full size
-     - full size, reduced or placed by unit at closure
 
-The full 2S build with every table is too large to route on the machines the
-project uses, so ``make pnr`` takes the reduced build from the same
-configuration and SDC. Which tables it reduces, or which units it places
-separately, is settled at closure and stated in the README. ``make synth``
-takes the full 4S build.
+Routing at the top
+==================
 
-Data flow
-=========
+Every internal stream uses valid and ready with the same rules as the die
+ports. ``mcb_bridge_rx_route`` splits each receiver's classes by opcode and
+merges the links into one stream per consumer. Each merge is a
+``mcb_bridge_merge``, a round-robin arbiter that holds its grant while the
+consumer stalls and passes the link index along with the message.
 
-Internal streams use valid/ready with the same rules as the die ports. The top
-merges the receive streams of the links into one stream per consumer with a
-round-robin arbiter and a link tag, and steers unit outputs to the transmitter
-of the link their header names.
+.. list-table:: Receive routing, per link into one stream per consumer
+   :header-rows: 1
+   :widths: 14 26 60
 
-.. list-table:: Routing between units and links
+   * - Class
+     - Opcode
+     - Consumer
+   * - REQ
+     - every opcode
+     - inbound proxy
+   * - SNP
+     - every opcode
+     - outbound tracker, remote-snoop table
+   * - RSP
+     - Comp
+     - outbound tracker
+   * - RSP
+     - SnpResp
+     - snoop engine
+   * - RSP
+     - CompAck
+     - inbound proxy, grant table
+   * - DAT
+     - CompData
+     - outbound tracker
+   * - DAT
+     - SnpRespData
+     - snoop engine
+
+An RSP or DAT opcode that no consumer takes is drained at the top. The receiver
+never delivers one, because it reports such a flit as malformed.
+
+``mcb_bridge_tx_route`` steers each unit output to the transmitter of the link
+that the unit names with the message. REQ has one source, the tracker, and SNP
+has one, the snoop engine, so those are steered without arbitration. RSP and
+DAT each have a round-robin merge per link between the tracker and the proxy.
+
+.. list-table:: Transmit routing, into each link
    :header-rows: 1
    :widths: 14 43 43
 
    * - Class
-     - Received from a link, goes to
-     - Sent on a link, comes from
+     - Outbound tracker sends
+     - Inbound proxy sends
    * - REQ
-     - inbound proxy
-     - outbound tracker
-   * - SNP
-     - outbound tracker (remote-snoop table)
-     - snoop engine
+     - ReadShared, ReadUnique, CleanUnique, Evict, WriteBack with its line
+     - nothing
    * - RSP
-     - Comp to the tracker, SnpResp to the snoop engine, CompAck to the proxy
-     - tracker (CompAck, SnpResp) and proxy (Comp)
+     - CompAck, SnpResp
+     - Comp
    * - DAT
-     - CompData to the tracker, SnpRespData to the snoop engine
-     - tracker (SnpRespData, forwarded CompData) and proxy (CompData)
+     - SnpRespData, and CompData forwarded to a third socket (4S)
+     - CompData
 
-An outbound read passes the fabric port's skid register and range decode,
-takes a tracker entry once the same-line CAM finds no live entry for its line,
-and is queued at the link that faces the home. At the home, the link receiver
-hands it to an inbound proxy entry, which looks the line up in the filter and
-runs the allocation step and the phases of the decision table. The answer
-returns through the home's transmitter to the requester's tracker, which sends
-CompData to the die. The die's CompAck retires the tracker entry, and a
-CompAck crosses the link to free the home's grant-table entry.
+The snoop engine sends SNP messages. The top also keeps one pending presence
+drop per link that has gone DOWN and hands them to the filter one at a time,
+turns each link's replay-limit level into a single error report, and gathers
+the error reports for the CSR, units first and then seven kinds per link.
 
-An outbound WriteBack holds its tracker entry until its WriteData beat has been
-written to the entry's line buffer, then sends the header and the line as one
-REQ message. At the home the line waits in the proxy entry's line buffer until
-the WriteBack is presented to the local home or found stale.
+Pipelines and latency
+=====================
 
-A local-home snoop enters the snoop engine, which reads the filter and the
-proxy's and grant table's CAMs in parallel. A miss is answered at once. A hit
-sends snoops to the present sockets, gathers their answers in the snoop table,
-updates the filter and sends one combined answer.
-
-A remote snoop from a link takes a remote-snoop table entry in the tracker,
-which checks the tracker CAM for a WriteBack, Evict or pending read of the
-line. It is answered from the writeback buffer, answered I, held, or sent to
-the die, as the interface specification lays down.
-
-Pipelines and latency budgets
-=============================
-
-Every budget counts clock edges from the start event to the end event at the
-ports. The long paths at 400 MHz on ASAP7 (the 128-entry CAMs, the 16-way tag
-compare with victim choice, the slot packer's select, and the 544-bit CRC)
-each get a whole stage.
+Every latency below counts rising edges from the start event to the edge at
+which the receiving side samples the end event, as the interface specification
+defines its targets. The edge count of each path follows from the stages
+listed. ``make test`` checks the bridge paths in ``dv/tests/test_bridge_2s.py``
+(``test_idle_latency`` and ``test_local_snoop_miss``) and the link units alone
+in ``dv/tests/test_link_pair.py`` (``test_latency``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 10 58
+   :widths: 28 62 10
 
    * - Path
-     - Target
-     - Stages
-   * - Die REQ to its slot at the PHY
-     - 6
-     - fabric skid, decode and tracker CAM, entry write and link queue, tx
-       arbitration, tx slot select and slot CRC, tx control field and output
+     - Edge by edge
+     - Edges
+   * - Die REQ transfer to its PHY flit
+     - fabric skid output with range decode and tracker CAM, entry allocated
+       (1), issue queue to link transmit ``_s1`` (2), ``_s2`` (3), ``_s3``
+       output register (4), PHY samples (5)
+     - 5
    * - CompData flit to die DAT valid
+     - receive ``_s1`` samples the PHY (0), ``_s2`` (1), DAT buffer output by
+       bypass (2), tracker die output register (3), fabric output skid (4),
+       die samples (5)
+     - 5
+   * - Remote REQ flit to die REQ valid
+     - receive ``_s1`` (0), ``_s2`` (1), REQ FIFO (2), proxy activation ``s1``
+       (3), proxy request register (4), fabric output skid (5), die samples
+       (6), with the filter allocation in parallel
      - 6
-     - rx input register, rx CRC, rx sequence check and unpack (DAT bypass),
-       tracker route, fabric output skid
-   * - Remote REQ flit to die REQ valid (2S)
-     - 6
-     - rx input register, rx CRC, rx unpack, proxy CAM, proxy output and
-       fabric skid, with the filter allocation running in parallel
-   * - Remote REQ flit to die REQ valid (4S)
-     - 8
-     - as 2S, with a filter read and a tag compare before the decision
-   * - Home CompData to its flit
-     - 6
-     - fabric skid, proxy route and link queue, tx arbitration, tx slot
-       select, tx output
-   * - Filter-miss local snoop to die RSP
+   * - Home CompData transfer to its PHY flit
+     - fabric skid output, proxy CompData queue (1), link transmit ``_s1``
+       (2), ``_s2`` (3), ``_s3`` (4), PHY samples (5)
+     - 5
+   * - Filter-miss local snoop to die RSP valid
+     - fabric skid output, snoop engine handshake into ``s2`` with the filter
+       read (1), ``s3`` decision with the answer (2), fabric output skid (3),
+       die samples (4)
      - 4
-     - fabric skid, filter read, tag compare, fabric output skid
-   * - Corrupted flit to its replayed copy
-     - L + 12
-     - detect 2, request in the next own flit 2, peer decode 2, replay read
-       and CRC 2, output 1
+   * - Link transmit handshake to PHY flit
+     - ``_s1`` (1), ``_s2`` (2), ``_s3`` (3)
+     - 3
+   * - PHY flit to link receive class output
+     - ``_s1`` (0), ``_s2`` (1), class FIFO or buffer (2), consumer samples (3)
+     - 3
 
-With L = 100 and a 40-cycle peer home, a 2S tracker entry lives about 168
-cycles, so 128 entries carry about 0.76 lines per cycle, which is above the
-0.72 target and below the 0.8 ceiling of five slots per line. A REQ credit
-comes back about 155 cycles after it is spent, so 128 credits carry about 0.82
-requests per cycle. Go-back-N costs about 112 cycles per error and direction,
-so one corrupted flit in 10,000 leaves about 0.74 lines per cycle. Each of
-these figures holds only while every stage keeps its budget, which is why the
-tests measure the budgets.
+``test_latency`` measured exactly 3 edges for both link rows, for every class
+and in both directions. In 4S the proxy presents a read the same way as in 2S,
+because the remote phase that would wait for the filter answer is not built
+(see `Not built yet`_). Sequential read throughput is measured by
+``test_seq_read_throughput`` in ``dv/tests/test_bridge_2s.py``.
 
 Link transmit
 =============
 
-``mcb_link_tx`` is split into ``mcb_link_tx_pack`` (arbiter and packer),
-``mcb_link_tx_replay`` (sequence window, replay buffer and replay control) and
-``mcb_link_tx_credit`` (one credit counter per class).
+A message is taken from its class queue by the arbiter in ``mcb_link_tx_pack``
+and leaves three edges later as part of a flit. A message can be taken in the
+cycle of its handshake when its queue is empty, because the queue offers the
+arriving message to the arbiter directly.
 
-* Class queues. Each class has a four-entry ``mcb_fifo``. REQ and DAT entries
-  carry the header and a 512-bit line. A DOWN link takes every message and
-  drops it, so the units behind it never stall.
-* Stage 1, arbitration. The packer first places the data slots left over from
-  a line in progress, then one single-slot header per class that has a
-  message and a credit, then at most one new line, placed last in the flit
-  and alternating between REQ and DAT. It takes up to 7 pending credit
-  returns per class from its own receiver. A flit with a slot or a return is
-  sequenced and takes the next sequence number, unless the window of 128 is
-  full.
-* Stage 2, slot select. Each slot is selected from line data or one class
-  header, the new line is rotated onto its slots, and the slot part of the
-  CRC is computed with ``mcb_crc32_slots``. The slots, the credit returns and
-  the slot-part CRC (556 bits) are written to the replay buffer at the
-  flit's sequence number.
-* Stage 3, control and output. The body is taken from stage 2 or from a
-  replay read. The ack, kind, replay request and epoch are inserted here, so
-  a replayed flit carries the current ones, and the CRC is completed by
-  folding in the control part from ``mcb_crc32_ctrl`` and the constant. The
-  flit leaves from a register.
-
-The replay buffer is one ``mcb_ram_sp`` of 128 × 556 bits. New flits write it
-and replays read it, one access per cycle and never both, because no new flit
-is built while a replay runs. Acks outside the outstanding window are ignored.
-A replay starts on a new epoch from the peer or on expiry of the replay
-timer, reads one stored flit per cycle, and lets new flits resume after the
-last one. The consecutive-replay count drives ``tx_replay_limit_hit``, which
-the receiver turns into DOWN.
-
-.. list-table:: ``mcb_link_tx`` ports
+.. list-table::
    :header-rows: 1
-   :widths: 38 8 14 40
+   :widths: 12 88
 
-   * - Port
-     - Dir
-     - Width
-     - Meaning
-   * - ``req_valid``, ``req_ready``, ``req_hdr``, ``req_data``
-     - in, out, in, in
-     - 1, 1, 128, 512
-     - REQ-class message, data for WriteBack
-   * - ``snp_valid``, ``snp_ready``, ``snp_hdr``
-     - in, out, in
-     - 1, 1, 128
-     - SNP-class message
-   * - ``rsp_valid``, ``rsp_ready``, ``rsp_hdr``
-     - in, out, in
-     - 1, 1, 128
-     - RSP-class message
-   * - ``dat_valid``, ``dat_ready``, ``dat_hdr``, ``dat_data``
-     - in, out, in, in
-     - 1, 1, 128, 512
-     - DAT-class message
-   * - ``rx_link_up``, ``rx_link_down``, ``rx_init_seen``
-     - in
-     - 1
-     - link state from the own receiver
-   * - ``rx_ack_seq``, ``rx_replay_req``, ``rx_replay_epoch``
-     - in
-     - ``SEQ_W``, 1, 1
-     - own receiver's ack, replay request and epoch to insert
-   * - ``rx_peer_valid``, ``rx_peer_ack``, ``rx_peer_replay_req``,
-       ``rx_peer_replay_epoch``
-     - in
-     - 1, ``SEQ_W``, 1, 1
-     - a good non-init flit from the peer and its fields
-   * - ``rx_peer_credit_valid``, ``rx_peer_credit``
-     - in
-     - 1, 12
-     - credit returns of an accepted flit (control bits [27:16])
-   * - ``rx_return_req``, ``rx_return_snp``, ``rx_return_rsp``,
-       ``rx_return_dat``
-     - in
-     - 8 each
-     - credits the own receiver has freed and not yet returned
-   * - ``tx_return_take``, ``tx_return_req``, ``tx_return_snp``,
-       ``tx_return_rsp``, ``tx_return_dat``
-     - out
-     - 1, 3 each
-     - returns taken into the flit leaving the packer
-   * - ``cfg_replay_timer``, ``cfg_replay_limit``
-     - in
-     - 16, 8
-     - from the CSR
-   * - ``tx_replay_limit_hit``
-     - out
-     - 1
-     - level, to the receiver
-   * - ``stat_replay``, ``stat_replay_timeout``, ``stat_credit_error``
-     - out
-     - 1
-     - event pulses for the CSR
-   * - ``phy_tx_valid``, ``phy_tx_flit``
-     - out
-     - 1, 576
-     - PHY transmit side
+   * - Stage
+     - Work
+   * - ``_s1``
+     - Arbitration. Leftover data slots of the line in progress are placed
+       first, then at most one header each of SNP, RSP and single-slot REQ, in
+       that order, each only if its class has a credit. A new line (WriteBack
+       or DAT) goes after them, its header in the next free slot and its data
+       in the slots that follow, into the next flit if needed. The line is
+       rotated here so that each data chunk already sits on its slot. REQ and
+       DAT lines alternate through a round-robin arbiter. Up to 7 credit
+       returns per class are taken from the own receiver. A flit with a slot or a return
+       takes the next sequence number unless the window of 128 is full.
+   * - ``_s2``
+     - Slot multiplexer. Each slot is taken from line data or one class
+       header, and ``mcb_crc32_slots`` computes the slot part of the CRC. The slots, returns and slot part (556 bits)
+       are written to the replay buffer at the flit's sequence number.
+   * - ``_s3``
+     - Control field and output. The body comes from ``_s2`` or from a replay
+       read. Ack, flags, kind and epoch are inserted here, so a replayed flit
+       carries the current ones, and the CRC is finished by folding in the
+       control part from ``mcb_crc32_ctrl`` in front of the output register.
 
-Parameters are ``SEQ_W`` (8), ``SOCKET_W`` (2), ``REQ_CREDITS_MAX`` (128),
-``SNP_CREDITS`` (64), ``RSP_CREDITS`` (128), ``DAT_CREDITS`` (128) and
-``QUEUE_DEPTH`` (4). The window and the replay depth are 2^(SEQ_W−1), so the
-link can be proved with 3-bit sequence numbers.
+Each class queue is a four-entry ``mcb_fifo``. While the link is DISABLED the
+queues refuse messages, and once it is DOWN they take and drop every message,
+so the units behind a dead link never stall. The replay buffer is one
+``mcb_ram_sp`` of 128 × 556 bits. New flits write it and replays read it, one
+access per cycle. No new flit is built while a replay runs, and the one flit
+caught in ``_s1`` when a replay starts waits in a holding register until the
+replay reaches it. Acks outside the outstanding window are ignored. The
+consecutive-replay count drives ``tx_replay_limit_hit``, which takes the link
+DOWN.
+
+With REQ and DAT offered at full rate from both sides in ``test_full_rate``,
+the two directions carried 0.493 and 0.498 DAT lines per flit alongside the
+REQ lines, and SNP and RSP messages waited 3 to 5 cycles from handshake to
+flit. A stream of DAT
+lines alone reached 0.800 lines per flit.
 
 Link receive
 ============
 
-``mcb_link_rx`` is split into ``mcb_link_rx_state`` (link state and sequence
-check), ``mcb_link_rx_unpack`` (slot stream) and ``mcb_link_rx_buffer`` (the
-RSP and DAT buffers).
+The receiver checks and unpacks a flit in two stages, and its class outputs
+are registered.
 
-* Stage 1 registers the PHY input.
-* Stage 2 computes the CRC of the body with ``mcb_crc32``.
-* Stage 3 decodes the kind, runs the link state and the sequence check, and
-  unpacks the slots. The replay request leaves for the own transmitter in the
-  cycle the error is found. The unpacker keeps the state of the last
-  accepted flit only (remaining data slots of a line and the part already
-  received), so a dropped flit never disturbs it.
-* Class outputs. REQ and SNP go through four-entry FIFOs to consumers that
-  always have room because of credits. A WriteBack that completes in the same
-  flit as a new REQ is held one cycle in a holding register. RSP messages are
-  stored in a 128-entry buffer of 32-bit packed headers. DAT messages are
-  stored in a 128-line buffer of 544-bit entries (packed header and line) in
-  two single-port RAM banks, even entries in one and odd in the other, behind
-  a write staging register and a two-entry output queue. A write always wins
-  its bank, and a read that clashes waits a cycle. When the buffer is empty
-  a message bypasses the RAM straight to the output queue.
-* Pending credit returns. At link-up the advertised sizes are loaded
-  (``cfg_req_credits`` for REQ). Freed proxy and remote-snoop entries and
-  every RSP and DAT buffer pop add to them, and the returns the transmitter
-  takes are subtracted.
-
-A REQ or SNP push with no room, an RSP or DAT overflow, a malformed flit and a
-flit of kind 3 pulse ``stat_proto_error``.
-
-.. list-table:: ``mcb_link_rx`` ports
+.. list-table::
    :header-rows: 1
-   :widths: 38 8 14 40
+   :widths: 12 88
 
-   * - Port
-     - Dir
-     - Width
+   * - Stage
+     - Work
+   * - ``_s1``
+     - Input register, loaded only while the link is enabled. ``mcb_crc32``
+       computes the CRC of the body from it, and the comparison is registered
+       into ``_s2``.
+   * - ``_s2``
+     - Link state, kind decode, sequence check and slot unpacker, on the
+       registered CRC result. The replay request goes to the own transmitter
+       in the cycle the error is found.
+   * - Output
+     - Messages are written to their class FIFO or buffer at the next edge, so
+       the consumer sees them three edges after the PHY.
+
+The unpacker keeps the state of the last accepted flit only (the remaining data
+slots of a line and the part already received), so a dropped flit never
+disturbs it. A WriteBack that completes in the same flit as a new REQ header is
+held one cycle in a holding register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - State
      - Meaning
-   * - ``phy_rx_valid``, ``phy_rx_flit``
-     - in
-     - 1, 576
-     - PHY receive side
-   * - ``req_valid``, ``req_ready``, ``req_hdr``, ``req_data``
-     - out, in, out, out
-     - 1, 1, 128, 512
-     - to the inbound proxy
-   * - ``snp_valid``, ``snp_ready``, ``snp_hdr``
-     - out, in, out
-     - 1, 1, 128
-     - to the remote-snoop table
-   * - ``rsp_valid``, ``rsp_ready``, ``rsp_hdr``
-     - out, in, out
-     - 1, 1, 128
-     - from the RSP buffer
-   * - ``dat_valid``, ``dat_ready``, ``dat_hdr``, ``dat_data``
-     - out, in, out, out
-     - 1, 1, 128, 512
-     - from the DAT buffer
-   * - ``req_credit_free``, ``snp_credit_free``
-     - in
-     - 1
-     - a consumer freed one entry
-   * - ``cfg_req_credits``
-     - in
-     - 8
-     - REQ credits to advertise at link-up
-   * - ``tx_replay_limit_hit``, ``tx_return_take``, ``tx_return_req``,
-       ``tx_return_snp``, ``tx_return_rsp``, ``tx_return_dat``
-     - in
-     - 1, 1, 3 each
-     - from the own transmitter
-   * - ``link_up``, ``link_down``, ``init_seen``
-     - out
-     - 1
-     - link state
-   * - ``ack_seq``, ``replay_req``, ``replay_epoch``
-     - out
-     - ``SEQ_W``, 1, 1
-     - to the own transmitter
-   * - ``peer_valid``, ``peer_ack``, ``peer_replay_req``,
-       ``peer_replay_epoch``
-     - out
-     - 1, ``SEQ_W``, 1, 1
-     - peer feedback to the own transmitter
-   * - ``peer_credit_valid``, ``peer_credit``
-     - out
-     - 1, 12
-     - credit returns of an accepted flit
-   * - ``return_req``, ``return_snp``, ``return_rsp``, ``return_dat``
-     - out
-     - 8 each
-     - credits pending return
-   * - ``stat_crc_error``, ``stat_seq_error``, ``stat_peer_reset``,
-       ``stat_proto_error``
-     - out
-     - 1
-     - event pulses for the CSR
+   * - DISABLED
+     - After reset, until the link's LINK_CTRL bit is set. Flits are ignored and
+       the transmitter sends idle flits and accepts no messages.
+   * - INIT
+     - The transmitter sends init flits. The link goes UP on an init flit with
+       init-seen set, or on any good flit once an init has been seen.
+   * - UP
+     - Sequenced traffic. A peer reset or ``tx_replay_limit_hit`` takes it
+       DOWN.
+   * - DOWN
+     - Left only by reset. Transmit queues drop their messages and pending
+       credit returns are cleared.
 
-Parameters are ``SEQ_W`` (8), ``SOCKET_W`` (2), ``SNP_CREDITS`` (64),
-``RSP_CREDITS`` (128), ``DAT_CREDITS`` (128), ``RSP_DEPTH`` (128) and
-``DAT_DEPTH`` (128).
+REQ and SNP each go through a four-entry FIFO to a consumer that holds an
+entry for every credit of its class, so the FIFO only absorbs short stalls. RSP
+and DAT go through ``mcb_link_rx_buffer``, which has 128 entries in two
+``mcb_ram_sp`` banks, even entries in one and odd entries in the other, behind
+a write staging register and a two-entry output queue. A write always gets its
+bank, and a read that meets it waits a cycle. While nothing older is stored, a
+message bypasses the RAM into the output queue. RSP entries keep a 32-bit packed header and DAT
+entries a 544-bit packed header and line.
+
+Pending credit returns are loaded with the advertised sizes when the link goes
+UP (``cfg_req_credits`` for REQ). Each freed proxy entry, remote-snoop entry
+and RSP or DAT buffer pop adds one, and the returns the transmitter takes are
+subtracted. A push into a full FIFO or buffer, a malformed flit and an unknown
+kind pulse ``stat_proto_error``.
 
 Fabric port and CSR
 ===================
 
-The fabric port owns a ``mcb_skid`` on each of the eight die channels, with
-ready low in reset. The range decode compares the line address with all 16
-entries in one stage and picks the lowest match. It gives the home socket and
-the link (home when home < own socket, else home − 1) in the same cycle as the
-tracker's CAM. Decode errors are completed by the fabric port itself, which
-keeps a small table of WriteBacks waiting for their WriteData beats. RSP and
-DAT inputs are routed by opcode, and round-robin arbiters merge the unit
-outputs and the error completions onto ``die_rsp_out`` and ``die_dat_out``.
+The fabric port has a ``mcb_skid`` on each of the eight die channels. The
+heads of the input skids are the ``_s1`` stage. ``mcb_fabric_decode`` compares
+the REQ line address with all 16 range entries in the ``_s1`` cycle and picks
+the lowest match. It returns the home socket and the link (home when home <
+own socket, else home − 1), and the tracker runs its same-line CAM on the same
+head in parallel. A request whose home is the own socket, or that matches no
+range, or whose home has no link in the build, is a decode error.
 
-The CSR block holds the registers of the interface specification, takes event
-pulses from every link and error reports from every unit, and captures the
-first error by a fixed source priority.
+``mcb_fabric_error`` completes decode errors without a tracker entry. It keeps
+a two-entry shadow of the WriteBacks inside the REQ skid, a four-entry table
+of WriteBacks waiting for their WriteData, and a two-entry buffer for WriteData
+that arrives before its WriteBack, then queues the completions in four-entry
+FIFOs. RSP and DAT inputs are routed by opcode. Round-robin arbiters merge the
+tracker, snoop engine, proxy and error completions onto the RSP and DAT output
+skids.
 
-Coherence units (planned)
-=========================
+The CSR block holds the registers of the interface specification, counts the
+link events and keeps the first error by a fixed source priority.
 
-The outbound tracker has 128 entries. Its same-line CAM is flops and takes a
-whole stage. A die request that meets a live entry for its line waits at the
-REQ input. Data and completion may arrive in either order. Each link has a
-64-entry remote-snoop table, which frees its entry, and returns its SNP credit,
-when the answer leaves.
+Outbound tracker
+================
 
-The inbound proxy has 128 entries, each with a line buffer, and a 128-entry
-same-line CAM of flops. One transaction per line is active, and later
-same-line entries wait in their own entries. The grant table records every
-grant to a remote socket until its CompAck. The proxy sends its CompAck to the
-local home once the local home has granted and the filter allocation has
-completed.
+A die request takes an entry in the ``_s1`` cycle of the fabric port if no
+live entry holds its line, an entry is free and the issue queue has room.
+Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
+``mcb_out_tracker_pick``. Requests without data go through a four-entry issue
+queue to the link. A WriteBack waits for its WriteData, which is written to the
+128 × 512-bit line buffer in the cycle it arrives, so the die DAT channel never
+waits on REQ credits. The entry index then queues for a line buffer read, and
+the header and line leave together as one REQ message.
 
-The filter reads a whole set, compares 16 tags, chooses a victim by
-pseudo-LRU among ways that are neither busy nor reserved, and writes the set
-back. An entry holds valid, tag, presence, U (4S), busy and reserved bits. A
-proxy access to a set with a read-modify-write in flight stalls, so every
-decision sees the last write. A snoop lookup never stalls. It has priority at
-the banks and sees the newest contents from any write in flight or in a write
-buffer.
+Entry lines, opcodes, txnids, links and flags are flops, because the
+same-line CAM and the WriteData match compare all 128 entries at once.
+CompData and Comp from the link go to the die through output registers, and
+the die's CompAck retires the entry and queues a CompAck for the home.
 
-The snoop engine has 64 entries with a line buffer each. Eight are reserved
-for proxy remote phases and back-invalidations, and local-home snoops use the
-other 56. It gathers one answer per snooped socket and sends one combined
-answer to the local home.
+Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Intake
+     - The snoop takes a free entry of its link.
+   * - ``s1``
+     - CAM of the snoop line against every tracker entry.
+   * - ``s2``
+     - Decision from the live entry. A WriteBack with its data is answered from
+       the line buffer, one without data waits for it, and a WriteBack whose
+       buffer has already answered a snoop is answered I. An Evict is answered
+       I. A read that has received its data or Comp but not yet retired
+       holds the snoop until it retires. Any other snoop goes to the die,
+       including one that meets a read still waiting for its data.
+
+An entry frees, and its SNP credit returns, when its
+answer leaves. If a link goes DOWN, the tracker completes every entry that
+needs it with ``err`` = 1.
+
+Inbound proxy
+=============
+
+A remote request enters an entry through the ``s0`` input stage and is placed
+in the ``s1`` activation stage, either new from the link or as a waiting entry
+that retries. A waiting entry gets the stage after three new requests have
+gone ahead of it, and the link input stalls for that cycle, so steady input
+cannot starve it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - ``s0``
+     - A new request takes a free entry from the free list, or a waiting entry
+       is picked to retry.
+   * - ``s1``
+     - Activation. The line is compared with every active entry, every victim
+       under back-invalidation, the grant table (the requesting socket still
+       owes a CompAck for the line) and the snoop table. A read also needs a
+       free grant entry. An activated read is presented to the local home from this
+       stage and sends its filter allocation at the same time.
+
+Entry lines and victim lines are flops, because the activation CAM and the
+snoop engine's lookup (``mcb_in_proxy_cam``) compare them all at once. The
+grant table has 128 entries of line and link in flops with a CAM. An entry is
+reserved at activation, written when the grant to the requester is decided and
+freed by the requester's CompAck, and the free is broadcast to the snoop
+engine.
+
+Lines are held in ``mcb_in_proxy_data``, which has two 128 × 512-bit RAMs.
+Bank 0 holds entry lines (WriteBack data from the link and CompData held until
+the filter allocation ends) and bank 1 holds dirty victim lines from
+back-invalidations. CompData from the local home cuts through to the link's
+CompData queue when the entry's allocation is already done, and otherwise
+waits in bank 0. A victim that the filter chooses is back-invalidated through
+the snoop engine, and a dirty victim is written to the local home with txnid
+entry + 128.
+
+Only the 2S flow is built. A read whose filter entry shows another remote
+holder is reported as a protocol error instead of starting a remote phase.
+
+Remote-sharer filter
+====================
+
+The filter has four ``mcb_ram_sp`` banks selected by the low two bits of the
+set index. One RAM word holds one set. Each of its 16 ways has valid, reserved,
+presence, U (4S only) and the tag, and the word ends with the 15-bit
+pseudo-LRU tree. Three requesters share one read-modify-write pipeline through
+a round-robin arbiter: the proxy, the snoop engine's updates and the link-drop
+sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Issue
+     - A request is admitted when its bank is not taken by a lookup and no
+       write to its set is in flight or buffered. The set is read.
+   * - Compare
+     - ``mcb_filter_rmw`` compares the 16 tags, chooses a victim by
+       pseudo-LRU among ways that are neither busy nor reserved, and builds
+       the new word. The answer to the proxy is registered here.
+   * - Write
+     - The new word is written if the bank is free, and otherwise moves to the
+       four-entry write buffer, which drains into free bank cycles.
+
+Because a request to a set with a write in flight waits, every read sees the
+last write without a bypass. Busy ways are not stored in the RAM. They are
+marks in a 256-entry flop table indexed by the proxy's tag, each holding a set
+and a way, and ``mcb_filter_marks`` compares every mark with the issue set in
+parallel with the RAM read. A read that needs no change to the set word frees
+its mark through the free port, so a 2S read costs one filter operation.
+
+A snoop lookup has priority at its bank and never waits. It reads in the first
+cycle, compares in the second and takes the newest contents from the write
+stage, then the write buffer, then the RAM, so its answer is ready two cycles
+after the request. After reset the filter clears one row of every bank per
+cycle. It takes no request until that is done, and lookups in that time
+miss. When a link goes DOWN, the
+sweep clears that link's presence in every set, and the dropped link never
+gains presence again.
+
+Snoop engine
+============
+
+The snoop engine has 64 entries, with lines and state in flops and a 64 ×
+512-bit line buffer RAM for snoop data. Eight entries are kept for proxy
+requests, so local-home snoops use at most 56.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - ``s1``
+     - A local-home snoop, a proxy request or a retry takes the stage. The
+       filter lookup and the proxy CAM start in the handshake cycle.
+   * - ``s2``
+     - Own-table compare. A local snoop waits behind a proxy request of its
+       line, and a back-invalidation behind an active local snoop.
+   * - ``s3``
+     - Decision on the filter and proxy results. A filter miss is answered I
+       from this stage if the output register is free.
+
+A snoop that must wait is held with its reason. One waiting behind another
+snoop-table entry wakes when that entry finishes, one waiting for an open grant
+wakes when the proxy broadcasts that grant's CompAck for its line, and one
+waiting for a WriteBack at the local home wakes on the proxy's WriteBack
+completion for its line. Every held entry also retries on a tick every 64
+cycles, which is the only wake-up for the other holds. A hit sends snoops to
+the present sockets, gathers their answers and data in the entry, updates the
+filter and sends one combined answer. An unpresented WriteBack in the proxy can
+be taken as the snoop's data.
 
 Memories
 ========
 
-Every array over 4,096 bits is a single-port RAM without write mask, reached
-through ``mcb_ram_sp``. The synthesis configuration defines ``MCB_ASAP7``,
-which maps those arrays onto tiles of the ASAP7 fakeram macros. Every other
-build, simulation included, keeps a behavioural array. Smaller arrays stay flops inside the wrapper, and
-arrays searched by a CAM are always flops.
+``mcb_ram_sp`` is a single-port RAM without a write mask. When the synthesis
+configuration defines ``MCB_ASAP7``, any array over 4,096 bits is tiled onto
+the ASAP7 fakeram macro with the smallest total footprint, halo included.
+Every other build, simulation included, keeps a behavioural array. Arrays that
+a CAM searches are flops, because every entry is compared in one cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 28 28
+   :widths: 24 22 18 36
 
-   * - Memory
+   * - Array
      - Size
-     - Rate
-     - Organisation
+     - Implementation
+     - Notes
    * - Replay buffer, per link
      - 128 × 556 bits
-     - one write per cycle, or one read per cycle during replay
-     - one bank (built)
+     - RAM
+     - one write per new flit, or one read per cycle during a replay
    * - Receive DAT buffer, per link
-     - 128 × 544 bits
-     - 0.8 lines per cycle in and out
-     - two banks by entry parity, bypass when empty (built)
+     - 2 banks of 64 × 544 bits
+     - RAM
+     - banked by entry parity, bypassed when empty
    * - Receive RSP buffer, per link
-     - 128 × 32 bits
-     - one message per cycle in and out
-     - two banks as for DAT, flops at this size (built)
-   * - Tracker line buffers
-     - 128 lines
-     - WriteBack data in at one per cycle, reads for snoop hits, forwarded
-       data in 4S
-     - planned
+     - 2 banks of 64 × 32 bits
+     - flops in ``mcb_ram_sp``
+     - below the 4,096-bit limit
+   * - Tracker line buffer
+     - 128 × 512 bits
+     - RAM
+     - WriteData in at once, reads for the link and for snoop answers
    * - Proxy line buffers
-     - 128 lines
-     - WriteBack data from the link, data held while a remote phase ends
-     - planned
-   * - Snoop table line buffers
-     - 64 lines
-     - dirty snoop data gathered from sockets
-     - planned
+     - 2 of 128 × 512 bits
+     - RAM
+     - entry lines and victim lines
+   * - Snoop engine line buffer
+     - 64 × 512 bits
+     - RAM
+     - snoop data gathered from sockets and taken WriteBacks
    * - Filter
-     - 4,096 sets × 16 ways
-     - a lookup and a write per inbound request and a lookup per local snoop,
-       at full rate
-     - banked by set index (planned)
+     - 4 banks of 1,024 sets
+     - RAM
+     - one set per word, 543 bits in 2S and 591 bits in 4S
+   * - Tracker, proxy and snoop entry fields
+     - per entry
+     - flops
+     - searched by CAMs
+   * - Grant table
+     - 128 × (42 + 2) bits
+     - flops
+     - searched by a CAM
+   * - Filter busy marks
+     - 256 × (1 + 12 + 4) bits
+     - flops
+     - compared with the issue set in parallel with the RAM read
+   * - Queues and FIFOs
+     - 4 to 128 entries
+     - flops
+     - none is at least 8 entries deep and over 4,096 bits, so ``mcb_fifo``
+       keeps them in flops
+
+Synthesis
+=========
+
+``make synth-unit UNIT=<module>`` synthesizes one unit with the ASAP7 flow and
+times it with OpenSTA at the slow corner, before placement and with an ideal
+clock at 2.5 ns. The constraint puts 500 ps of input and output delay on every
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 30 24
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst slack
+   * - ``mcb_csr``
+     - 10,690
+     - none
+     - +915.7 ps
+   * - ``mcb_fabric_port``
+     - 25,192
+     - none
+     - +737.6 ps
+   * - ``mcb_link_tx``
+     - 57,395
+     - 9 ``fakeram7_128x64``
+     - +1,118.2 ps
+   * - ``mcb_link_rx``
+     - 60,941
+     - 40 ``fakeram7_64x28``
+     - +720.4 ps
+
+The link figures were taken before the DISABLED state was added. The fabric
+port's worst path runs from the range table through the decode to
+``trk_req_valid`` and arrives at 1.26 ns of the 2.5 ns cycle, input delay
+included.
 
 Reset
 =====
 
 ``rst_n`` passes through ``mcb_reset_sync`` and resets every control flop
-asynchronously. The die channel skids hold ready low until the synchronized
-reset has been released, and the link transmitters send init flits from the
-first cycle after it. RAMs have no reset, so every control bit that says which
-entries hold data is a reset flop.
+asynchronously. The die skids hold ready low until the synchronized reset is
+released, and every link starts DISABLED and sends idle flits from the first
+cycle after it. RAMs have no reset, so every bit that says which entries hold
+data is a reset flop.
+
+Not built yet
+=============
+
+* 4S remote phases in the inbound proxy (snoops of other remote holders before
+  a grant). The snoop engine accepts forward kinds, but the proxy issues only
+  back-invalidations.
+* Link-down completion in the inbound proxy and the snoop engine.
+* A place-and-route build. There is no reduced-size build target, and no unit
+  has been placed.
