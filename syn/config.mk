@@ -27,6 +27,9 @@ MCB_MACROS_mcb_link_tx = fakeram7_128x64
 MCB_MACROS_mcb_link_rx = fakeram7_64x28
 MCB_MACROS_mcb_fabric_port =
 MCB_MACROS_mcb_csr =
+MCB_MACROS_mcb_out_tracker = fakeram7_128x64
+MCB_MACROS_mcb_in_proxy = fakeram7_128x64
+MCB_MACROS_mcb_snoop_engine = fakeram7_64x28
 
 # A design without its own list gets every macro the wrapper can pick.
 # Unused LEFs and LIBs cost nothing, and a missing one stops synthesis.
