@@ -67,6 +67,7 @@ type
     state: enum { T_IDLE, T_READ, T_WRITEBACK, T_EVICT };
     op: Opcode;
     value: Value;
+    bufferGiven: boolean;
     gotData: boolean;
     dataHome: boolean;
     dataState: CacheState;
@@ -499,6 +500,7 @@ ruleset q: Socket; a: Addr; op: Opcode do
     if op = WriteBack then
       m.value := cache[q][a].value;
       tracker[q][a].value := cache[q][a].value;
+      tracker[q][a].bufferGiven := false;
       tracker[q][a].state := T_WRITEBACK;
       SetLine(q, a, I, 0);
     elsif op = Evict then
@@ -984,8 +986,8 @@ begin
   m := link[h][q][SNP].slot[0];
   if SnoopHeld(q, m.addr) then return false; endif;
   if tracker[q][m.addr].state = T_WRITEBACK then
-    have := true;
-    dirty := true;
+    have := !tracker[q][m.addr].bufferGiven;
+    dirty := have;
   else
     have := cache[q][m.addr].state != I;
     dirty := cache[q][m.addr].state = M;
@@ -1016,10 +1018,13 @@ ruleset h: Socket; q: Socket do
     a := m.addr;
     if h != HomeOf(a) then error "snoop from a socket that is not home"; endif;
 
+    -- Give the writeback buffer's data to the first snoop only. The home that
+    -- took it owns the line, and a second copy could overwrite a newer value.
     if tracker[q][a].state = T_WRITEBACK then
-      have := true;
-      dirty := true;
-      v := tracker[q][a].value;
+      have := !tracker[q][a].bufferGiven;
+      dirty := have;
+      if have then v := tracker[q][a].value; endif;
+      tracker[q][a].bufferGiven := true;
       was := M;
     else
       was := cache[q][a].state;

@@ -7,6 +7,9 @@ MODEL_CC ?= cc
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 
+# Unpacked auxiliary state checks about a sixth faster and still fits in memory
+MODEL_FLAGS ?= --pack-state off
+
 # Each run: name, model, deadlock mode, constant overrides
 MODEL_RUNS := \
   protocol_2s_shared:mcb_protocol:stuck: \
@@ -32,7 +35,7 @@ model:
 	    grep -q "^  $${pair%%=*}: $${pair##*=};" $(MODEL_DIR)/$$name.m || \
 	      { echo "model: $$name: FAIL, constant $${pair%%=*} not found"; exit 1; }; \
 	  done; \
-	  $(RUMUR) --deadlock-detection $$deadlock --threads $(MODEL_THREADS) \
+	  $(RUMUR) --deadlock-detection $$deadlock --threads $(MODEL_THREADS) $(MODEL_FLAGS) \
 	    --output $(MODEL_DIR)/$$name.c $(MODEL_DIR)/$$name.m; \
 	  echo "model: $$name: compiling"; \
 	  $(MODEL_CC) -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
