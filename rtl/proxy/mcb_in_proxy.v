@@ -80,6 +80,8 @@ module mcb_in_proxy #(
     output wire [PRESENCE_W-1:0] flt_req_clear_mask,
     output wire                  flt_req_u_write,
     output wire                  flt_req_u_value,
+    output wire                  flt_free_valid,
+    output wire [           7:0] flt_free_tag,
     input  wire                  flt_rsp_valid,
     input  wire [           7:0] flt_rsp_tag,
     input  wire [           1:0] flt_rsp_status,
@@ -143,6 +145,7 @@ module mcb_in_proxy #(
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer RetryPass = 3;
   localparam integer PassW = 2;
+  localparam integer UseU = (PRESENCE_W > 1) ? 1 : 0;
 
   // Filter operations and answers
   localparam [1:0] FltAlloc = 2'd0;
@@ -181,6 +184,7 @@ module mcb_in_proxy #(
   reg     [            ENTRIES-1:0] ent_ack_sent_q;
   reg     [            ENTRIES-1:0] ent_data_sent_q;
   reg     [            ENTRIES-1:0] ent_released_q;
+  reg     [            ENTRIES-1:0] ent_reserved_q;
   reg     [            ENTRIES-1:0] ent_presented_q;
   reg     [            ENTRIES-1:0] ent_rsp_sent_q;
   reg     [            ENTRIES-1:0] ent_freeing_q;
@@ -189,6 +193,7 @@ module mcb_in_proxy #(
   reg     [          2*ENTRIES-1:0] req_flag_q;
   reg     [          2*ENTRIES-1:0] wd_flag_q;
   reg     [            ENTRIES-1:0] flt_flag_q;
+  reg     [            ENTRIES-1:0] mark_flag_q;
   reg     [            ENTRIES-1:0] se_flag_q;
   reg     [            ENTRIES-1:0] rsp_flag_q;
   reg     [            ENTRIES-1:0] ack_flag_q;
@@ -271,6 +276,12 @@ module mcb_in_proxy #(
   wire                              free_valid;
   wire    [             IndexW-1:0] free_index;
   wire                              free_advance;
+  wire                              mark_load;
+  wire    [             IndexW-1:0] mark_load_index;
+  wire                              mark_valid;
+  wire    [             IndexW-1:0] mark_index;
+  wire                              home_dat_release;
+  wire                              decide_release;
 
   // Responses
   wire    [             IndexW-1:0] flt_entry;
@@ -331,6 +342,11 @@ module mcb_in_proxy #(
   reg     [                  127:0] held_hdr;
   wire    [                    1:0] entry_link_of_held;
 
+  // Free tag widened to a CA-B txnid, of which the upper bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [                    9:0] mark_tag_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Output holding
   wire                              req_out_free;
 
@@ -367,7 +383,7 @@ module mcb_in_proxy #(
     for (i = 0; i < ENTRIES; i = i + 1) begin
       retry_wake[i] = ent_waiting[i] && (tick || prx_grant_free_valid ||
           (wake_valid_q && (ent_line_q[i] == wake_line_q)));
-      alloc_wake[i] = ent_alloc_wait_q[i] && (tick || release_answer);
+      alloc_wake[i] = ent_alloc_wait_q[i] && (tick || release_answer || mark_valid);
     end
   end
 
@@ -523,6 +539,11 @@ module mcb_in_proxy #(
   assign home_dat_state = (ent_op_q[home_dat_entry] == MCB_LOP_READ_SHARED[2:0]) ?
       MCB_STATE_S : prx_dat_in_state;
 
+  // End a read with RELEASE only when the set word changes: a reserved victim way, or U in 4S.
+  // Every other read clears its busy mark through the free port and costs one filter operation.
+  assign home_dat_release = (UseU != 0) || ent_reserved_q[home_dat_entry];
+  assign decide_release = (UseU != 0) || ent_reserved_q[decide_index];
+
   assign take_entry = se_wb_take_entry[IndexW-1:0];
   assign take_ok = se_wb_take_valid && ent_waiting[take_entry] && ent_wb[take_entry];
 
@@ -591,6 +612,7 @@ module mcb_in_proxy #(
       ent_ack_sent_q    <= {ENTRIES{1'b0}};
       ent_data_sent_q   <= {ENTRIES{1'b0}};
       ent_released_q    <= {ENTRIES{1'b0}};
+      ent_reserved_q    <= {ENTRIES{1'b0}};
       ent_presented_q   <= {ENTRIES{1'b0}};
       ent_rsp_sent_q    <= {ENTRIES{1'b0}};
       ent_freeing_q     <= {ENTRIES{1'b0}};
@@ -598,6 +620,7 @@ module mcb_in_proxy #(
       req_flag_q        <= {2 * ENTRIES{1'b0}};
       wd_flag_q         <= {2 * ENTRIES{1'b0}};
       flt_flag_q        <= {ENTRIES{1'b0}};
+      mark_flag_q       <= {ENTRIES{1'b0}};
       se_flag_q         <= {ENTRIES{1'b0}};
       rsp_flag_q        <= {ENTRIES{1'b0}};
       ack_flag_q        <= {ENTRIES{1'b0}};
@@ -629,6 +652,9 @@ module mcb_in_proxy #(
       if (free_load) begin
         ent_freeing_q[free_load_index] <= 1'b1;
       end
+      if (mark_load) begin
+        mark_flag_q[mark_load_index] <= 1'b0;
+      end
 
       // Wake waiting entries and filter retries
       ent_retry_q <= (ent_retry_q & ~retry_clear) | retry_wake;
@@ -652,6 +678,7 @@ module mcb_in_proxy #(
         ent_ack_sent_q[entry_index]    <= 1'b0;
         ent_data_sent_q[entry_index]   <= 1'b0;
         ent_released_q[entry_index]    <= 1'b0;
+        ent_reserved_q[entry_index]    <= 1'b0;
         ent_presented_q[entry_index]   <= 1'b0;
         ent_rsp_sent_q[entry_index]    <= 1'b0;
         ent_err_q[entry_index]         <= 1'b0;
@@ -685,6 +712,9 @@ module mcb_in_proxy #(
       if (flt_answer) begin
         case (ent_fop_q[flt_entry])
           FltAlloc: begin
+            if (flt_rsp_status == FltVictim) begin
+              ent_reserved_q[flt_entry] <= 1'b1;
+            end
             if (flt_rsp_status == FltRetry) begin
               ent_alloc_wait_q[flt_entry] <= 1'b1;
             end else if ((flt_rsp_status == FltVictim) &&
@@ -728,7 +758,11 @@ module mcb_in_proxy #(
           ent_decided_q[home_dat_entry] <= 1'b1;
           ent_data_sent_q[home_dat_entry] <= 1'b1;
           ack_flag_q[home_dat_entry] <= 1'b1;
-          flt_flag_q[home_dat_entry] <= 1'b1;
+          if (home_dat_release) begin
+            flt_flag_q[home_dat_entry] <= 1'b1;
+          end else begin
+            mark_flag_q[home_dat_entry] <= 1'b1;
+          end
         end
       end
 
@@ -738,13 +772,20 @@ module mcb_in_proxy #(
         ent_deciding_q[decide_index] <= 1'b0;
         ack_flag_q[decide_index] <= 1'b1;
         held_flag_q[decide_index] <= 1'b1;
-        flt_flag_q[decide_index] <= 1'b1;
+        if (decide_release) begin
+          flt_flag_q[decide_index] <= 1'b1;
+        end else begin
+          mark_flag_q[decide_index] <= 1'b1;
+        end
       end
       if (held_take) begin
         ent_data_sent_q[held_index] <= 1'b1;
       end
       if (ack_load) begin
         ent_ack_sent_q[ack_load_index] <= 1'b1;
+      end
+      if (mark_valid) begin
+        ent_released_q[mark_index] <= 1'b1;
       end
 
       // Home Comp for a WriteBack
@@ -944,6 +985,24 @@ module mcb_in_proxy #(
       .pick_valid(decide_valid),
       .pick_index(decide_index)
   );
+
+  // Busy-mark frees, one per cycle, sent after the grant is decided
+  mcb_in_proxy_pick #(
+      .N(ENTRIES)
+  ) u_mark_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (mark_flag_q),
+      .advance   (1'b1),
+      .load      (mark_load),
+      .load_index(mark_load_index),
+      .pick_valid(mark_valid),
+      .pick_index(mark_index)
+  );
+
+  assign mark_tag_wide  = entry_txnid(1'b0, mark_index);
+  assign flt_free_valid = mark_valid;
+  assign flt_free_tag   = mark_tag_wide[7:0];
 
   // Held CompData reads
   mcb_in_proxy_pick #(
