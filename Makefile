@@ -10,8 +10,8 @@ FILELIST_2S := rtl/mcb_2s.f
 FILELIST_4S := rtl/mcb_4s.f
 
 # Top modules linted and elaborated from each file list
-TOPS_2S ?= mcb_link_tx mcb_link_rx mcb_fabric_port mcb_csr
-TOPS_4S ?=
+TOPS_2S ?= mcb_bridge_2s
+TOPS_4S ?= mcb_bridge_4s
 
 .PHONY: all ci lint lint-verilator lint-slang elab test model clean
 
@@ -47,8 +47,11 @@ elab:
 	  scripts/elab.sh $(FILELIST_4S) $$top $(BUILD)/elab; \
 	done
 
+# Test files run side by side, each file in one worker because its tests share one build
+TEST_JOBS ?= 4
+
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider dv/tests
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile dv/tests
 
 -include dv/protocol/model.mk
 -include syn/syn.mk

@@ -19,3 +19,27 @@ rtl/fabric/mcb_fabric_decode.v
 rtl/fabric/mcb_fabric_error.v
 rtl/fabric/mcb_fabric_port.v
 rtl/fabric/mcb_csr.v
+rtl/tracker/mcb_out_tracker_merge.v
+rtl/tracker/mcb_out_tracker_pick.v
+rtl/tracker/mcb_out_tracker_rsnp.v
+rtl/tracker/mcb_out_tracker.v
+rtl/proxy/mcb_in_proxy_cam.v
+rtl/proxy/mcb_in_proxy_data.v
+rtl/proxy/mcb_in_proxy_free.v
+rtl/proxy/mcb_in_proxy_grant.v
+rtl/proxy/mcb_in_proxy_issue.v
+rtl/proxy/mcb_in_proxy_pick.v
+rtl/proxy/mcb_in_proxy.v
+rtl/filter/mcb_filter_marks.v
+rtl/filter/mcb_filter_plru.v
+rtl/filter/mcb_filter_rmw.v
+rtl/filter/mcb_filter_wbuf.v
+rtl/filter/mcb_filter.v
+rtl/snoop/mcb_snoop_engine_pick.v
+rtl/snoop/mcb_snoop_engine_table.v
+rtl/snoop/mcb_snoop_engine.v
+rtl/mcb_bridge_merge.v
+rtl/mcb_bridge_rx_route.v
+rtl/mcb_bridge_tx_route.v
+rtl/mcb_bridge.v
+rtl/mcb_bridge_2s.v

@@ -1,0 +1,1374 @@
+// Maunder-CCB bridge
+
+module mcb_bridge #(
+    parameter integer NUM_LINKS       = 1,
+    parameter integer FILTER_SETS     = 4096,
+    parameter integer FILTER_WAYS     = 16,
+    parameter integer TRACKER_ENTRIES = 128,
+    parameter integer RSNP_ENTRIES    = 64,
+    parameter integer PROXY_ENTRIES   = 128,
+    parameter integer GRANT_ENTRIES   = 128,
+    parameter integer SNOOP_ENTRIES   = 64,
+    parameter integer SNOOP_RESERVED  = 8,
+    parameter integer SEQ_W           = 8,
+    parameter integer REQ_CREDITS_MAX = 128,
+    parameter integer SNP_CREDITS     = 64,
+    parameter integer RSP_CREDITS     = 128,
+    parameter integer DAT_CREDITS     = 128,
+    parameter integer RSP_DEPTH       = 128,
+    parameter integer DAT_DEPTH       = 128
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Die REQ in
+    input  wire        die_req_in_valid,
+    output wire        die_req_in_ready,
+    input  wire [ 2:0] die_req_in_opcode,
+    input  wire [47:0] die_req_in_addr,
+    input  wire [ 9:0] die_req_in_txnid,
+
+    // Die SNP in
+    input  wire        die_snp_in_valid,
+    output wire        die_snp_in_ready,
+    input  wire [ 1:0] die_snp_in_opcode,
+    input  wire [47:0] die_snp_in_addr,
+    input  wire [ 9:0] die_snp_in_txnid,
+
+    // Die RSP in
+    input  wire       die_rsp_in_valid,
+    output wire       die_rsp_in_ready,
+    input  wire [1:0] die_rsp_in_opcode,
+    input  wire [9:0] die_rsp_in_txnid,
+    input  wire [9:0] die_rsp_in_dbid,
+    input  wire [1:0] die_rsp_in_state,
+    input  wire       die_rsp_in_err,
+
+    // Die DAT in
+    input  wire         die_dat_in_valid,
+    output wire         die_dat_in_ready,
+    input  wire [  1:0] die_dat_in_opcode,
+    input  wire [  9:0] die_dat_in_txnid,
+    input  wire [  9:0] die_dat_in_dbid,
+    input  wire [  1:0] die_dat_in_state,
+    input  wire         die_dat_in_dirty,
+    input  wire         die_dat_in_err,
+    input  wire [511:0] die_dat_in_data,
+
+    // Die REQ out
+    output wire        die_req_out_valid,
+    input  wire        die_req_out_ready,
+    output wire [ 2:0] die_req_out_opcode,
+    output wire [47:0] die_req_out_addr,
+    output wire [ 9:0] die_req_out_txnid,
+
+    // Die SNP out
+    output wire        die_snp_out_valid,
+    input  wire        die_snp_out_ready,
+    output wire [ 1:0] die_snp_out_opcode,
+    output wire [47:0] die_snp_out_addr,
+    output wire [ 9:0] die_snp_out_txnid,
+
+    // Die RSP out
+    output wire       die_rsp_out_valid,
+    input  wire       die_rsp_out_ready,
+    output wire [1:0] die_rsp_out_opcode,
+    output wire [9:0] die_rsp_out_txnid,
+    output wire [9:0] die_rsp_out_dbid,
+    output wire [1:0] die_rsp_out_state,
+    output wire       die_rsp_out_err,
+
+    // Die DAT out
+    output wire         die_dat_out_valid,
+    input  wire         die_dat_out_ready,
+    output wire [  1:0] die_dat_out_opcode,
+    output wire [  9:0] die_dat_out_txnid,
+    output wire [  9:0] die_dat_out_dbid,
+    output wire [  1:0] die_dat_out_state,
+    output wire         die_dat_out_dirty,
+    output wire         die_dat_out_err,
+    output wire [511:0] die_dat_out_data,
+
+    // PHY
+    output wire [    NUM_LINKS-1:0] phy_tx_valid,
+    output wire [NUM_LINKS*576-1:0] phy_tx_flit,
+    input  wire [    NUM_LINKS-1:0] phy_rx_valid,
+    input  wire [NUM_LINKS*576-1:0] phy_rx_flit,
+
+    // APB
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+    output wire        irq
+);
+
+  // Shared include files define more names than the top uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  `include "mcb_csr_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer HDR_W = MCB_SLOT_W;
+  localparam integer LINE_W = MCB_LINE_W;
+  localparam integer FLIT_W = MCB_FLIT_W;
+  localparam integer ADDR_W = MCB_ADDR_W;
+  localparam integer TXNID_W = MCB_TXNID_W;
+  localparam integer KIND_W = MCB_ERR_KIND_W;
+  localparam integer PRESENCE_W = NUM_LINKS;
+  localparam integer LINK_ERRS = 7;
+  localparam integer UNIT_ERRS = 4;
+  localparam integer ERR_SOURCES = UNIT_ERRS + LINK_ERRS * NUM_LINKS;
+
+  // Synchronize the reset release
+  wire rst_sync_n;
+
+  mcb_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  // Configuration
+  wire [                 1:0] cfg_socket_id;
+  wire [                15:0] cfg_range_valid;
+  wire [           16*42-1:0] cfg_range_base;
+  wire [           16*42-1:0] cfg_range_limit;
+  wire [            16*2-1:0] cfg_range_home;
+  wire [                15:0] cfg_replay_timer;
+  wire [                 7:0] cfg_replay_limit;
+  wire [     NUM_LINKS*8-1:0] cfg_req_credits;
+  wire [       NUM_LINKS-1:0] cfg_link_enable;
+
+  // Link state and events
+  wire [       NUM_LINKS-1:0] link_up;
+  wire [       NUM_LINKS-1:0] link_down;
+  wire [       NUM_LINKS-1:0] link_init_seen;
+  wire [       NUM_LINKS-1:0] link_replay_req;
+  wire [       NUM_LINKS-1:0] link_crc_error;
+  wire [       NUM_LINKS-1:0] link_seq_error;
+  wire [       NUM_LINKS-1:0] link_peer_reset;
+  wire [       NUM_LINKS-1:0] link_proto_error;
+  wire [       NUM_LINKS-1:0] link_replay;
+  wire [       NUM_LINKS-1:0] link_replay_timeout;
+  wire [       NUM_LINKS-1:0] link_credit_error;
+  wire [       NUM_LINKS-1:0] link_replay_limit_hit;
+
+  // Link class streams, receive side
+  wire [       NUM_LINKS-1:0] lrx_req_valid;
+  wire [       NUM_LINKS-1:0] lrx_req_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] lrx_req_hdr;
+  wire [NUM_LINKS*LINE_W-1:0] lrx_req_data;
+  wire [       NUM_LINKS-1:0] lrx_snp_valid;
+  wire [       NUM_LINKS-1:0] lrx_snp_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] lrx_snp_hdr;
+  wire [       NUM_LINKS-1:0] lrx_rsp_valid;
+  wire [       NUM_LINKS-1:0] lrx_rsp_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] lrx_rsp_hdr;
+  wire [       NUM_LINKS-1:0] lrx_dat_valid;
+  wire [       NUM_LINKS-1:0] lrx_dat_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] lrx_dat_hdr;
+  wire [NUM_LINKS*LINE_W-1:0] lrx_dat_data;
+
+  // Link class streams, transmit side
+  wire [       NUM_LINKS-1:0] ltx_req_valid;
+  wire [       NUM_LINKS-1:0] ltx_req_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] ltx_req_hdr;
+  wire [NUM_LINKS*LINE_W-1:0] ltx_req_data;
+  wire [       NUM_LINKS-1:0] ltx_snp_valid;
+  wire [       NUM_LINKS-1:0] ltx_snp_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] ltx_snp_hdr;
+  wire [       NUM_LINKS-1:0] ltx_rsp_valid;
+  wire [       NUM_LINKS-1:0] ltx_rsp_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] ltx_rsp_hdr;
+  wire [       NUM_LINKS-1:0] ltx_dat_valid;
+  wire [       NUM_LINKS-1:0] ltx_dat_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] ltx_dat_hdr;
+  wire [NUM_LINKS*LINE_W-1:0] ltx_dat_data;
+
+  // Credit frees from the proxy and the remote-snoop table
+  wire [       NUM_LINKS-1:0] req_credit_free;
+  wire [       NUM_LINKS-1:0] snp_credit_free;
+
+  // Pair a transmitter and a receiver on each link
+  genvar k;
+  generate
+    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_link
+      wire             enabled;
+      wire             init_seen;
+      wire [SEQ_W-1:0] ack_seq;
+      wire             replay_epoch;
+      wire             peer_valid;
+      wire [SEQ_W-1:0] peer_ack;
+      wire             peer_replay_req;
+      wire             peer_replay_epoch;
+      wire             peer_credit_valid;
+      wire [     11:0] peer_credit;
+      wire [      7:0] return_req;
+      wire [      7:0] return_snp;
+      wire [      7:0] return_rsp;
+      wire [      7:0] return_dat;
+      wire             return_take;
+      wire [      2:0] return_take_req;
+      wire [      2:0] return_take_snp;
+      wire [      2:0] return_take_rsp;
+      wire [      2:0] return_take_dat;
+
+      mcb_link_tx #(
+          .SEQ_W          (SEQ_W),
+          .SOCKET_W       (MCB_SOCKET_W),
+          .REQ_CREDITS_MAX(REQ_CREDITS_MAX),
+          .SNP_CREDITS    (SNP_CREDITS),
+          .RSP_CREDITS    (RSP_CREDITS),
+          .DAT_CREDITS    (DAT_CREDITS)
+      ) u_tx (
+          .clk                 (clk),
+          .rst_n               (rst_sync_n),
+          .req_valid           (ltx_req_valid[k]),
+          .req_ready           (ltx_req_ready[k]),
+          .req_hdr             (ltx_req_hdr[k*HDR_W+:HDR_W]),
+          .req_data            (ltx_req_data[k*LINE_W+:LINE_W]),
+          .snp_valid           (ltx_snp_valid[k]),
+          .snp_ready           (ltx_snp_ready[k]),
+          .snp_hdr             (ltx_snp_hdr[k*HDR_W+:HDR_W]),
+          .rsp_valid           (ltx_rsp_valid[k]),
+          .rsp_ready           (ltx_rsp_ready[k]),
+          .rsp_hdr             (ltx_rsp_hdr[k*HDR_W+:HDR_W]),
+          .dat_valid           (ltx_dat_valid[k]),
+          .dat_ready           (ltx_dat_ready[k]),
+          .dat_hdr             (ltx_dat_hdr[k*HDR_W+:HDR_W]),
+          .dat_data            (ltx_dat_data[k*LINE_W+:LINE_W]),
+          .rx_link_enabled     (enabled),
+          .rx_link_up          (link_up[k]),
+          .rx_link_down        (link_down[k]),
+          .rx_init_seen        (init_seen),
+          .rx_ack_seq          (ack_seq),
+          .rx_replay_req       (link_replay_req[k]),
+          .rx_replay_epoch     (replay_epoch),
+          .rx_peer_valid       (peer_valid),
+          .rx_peer_ack         (peer_ack),
+          .rx_peer_replay_req  (peer_replay_req),
+          .rx_peer_replay_epoch(peer_replay_epoch),
+          .rx_peer_credit_valid(peer_credit_valid),
+          .rx_peer_credit      (peer_credit),
+          .rx_return_req       (return_req),
+          .rx_return_snp       (return_snp),
+          .rx_return_rsp       (return_rsp),
+          .rx_return_dat       (return_dat),
+          .tx_return_take      (return_take),
+          .tx_return_req       (return_take_req),
+          .tx_return_snp       (return_take_snp),
+          .tx_return_rsp       (return_take_rsp),
+          .tx_return_dat       (return_take_dat),
+          .cfg_replay_timer    (cfg_replay_timer),
+          .cfg_replay_limit    (cfg_replay_limit),
+          .tx_replay_limit_hit (link_replay_limit_hit[k]),
+          .stat_replay         (link_replay[k]),
+          .stat_replay_timeout (link_replay_timeout[k]),
+          .stat_credit_error   (link_credit_error[k]),
+          .phy_tx_valid        (phy_tx_valid[k]),
+          .phy_tx_flit         (phy_tx_flit[k*FLIT_W+:FLIT_W])
+      );
+
+      mcb_link_rx #(
+          .SEQ_W      (SEQ_W),
+          .SOCKET_W   (MCB_SOCKET_W),
+          .SNP_CREDITS(SNP_CREDITS),
+          .RSP_CREDITS(RSP_CREDITS),
+          .DAT_CREDITS(DAT_CREDITS),
+          .RSP_DEPTH  (RSP_DEPTH),
+          .DAT_DEPTH  (DAT_DEPTH)
+      ) u_rx (
+          .clk                (clk),
+          .rst_n              (rst_sync_n),
+          .phy_rx_valid       (phy_rx_valid[k]),
+          .phy_rx_flit        (phy_rx_flit[k*FLIT_W+:FLIT_W]),
+          .req_valid          (lrx_req_valid[k]),
+          .req_ready          (lrx_req_ready[k]),
+          .req_hdr            (lrx_req_hdr[k*HDR_W+:HDR_W]),
+          .req_data           (lrx_req_data[k*LINE_W+:LINE_W]),
+          .snp_valid          (lrx_snp_valid[k]),
+          .snp_ready          (lrx_snp_ready[k]),
+          .snp_hdr            (lrx_snp_hdr[k*HDR_W+:HDR_W]),
+          .rsp_valid          (lrx_rsp_valid[k]),
+          .rsp_ready          (lrx_rsp_ready[k]),
+          .rsp_hdr            (lrx_rsp_hdr[k*HDR_W+:HDR_W]),
+          .dat_valid          (lrx_dat_valid[k]),
+          .dat_ready          (lrx_dat_ready[k]),
+          .dat_hdr            (lrx_dat_hdr[k*HDR_W+:HDR_W]),
+          .dat_data           (lrx_dat_data[k*LINE_W+:LINE_W]),
+          .req_credit_free    (req_credit_free[k]),
+          .snp_credit_free    (snp_credit_free[k]),
+          .cfg_req_credits    (cfg_req_credits[k*8+:8]),
+          .cfg_link_enable    (cfg_link_enable[k]),
+          .tx_replay_limit_hit(link_replay_limit_hit[k]),
+          .tx_return_take     (return_take),
+          .tx_return_req      (return_take_req),
+          .tx_return_snp      (return_take_snp),
+          .tx_return_rsp      (return_take_rsp),
+          .tx_return_dat      (return_take_dat),
+          .link_enabled       (enabled),
+          .link_up            (link_up[k]),
+          .link_down          (link_down[k]),
+          .init_seen          (init_seen),
+          .ack_seq            (ack_seq),
+          .replay_req         (link_replay_req[k]),
+          .replay_epoch       (replay_epoch),
+          .peer_valid         (peer_valid),
+          .peer_ack           (peer_ack),
+          .peer_replay_req    (peer_replay_req),
+          .peer_replay_epoch  (peer_replay_epoch),
+          .peer_credit_valid  (peer_credit_valid),
+          .peer_credit        (peer_credit),
+          .return_req         (return_req),
+          .return_snp         (return_snp),
+          .return_rsp         (return_rsp),
+          .return_dat         (return_dat),
+          .stat_crc_error     (link_crc_error[k]),
+          .stat_seq_error     (link_seq_error[k]),
+          .stat_peer_reset    (link_peer_reset[k]),
+          .stat_proto_error   (link_proto_error[k])
+      );
+
+      assign link_init_seen[k] = init_seen;
+    end
+  endgenerate
+
+  // Fabric port to the outbound tracker
+  wire         trk_req_valid;
+  wire         trk_req_ready;
+  wire [  2:0] trk_req_opcode;
+  wire [ 47:0] trk_req_addr;
+  wire [  9:0] trk_req_txnid;
+  wire [  1:0] trk_req_link;
+
+  wire         trk_rsp_in_valid;
+  wire         trk_rsp_in_ready;
+  wire [  1:0] trk_rsp_in_opcode;
+  wire [  9:0] trk_rsp_in_txnid;
+  wire [  9:0] trk_rsp_in_dbid;
+  wire [  1:0] trk_rsp_in_state;
+  wire         trk_rsp_in_err;
+
+  wire         trk_dat_in_valid;
+  wire         trk_dat_in_ready;
+  wire [  1:0] trk_dat_in_opcode;
+  wire [  9:0] trk_dat_in_txnid;
+  wire [  9:0] trk_dat_in_dbid;
+  wire [  1:0] trk_dat_in_state;
+  wire         trk_dat_in_dirty;
+  wire         trk_dat_in_err;
+  wire [511:0] trk_dat_in_data;
+
+  wire         trk_snp_out_valid;
+  wire         trk_snp_out_ready;
+  wire [  1:0] trk_snp_out_opcode;
+  wire [ 47:0] trk_snp_out_addr;
+  wire [  9:0] trk_snp_out_txnid;
+
+  wire         trk_rsp_out_valid;
+  wire         trk_rsp_out_ready;
+  wire [  1:0] trk_rsp_out_opcode;
+  wire [  9:0] trk_rsp_out_txnid;
+  wire [  9:0] trk_rsp_out_dbid;
+  wire [  1:0] trk_rsp_out_state;
+  wire         trk_rsp_out_err;
+
+  wire         trk_dat_out_valid;
+  wire         trk_dat_out_ready;
+  wire [  1:0] trk_dat_out_opcode;
+  wire [  9:0] trk_dat_out_txnid;
+  wire [  9:0] trk_dat_out_dbid;
+  wire [  1:0] trk_dat_out_state;
+  wire         trk_dat_out_dirty;
+  wire         trk_dat_out_err;
+  wire [511:0] trk_dat_out_data;
+
+  // Fabric port to the inbound proxy
+  wire         prx_rsp_in_valid;
+  wire         prx_rsp_in_ready;
+  wire [  1:0] prx_rsp_in_opcode;
+  wire [  9:0] prx_rsp_in_txnid;
+  wire [  9:0] prx_rsp_in_dbid;
+  wire [  1:0] prx_rsp_in_state;
+  wire         prx_rsp_in_err;
+
+  wire         prx_dat_in_valid;
+  wire         prx_dat_in_ready;
+  wire [  1:0] prx_dat_in_opcode;
+  wire [  9:0] prx_dat_in_txnid;
+  wire [  9:0] prx_dat_in_dbid;
+  wire [  1:0] prx_dat_in_state;
+  wire         prx_dat_in_dirty;
+  wire         prx_dat_in_err;
+  wire [511:0] prx_dat_in_data;
+
+  wire         prx_req_out_valid;
+  wire         prx_req_out_ready;
+  wire [  2:0] prx_req_out_opcode;
+  wire [ 47:0] prx_req_out_addr;
+  wire [  9:0] prx_req_out_txnid;
+
+  wire         prx_rsp_out_valid;
+  wire         prx_rsp_out_ready;
+  wire [  1:0] prx_rsp_out_opcode;
+  wire [  9:0] prx_rsp_out_txnid;
+  wire [  9:0] prx_rsp_out_dbid;
+  wire [  1:0] prx_rsp_out_state;
+  wire         prx_rsp_out_err;
+
+  wire         prx_dat_out_valid;
+  wire         prx_dat_out_ready;
+  wire [  1:0] prx_dat_out_opcode;
+  wire [  9:0] prx_dat_out_txnid;
+  wire [  9:0] prx_dat_out_dbid;
+  wire [  1:0] prx_dat_out_state;
+  wire         prx_dat_out_dirty;
+  wire         prx_dat_out_err;
+  wire [511:0] prx_dat_out_data;
+
+  // Fabric port to the snoop engine
+  wire         se_snp_in_valid;
+  wire         se_snp_in_ready;
+  wire [  1:0] se_snp_in_opcode;
+  wire [ 47:0] se_snp_in_addr;
+  wire [  9:0] se_snp_in_txnid;
+
+  wire         se_rsp_out_valid;
+  wire         se_rsp_out_ready;
+  wire [  1:0] se_rsp_out_opcode;
+  wire [  9:0] se_rsp_out_txnid;
+  wire [  9:0] se_rsp_out_dbid;
+  wire [  1:0] se_rsp_out_state;
+  wire         se_rsp_out_err;
+
+  wire         se_dat_out_valid;
+  wire         se_dat_out_ready;
+  wire [  1:0] se_dat_out_opcode;
+  wire [  9:0] se_dat_out_txnid;
+  wire [  9:0] se_dat_out_dbid;
+  wire [  1:0] se_dat_out_state;
+  wire         se_dat_out_dirty;
+  wire         se_dat_out_err;
+  wire [511:0] se_dat_out_data;
+
+  // Decode errors
+  wire         fab_err_valid;
+  wire [  3:0] fab_err_kind;
+  wire [ 47:0] fab_err_addr;
+  wire [  9:0] fab_err_id;
+
+  mcb_fabric_port #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_fabric (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .die_req_in_valid  (die_req_in_valid),
+      .die_req_in_ready  (die_req_in_ready),
+      .die_req_in_opcode (die_req_in_opcode),
+      .die_req_in_addr   (die_req_in_addr),
+      .die_req_in_txnid  (die_req_in_txnid),
+      .die_snp_in_valid  (die_snp_in_valid),
+      .die_snp_in_ready  (die_snp_in_ready),
+      .die_snp_in_opcode (die_snp_in_opcode),
+      .die_snp_in_addr   (die_snp_in_addr),
+      .die_snp_in_txnid  (die_snp_in_txnid),
+      .die_rsp_in_valid  (die_rsp_in_valid),
+      .die_rsp_in_ready  (die_rsp_in_ready),
+      .die_rsp_in_opcode (die_rsp_in_opcode),
+      .die_rsp_in_txnid  (die_rsp_in_txnid),
+      .die_rsp_in_dbid   (die_rsp_in_dbid),
+      .die_rsp_in_state  (die_rsp_in_state),
+      .die_rsp_in_err    (die_rsp_in_err),
+      .die_dat_in_valid  (die_dat_in_valid),
+      .die_dat_in_ready  (die_dat_in_ready),
+      .die_dat_in_opcode (die_dat_in_opcode),
+      .die_dat_in_txnid  (die_dat_in_txnid),
+      .die_dat_in_dbid   (die_dat_in_dbid),
+      .die_dat_in_state  (die_dat_in_state),
+      .die_dat_in_dirty  (die_dat_in_dirty),
+      .die_dat_in_err    (die_dat_in_err),
+      .die_dat_in_data   (die_dat_in_data),
+      .die_req_out_valid (die_req_out_valid),
+      .die_req_out_ready (die_req_out_ready),
+      .die_req_out_opcode(die_req_out_opcode),
+      .die_req_out_addr  (die_req_out_addr),
+      .die_req_out_txnid (die_req_out_txnid),
+      .die_snp_out_valid (die_snp_out_valid),
+      .die_snp_out_ready (die_snp_out_ready),
+      .die_snp_out_opcode(die_snp_out_opcode),
+      .die_snp_out_addr  (die_snp_out_addr),
+      .die_snp_out_txnid (die_snp_out_txnid),
+      .die_rsp_out_valid (die_rsp_out_valid),
+      .die_rsp_out_ready (die_rsp_out_ready),
+      .die_rsp_out_opcode(die_rsp_out_opcode),
+      .die_rsp_out_txnid (die_rsp_out_txnid),
+      .die_rsp_out_dbid  (die_rsp_out_dbid),
+      .die_rsp_out_state (die_rsp_out_state),
+      .die_rsp_out_err   (die_rsp_out_err),
+      .die_dat_out_valid (die_dat_out_valid),
+      .die_dat_out_ready (die_dat_out_ready),
+      .die_dat_out_opcode(die_dat_out_opcode),
+      .die_dat_out_txnid (die_dat_out_txnid),
+      .die_dat_out_dbid  (die_dat_out_dbid),
+      .die_dat_out_state (die_dat_out_state),
+      .die_dat_out_dirty (die_dat_out_dirty),
+      .die_dat_out_err   (die_dat_out_err),
+      .die_dat_out_data  (die_dat_out_data),
+      .cfg_socket_id     (cfg_socket_id),
+      .cfg_range_valid   (cfg_range_valid),
+      .cfg_range_base    (cfg_range_base),
+      .cfg_range_limit   (cfg_range_limit),
+      .cfg_range_home    (cfg_range_home),
+      .trk_req_valid     (trk_req_valid),
+      .trk_req_ready     (trk_req_ready),
+      .trk_req_opcode    (trk_req_opcode),
+      .trk_req_addr      (trk_req_addr),
+      .trk_req_txnid     (trk_req_txnid),
+      .trk_req_link      (trk_req_link),
+      .trk_rsp_in_valid  (trk_rsp_in_valid),
+      .trk_rsp_in_ready  (trk_rsp_in_ready),
+      .trk_rsp_in_opcode (trk_rsp_in_opcode),
+      .trk_rsp_in_txnid  (trk_rsp_in_txnid),
+      .trk_rsp_in_dbid   (trk_rsp_in_dbid),
+      .trk_rsp_in_state  (trk_rsp_in_state),
+      .trk_rsp_in_err    (trk_rsp_in_err),
+      .trk_dat_in_valid  (trk_dat_in_valid),
+      .trk_dat_in_ready  (trk_dat_in_ready),
+      .trk_dat_in_opcode (trk_dat_in_opcode),
+      .trk_dat_in_txnid  (trk_dat_in_txnid),
+      .trk_dat_in_dbid   (trk_dat_in_dbid),
+      .trk_dat_in_state  (trk_dat_in_state),
+      .trk_dat_in_dirty  (trk_dat_in_dirty),
+      .trk_dat_in_err    (trk_dat_in_err),
+      .trk_dat_in_data   (trk_dat_in_data),
+      .prx_rsp_in_valid  (prx_rsp_in_valid),
+      .prx_rsp_in_ready  (prx_rsp_in_ready),
+      .prx_rsp_in_opcode (prx_rsp_in_opcode),
+      .prx_rsp_in_txnid  (prx_rsp_in_txnid),
+      .prx_rsp_in_dbid   (prx_rsp_in_dbid),
+      .prx_rsp_in_state  (prx_rsp_in_state),
+      .prx_rsp_in_err    (prx_rsp_in_err),
+      .prx_dat_in_valid  (prx_dat_in_valid),
+      .prx_dat_in_ready  (prx_dat_in_ready),
+      .prx_dat_in_opcode (prx_dat_in_opcode),
+      .prx_dat_in_txnid  (prx_dat_in_txnid),
+      .prx_dat_in_dbid   (prx_dat_in_dbid),
+      .prx_dat_in_state  (prx_dat_in_state),
+      .prx_dat_in_dirty  (prx_dat_in_dirty),
+      .prx_dat_in_err    (prx_dat_in_err),
+      .prx_dat_in_data   (prx_dat_in_data),
+      .se_snp_in_valid   (se_snp_in_valid),
+      .se_snp_in_ready   (se_snp_in_ready),
+      .se_snp_in_opcode  (se_snp_in_opcode),
+      .se_snp_in_addr    (se_snp_in_addr),
+      .se_snp_in_txnid   (se_snp_in_txnid),
+      .prx_req_out_valid (prx_req_out_valid),
+      .prx_req_out_ready (prx_req_out_ready),
+      .prx_req_out_opcode(prx_req_out_opcode),
+      .prx_req_out_addr  (prx_req_out_addr),
+      .prx_req_out_txnid (prx_req_out_txnid),
+      .trk_snp_out_valid (trk_snp_out_valid),
+      .trk_snp_out_ready (trk_snp_out_ready),
+      .trk_snp_out_opcode(trk_snp_out_opcode),
+      .trk_snp_out_addr  (trk_snp_out_addr),
+      .trk_snp_out_txnid (trk_snp_out_txnid),
+      .trk_rsp_out_valid (trk_rsp_out_valid),
+      .trk_rsp_out_ready (trk_rsp_out_ready),
+      .trk_rsp_out_opcode(trk_rsp_out_opcode),
+      .trk_rsp_out_txnid (trk_rsp_out_txnid),
+      .trk_rsp_out_dbid  (trk_rsp_out_dbid),
+      .trk_rsp_out_state (trk_rsp_out_state),
+      .trk_rsp_out_err   (trk_rsp_out_err),
+      .se_rsp_out_valid  (se_rsp_out_valid),
+      .se_rsp_out_ready  (se_rsp_out_ready),
+      .se_rsp_out_opcode (se_rsp_out_opcode),
+      .se_rsp_out_txnid  (se_rsp_out_txnid),
+      .se_rsp_out_dbid   (se_rsp_out_dbid),
+      .se_rsp_out_state  (se_rsp_out_state),
+      .se_rsp_out_err    (se_rsp_out_err),
+      .prx_rsp_out_valid (prx_rsp_out_valid),
+      .prx_rsp_out_ready (prx_rsp_out_ready),
+      .prx_rsp_out_opcode(prx_rsp_out_opcode),
+      .prx_rsp_out_txnid (prx_rsp_out_txnid),
+      .prx_rsp_out_dbid  (prx_rsp_out_dbid),
+      .prx_rsp_out_state (prx_rsp_out_state),
+      .prx_rsp_out_err   (prx_rsp_out_err),
+      .trk_dat_out_valid (trk_dat_out_valid),
+      .trk_dat_out_ready (trk_dat_out_ready),
+      .trk_dat_out_opcode(trk_dat_out_opcode),
+      .trk_dat_out_txnid (trk_dat_out_txnid),
+      .trk_dat_out_dbid  (trk_dat_out_dbid),
+      .trk_dat_out_state (trk_dat_out_state),
+      .trk_dat_out_dirty (trk_dat_out_dirty),
+      .trk_dat_out_err   (trk_dat_out_err),
+      .trk_dat_out_data  (trk_dat_out_data),
+      .se_dat_out_valid  (se_dat_out_valid),
+      .se_dat_out_ready  (se_dat_out_ready),
+      .se_dat_out_opcode (se_dat_out_opcode),
+      .se_dat_out_txnid  (se_dat_out_txnid),
+      .se_dat_out_dbid   (se_dat_out_dbid),
+      .se_dat_out_state  (se_dat_out_state),
+      .se_dat_out_dirty  (se_dat_out_dirty),
+      .se_dat_out_err    (se_dat_out_err),
+      .se_dat_out_data   (se_dat_out_data),
+      .prx_dat_out_valid (prx_dat_out_valid),
+      .prx_dat_out_ready (prx_dat_out_ready),
+      .prx_dat_out_opcode(prx_dat_out_opcode),
+      .prx_dat_out_txnid (prx_dat_out_txnid),
+      .prx_dat_out_dbid  (prx_dat_out_dbid),
+      .prx_dat_out_state (prx_dat_out_state),
+      .prx_dat_out_dirty (prx_dat_out_dirty),
+      .prx_dat_out_err   (prx_dat_out_err),
+      .prx_dat_out_data  (prx_dat_out_data),
+      .fab_err_valid     (fab_err_valid),
+      .fab_err_kind      (fab_err_kind),
+      .fab_err_addr      (fab_err_addr),
+      .fab_err_id        (fab_err_id)
+  );
+
+  // Merged receive streams
+  wire         prx_lrx_req_valid;
+  wire         prx_lrx_req_ready;
+  wire [127:0] prx_lrx_req_hdr;
+  wire [511:0] prx_lrx_req_data;
+  wire [  1:0] prx_lrx_req_link;
+  wire         prx_lrx_ack_valid;
+  wire         prx_lrx_ack_ready;
+  wire [127:0] prx_lrx_ack_hdr;
+  wire [  1:0] prx_lrx_ack_link;
+  wire         trk_lrx_snp_valid;
+  wire         trk_lrx_snp_ready;
+  wire [127:0] trk_lrx_snp_hdr;
+  wire [  1:0] trk_lrx_snp_link;
+  wire         trk_lrx_rsp_valid;
+  wire         trk_lrx_rsp_ready;
+  wire [127:0] trk_lrx_rsp_hdr;
+  wire [  1:0] trk_lrx_rsp_link;
+  wire         trk_lrx_dat_valid;
+  wire         trk_lrx_dat_ready;
+  wire [127:0] trk_lrx_dat_hdr;
+  wire [511:0] trk_lrx_dat_data;
+  wire [  1:0] trk_lrx_dat_link;
+  wire         se_lrx_rsp_valid;
+  wire         se_lrx_rsp_ready;
+  wire [127:0] se_lrx_rsp_hdr;
+  wire [  1:0] se_lrx_rsp_link;
+  wire         se_lrx_dat_valid;
+  wire         se_lrx_dat_ready;
+  wire [127:0] se_lrx_dat_hdr;
+  wire [511:0] se_lrx_dat_data;
+  wire [  1:0] se_lrx_dat_link;
+
+  mcb_bridge_rx_route #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_rx_route (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .lrx_req_valid    (lrx_req_valid),
+      .lrx_req_ready    (lrx_req_ready),
+      .lrx_req_hdr      (lrx_req_hdr),
+      .lrx_req_data     (lrx_req_data),
+      .lrx_snp_valid    (lrx_snp_valid),
+      .lrx_snp_ready    (lrx_snp_ready),
+      .lrx_snp_hdr      (lrx_snp_hdr),
+      .lrx_rsp_valid    (lrx_rsp_valid),
+      .lrx_rsp_ready    (lrx_rsp_ready),
+      .lrx_rsp_hdr      (lrx_rsp_hdr),
+      .lrx_dat_valid    (lrx_dat_valid),
+      .lrx_dat_ready    (lrx_dat_ready),
+      .lrx_dat_hdr      (lrx_dat_hdr),
+      .lrx_dat_data     (lrx_dat_data),
+      .prx_lrx_req_valid(prx_lrx_req_valid),
+      .prx_lrx_req_ready(prx_lrx_req_ready),
+      .prx_lrx_req_hdr  (prx_lrx_req_hdr),
+      .prx_lrx_req_data (prx_lrx_req_data),
+      .prx_lrx_req_link (prx_lrx_req_link),
+      .prx_lrx_ack_valid(prx_lrx_ack_valid),
+      .prx_lrx_ack_ready(prx_lrx_ack_ready),
+      .prx_lrx_ack_hdr  (prx_lrx_ack_hdr),
+      .prx_lrx_ack_link (prx_lrx_ack_link),
+      .trk_lrx_snp_valid(trk_lrx_snp_valid),
+      .trk_lrx_snp_ready(trk_lrx_snp_ready),
+      .trk_lrx_snp_hdr  (trk_lrx_snp_hdr),
+      .trk_lrx_snp_link (trk_lrx_snp_link),
+      .trk_lrx_rsp_valid(trk_lrx_rsp_valid),
+      .trk_lrx_rsp_ready(trk_lrx_rsp_ready),
+      .trk_lrx_rsp_hdr  (trk_lrx_rsp_hdr),
+      .trk_lrx_rsp_link (trk_lrx_rsp_link),
+      .trk_lrx_dat_valid(trk_lrx_dat_valid),
+      .trk_lrx_dat_ready(trk_lrx_dat_ready),
+      .trk_lrx_dat_hdr  (trk_lrx_dat_hdr),
+      .trk_lrx_dat_data (trk_lrx_dat_data),
+      .trk_lrx_dat_link (trk_lrx_dat_link),
+      .se_lrx_rsp_valid (se_lrx_rsp_valid),
+      .se_lrx_rsp_ready (se_lrx_rsp_ready),
+      .se_lrx_rsp_hdr   (se_lrx_rsp_hdr),
+      .se_lrx_rsp_link  (se_lrx_rsp_link),
+      .se_lrx_dat_valid (se_lrx_dat_valid),
+      .se_lrx_dat_ready (se_lrx_dat_ready),
+      .se_lrx_dat_hdr   (se_lrx_dat_hdr),
+      .se_lrx_dat_data  (se_lrx_dat_data),
+      .se_lrx_dat_link  (se_lrx_dat_link)
+  );
+
+  // Unit transmit streams
+  wire         trk_ltx_req_valid;
+  wire         trk_ltx_req_ready;
+  wire [127:0] trk_ltx_req_hdr;
+  wire [511:0] trk_ltx_req_data;
+  wire [  1:0] trk_ltx_req_link;
+  wire         trk_ltx_rsp_valid;
+  wire         trk_ltx_rsp_ready;
+  wire [127:0] trk_ltx_rsp_hdr;
+  wire [  1:0] trk_ltx_rsp_link;
+  wire         trk_ltx_dat_valid;
+  wire         trk_ltx_dat_ready;
+  wire [127:0] trk_ltx_dat_hdr;
+  wire [511:0] trk_ltx_dat_data;
+  wire [  1:0] trk_ltx_dat_link;
+  wire         prx_ltx_rsp_valid;
+  wire         prx_ltx_rsp_ready;
+  wire [127:0] prx_ltx_rsp_hdr;
+  wire [  1:0] prx_ltx_rsp_link;
+  wire         prx_ltx_dat_valid;
+  wire         prx_ltx_dat_ready;
+  wire [127:0] prx_ltx_dat_hdr;
+  wire [511:0] prx_ltx_dat_data;
+  wire [  1:0] prx_ltx_dat_link;
+  wire         se_ltx_snp_valid;
+  wire         se_ltx_snp_ready;
+  wire [127:0] se_ltx_snp_hdr;
+  wire [  1:0] se_ltx_snp_link;
+
+  mcb_bridge_tx_route #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_tx_route (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .trk_ltx_req_valid(trk_ltx_req_valid),
+      .trk_ltx_req_ready(trk_ltx_req_ready),
+      .trk_ltx_req_hdr  (trk_ltx_req_hdr),
+      .trk_ltx_req_data (trk_ltx_req_data),
+      .trk_ltx_req_link (trk_ltx_req_link),
+      .trk_ltx_rsp_valid(trk_ltx_rsp_valid),
+      .trk_ltx_rsp_ready(trk_ltx_rsp_ready),
+      .trk_ltx_rsp_hdr  (trk_ltx_rsp_hdr),
+      .trk_ltx_rsp_link (trk_ltx_rsp_link),
+      .trk_ltx_dat_valid(trk_ltx_dat_valid),
+      .trk_ltx_dat_ready(trk_ltx_dat_ready),
+      .trk_ltx_dat_hdr  (trk_ltx_dat_hdr),
+      .trk_ltx_dat_data (trk_ltx_dat_data),
+      .trk_ltx_dat_link (trk_ltx_dat_link),
+      .prx_ltx_rsp_valid(prx_ltx_rsp_valid),
+      .prx_ltx_rsp_ready(prx_ltx_rsp_ready),
+      .prx_ltx_rsp_hdr  (prx_ltx_rsp_hdr),
+      .prx_ltx_rsp_link (prx_ltx_rsp_link),
+      .prx_ltx_dat_valid(prx_ltx_dat_valid),
+      .prx_ltx_dat_ready(prx_ltx_dat_ready),
+      .prx_ltx_dat_hdr  (prx_ltx_dat_hdr),
+      .prx_ltx_dat_data (prx_ltx_dat_data),
+      .prx_ltx_dat_link (prx_ltx_dat_link),
+      .se_ltx_snp_valid (se_ltx_snp_valid),
+      .se_ltx_snp_ready (se_ltx_snp_ready),
+      .se_ltx_snp_hdr   (se_ltx_snp_hdr),
+      .se_ltx_snp_link  (se_ltx_snp_link),
+      .ltx_req_valid    (ltx_req_valid),
+      .ltx_req_ready    (ltx_req_ready),
+      .ltx_req_hdr      (ltx_req_hdr),
+      .ltx_req_data     (ltx_req_data),
+      .ltx_snp_valid    (ltx_snp_valid),
+      .ltx_snp_ready    (ltx_snp_ready),
+      .ltx_snp_hdr      (ltx_snp_hdr),
+      .ltx_rsp_valid    (ltx_rsp_valid),
+      .ltx_rsp_ready    (ltx_rsp_ready),
+      .ltx_rsp_hdr      (ltx_rsp_hdr),
+      .ltx_dat_valid    (ltx_dat_valid),
+      .ltx_dat_ready    (ltx_dat_ready),
+      .ltx_dat_hdr      (ltx_dat_hdr),
+      .ltx_dat_data     (ltx_dat_data)
+  );
+
+  // Proxy and filter
+  wire                  flt_req_valid;
+  wire                  flt_req_ready;
+  wire [           1:0] flt_req_op;
+  wire [          47:0] flt_req_addr;
+  wire [           7:0] flt_req_tag;
+  wire [PRESENCE_W-1:0] flt_req_set_mask;
+  wire [PRESENCE_W-1:0] flt_req_clear_mask;
+  wire                  flt_req_u_write;
+  wire                  flt_req_u_value;
+  wire                  flt_rsp_valid;
+  wire [           7:0] flt_rsp_tag;
+  wire [           1:0] flt_rsp_status;
+  wire [PRESENCE_W-1:0] flt_rsp_presence;
+  wire                  flt_rsp_u;
+  wire [          47:0] flt_rsp_victim_addr;
+  wire [PRESENCE_W-1:0] flt_rsp_victim_presence;
+  wire                  flt_rsp_victim_u;
+  wire                  flt_free_valid;
+  wire [           7:0] flt_free_tag;
+
+  // Snoop engine and filter
+  wire                  se_lk_valid;
+  wire [          47:0] se_lk_addr;
+  wire                  flt_lk_hit;
+  wire [PRESENCE_W-1:0] flt_lk_presence;
+  wire                  flt_lk_u;
+  wire                  se_up_valid;
+  wire                  se_up_ready;
+  wire [          47:0] se_up_addr;
+  wire [PRESENCE_W-1:0] se_up_clear_mask;
+  wire [PRESENCE_W-1:0] se_up_set_mask;
+  wire                  se_up_u_write;
+  wire                  se_up_u_value;
+
+  // Proxy and snoop engine
+  wire                  se_req_valid;
+  wire                  se_req_ready;
+  wire [           1:0] se_req_kind;
+  wire [          47:0] se_req_addr;
+  wire [PRESENCE_W-1:0] se_req_targets;
+  wire [           1:0] se_req_fwd_link;
+  wire [           9:0] se_req_fwd_txnid;
+  wire [           6:0] se_req_entry;
+  wire                  se_done_valid;
+  wire [           6:0] se_done_entry;
+  wire                  se_done_fwd_sent;
+  wire                  se_done_dirty;
+  wire                  se_done_data_valid;
+  wire [         511:0] se_done_data;
+  wire                  se_cam_valid;
+  wire [          47:0] se_cam_addr;
+  wire                  prx_cam_busy;
+  wire                  prx_cam_home;
+  wire                  prx_cam_wb;
+  wire [           6:0] prx_cam_wb_entry;
+  wire [           1:0] prx_cam_wb_link;
+  wire [PRESENCE_W-1:0] prx_cam_grant;
+  wire                  prx_cam_wb_home;
+  wire                  se_wb_take_valid;
+  wire [           6:0] se_wb_take_entry;
+  wire                  prx_wb_data_valid;
+  wire [         511:0] prx_wb_data;
+  wire [          47:0] prx_sq_addr;
+  wire                  se_sq_hit;
+  wire                  prx_grant_free_valid;
+  wire [          47:0] prx_grant_free_addr;
+  wire [           1:0] prx_grant_free_link;
+  wire                  prx_wb_done_valid;
+  wire [          47:0] prx_wb_done_addr;
+
+  // Unit error reports
+  wire                  trk_err_valid;
+  wire [           3:0] trk_err_kind;
+  wire [          47:0] trk_err_addr;
+  wire [           9:0] trk_err_id;
+  wire [           1:0] trk_err_link;
+  wire                  prx_err_valid;
+  wire [           3:0] prx_err_kind;
+  wire [          47:0] prx_err_addr;
+  wire [           9:0] prx_err_id;
+  wire [           1:0] prx_err_link;
+  wire                  se_err_valid;
+  wire [           3:0] se_err_kind;
+  wire [          47:0] se_err_addr;
+  wire [           9:0] se_err_id;
+  wire [           1:0] se_err_link;
+
+  // Filter presence drop on link-down
+  wire                  drop_valid;
+  wire [           1:0] drop_link;
+
+  // Outbound tracker
+  mcb_out_tracker #(
+      .NUM_LINKS   (NUM_LINKS),
+      .ENTRIES     (TRACKER_ENTRIES),
+      .RSNP_ENTRIES(RSNP_ENTRIES)
+  ) u_tracker (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cfg_socket_id     (cfg_socket_id),
+      .link_down         (link_down),
+      .trk_req_valid     (trk_req_valid),
+      .trk_req_ready     (trk_req_ready),
+      .trk_req_opcode    (trk_req_opcode),
+      .trk_req_addr      (trk_req_addr),
+      .trk_req_txnid     (trk_req_txnid),
+      .trk_req_link      (trk_req_link),
+      .trk_rsp_in_valid  (trk_rsp_in_valid),
+      .trk_rsp_in_ready  (trk_rsp_in_ready),
+      .trk_rsp_in_opcode (trk_rsp_in_opcode),
+      .trk_rsp_in_txnid  (trk_rsp_in_txnid),
+      .trk_rsp_in_dbid   (trk_rsp_in_dbid),
+      .trk_rsp_in_state  (trk_rsp_in_state),
+      .trk_rsp_in_err    (trk_rsp_in_err),
+      .trk_dat_in_valid  (trk_dat_in_valid),
+      .trk_dat_in_ready  (trk_dat_in_ready),
+      .trk_dat_in_opcode (trk_dat_in_opcode),
+      .trk_dat_in_txnid  (trk_dat_in_txnid),
+      .trk_dat_in_dbid   (trk_dat_in_dbid),
+      .trk_dat_in_state  (trk_dat_in_state),
+      .trk_dat_in_dirty  (trk_dat_in_dirty),
+      .trk_dat_in_err    (trk_dat_in_err),
+      .trk_dat_in_data   (trk_dat_in_data),
+      .trk_rsp_out_valid (trk_rsp_out_valid),
+      .trk_rsp_out_ready (trk_rsp_out_ready),
+      .trk_rsp_out_opcode(trk_rsp_out_opcode),
+      .trk_rsp_out_txnid (trk_rsp_out_txnid),
+      .trk_rsp_out_dbid  (trk_rsp_out_dbid),
+      .trk_rsp_out_state (trk_rsp_out_state),
+      .trk_rsp_out_err   (trk_rsp_out_err),
+      .trk_dat_out_valid (trk_dat_out_valid),
+      .trk_dat_out_ready (trk_dat_out_ready),
+      .trk_dat_out_opcode(trk_dat_out_opcode),
+      .trk_dat_out_txnid (trk_dat_out_txnid),
+      .trk_dat_out_dbid  (trk_dat_out_dbid),
+      .trk_dat_out_state (trk_dat_out_state),
+      .trk_dat_out_dirty (trk_dat_out_dirty),
+      .trk_dat_out_err   (trk_dat_out_err),
+      .trk_dat_out_data  (trk_dat_out_data),
+      .trk_snp_out_valid (trk_snp_out_valid),
+      .trk_snp_out_ready (trk_snp_out_ready),
+      .trk_snp_out_opcode(trk_snp_out_opcode),
+      .trk_snp_out_addr  (trk_snp_out_addr),
+      .trk_snp_out_txnid (trk_snp_out_txnid),
+      .lrx_rsp_valid     (trk_lrx_rsp_valid),
+      .lrx_rsp_ready     (trk_lrx_rsp_ready),
+      .lrx_rsp_hdr       (trk_lrx_rsp_hdr),
+      .lrx_rsp_link      (trk_lrx_rsp_link),
+      .lrx_dat_valid     (trk_lrx_dat_valid),
+      .lrx_dat_ready     (trk_lrx_dat_ready),
+      .lrx_dat_hdr       (trk_lrx_dat_hdr),
+      .lrx_dat_data      (trk_lrx_dat_data),
+      .lrx_dat_link      (trk_lrx_dat_link),
+      .lrx_snp_valid     (trk_lrx_snp_valid),
+      .lrx_snp_ready     (trk_lrx_snp_ready),
+      .lrx_snp_hdr       (trk_lrx_snp_hdr),
+      .lrx_snp_link      (trk_lrx_snp_link),
+      .ltx_req_valid     (trk_ltx_req_valid),
+      .ltx_req_ready     (trk_ltx_req_ready),
+      .ltx_req_hdr       (trk_ltx_req_hdr),
+      .ltx_req_data      (trk_ltx_req_data),
+      .ltx_req_link      (trk_ltx_req_link),
+      .ltx_rsp_valid     (trk_ltx_rsp_valid),
+      .ltx_rsp_ready     (trk_ltx_rsp_ready),
+      .ltx_rsp_hdr       (trk_ltx_rsp_hdr),
+      .ltx_rsp_link      (trk_ltx_rsp_link),
+      .ltx_dat_valid     (trk_ltx_dat_valid),
+      .ltx_dat_ready     (trk_ltx_dat_ready),
+      .ltx_dat_hdr       (trk_ltx_dat_hdr),
+      .ltx_dat_data      (trk_ltx_dat_data),
+      .ltx_dat_link      (trk_ltx_dat_link),
+      .snp_credit_free   (snp_credit_free),
+      .err_valid         (trk_err_valid),
+      .err_kind          (trk_err_kind),
+      .err_addr          (trk_err_addr),
+      .err_id            (trk_err_id),
+      .err_link          (trk_err_link)
+  );
+
+  // Inbound proxy
+  mcb_in_proxy #(
+      .NUM_LINKS    (NUM_LINKS),
+      .PRESENCE_W   (PRESENCE_W),
+      .ENTRIES      (PROXY_ENTRIES),
+      .GRANT_ENTRIES(GRANT_ENTRIES)
+  ) u_proxy (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .cfg_socket_id          (cfg_socket_id),
+      .link_down              (link_down),
+      .lrx_req_valid          (prx_lrx_req_valid),
+      .lrx_req_ready          (prx_lrx_req_ready),
+      .lrx_req_hdr            (prx_lrx_req_hdr),
+      .lrx_req_data           (prx_lrx_req_data),
+      .lrx_req_link           (prx_lrx_req_link),
+      .lrx_ack_valid          (prx_lrx_ack_valid),
+      .lrx_ack_ready          (prx_lrx_ack_ready),
+      .lrx_ack_hdr            (prx_lrx_ack_hdr),
+      .lrx_ack_link           (prx_lrx_ack_link),
+      .ltx_rsp_valid          (prx_ltx_rsp_valid),
+      .ltx_rsp_ready          (prx_ltx_rsp_ready),
+      .ltx_rsp_hdr            (prx_ltx_rsp_hdr),
+      .ltx_rsp_link           (prx_ltx_rsp_link),
+      .ltx_dat_valid          (prx_ltx_dat_valid),
+      .ltx_dat_ready          (prx_ltx_dat_ready),
+      .ltx_dat_hdr            (prx_ltx_dat_hdr),
+      .ltx_dat_data           (prx_ltx_dat_data),
+      .ltx_dat_link           (prx_ltx_dat_link),
+      .req_credit_free        (req_credit_free),
+      .prx_req_out_valid      (prx_req_out_valid),
+      .prx_req_out_ready      (prx_req_out_ready),
+      .prx_req_out_opcode     (prx_req_out_opcode),
+      .prx_req_out_addr       (prx_req_out_addr),
+      .prx_req_out_txnid      (prx_req_out_txnid),
+      .prx_rsp_out_valid      (prx_rsp_out_valid),
+      .prx_rsp_out_ready      (prx_rsp_out_ready),
+      .prx_rsp_out_opcode     (prx_rsp_out_opcode),
+      .prx_rsp_out_txnid      (prx_rsp_out_txnid),
+      .prx_rsp_out_dbid       (prx_rsp_out_dbid),
+      .prx_rsp_out_state      (prx_rsp_out_state),
+      .prx_rsp_out_err        (prx_rsp_out_err),
+      .prx_dat_out_valid      (prx_dat_out_valid),
+      .prx_dat_out_ready      (prx_dat_out_ready),
+      .prx_dat_out_opcode     (prx_dat_out_opcode),
+      .prx_dat_out_txnid      (prx_dat_out_txnid),
+      .prx_dat_out_dbid       (prx_dat_out_dbid),
+      .prx_dat_out_state      (prx_dat_out_state),
+      .prx_dat_out_dirty      (prx_dat_out_dirty),
+      .prx_dat_out_err        (prx_dat_out_err),
+      .prx_dat_out_data       (prx_dat_out_data),
+      .prx_rsp_in_valid       (prx_rsp_in_valid),
+      .prx_rsp_in_ready       (prx_rsp_in_ready),
+      .prx_rsp_in_opcode      (prx_rsp_in_opcode),
+      .prx_rsp_in_txnid       (prx_rsp_in_txnid),
+      .prx_rsp_in_dbid        (prx_rsp_in_dbid),
+      .prx_rsp_in_state       (prx_rsp_in_state),
+      .prx_rsp_in_err         (prx_rsp_in_err),
+      .prx_dat_in_valid       (prx_dat_in_valid),
+      .prx_dat_in_ready       (prx_dat_in_ready),
+      .prx_dat_in_opcode      (prx_dat_in_opcode),
+      .prx_dat_in_txnid       (prx_dat_in_txnid),
+      .prx_dat_in_dbid        (prx_dat_in_dbid),
+      .prx_dat_in_state       (prx_dat_in_state),
+      .prx_dat_in_dirty       (prx_dat_in_dirty),
+      .prx_dat_in_err         (prx_dat_in_err),
+      .prx_dat_in_data        (prx_dat_in_data),
+      .flt_req_valid          (flt_req_valid),
+      .flt_req_ready          (flt_req_ready),
+      .flt_req_op             (flt_req_op),
+      .flt_req_addr           (flt_req_addr),
+      .flt_req_tag            (flt_req_tag),
+      .flt_req_set_mask       (flt_req_set_mask),
+      .flt_req_clear_mask     (flt_req_clear_mask),
+      .flt_req_u_write        (flt_req_u_write),
+      .flt_req_u_value        (flt_req_u_value),
+      .flt_rsp_valid          (flt_rsp_valid),
+      .flt_rsp_tag            (flt_rsp_tag),
+      .flt_rsp_status         (flt_rsp_status),
+      .flt_rsp_presence       (flt_rsp_presence),
+      .flt_rsp_u              (flt_rsp_u),
+      .flt_rsp_victim_addr    (flt_rsp_victim_addr),
+      .flt_rsp_victim_presence(flt_rsp_victim_presence),
+      .flt_rsp_victim_u       (flt_rsp_victim_u),
+      .flt_free_valid         (flt_free_valid),
+      .flt_free_tag           (flt_free_tag),
+      .se_req_valid           (se_req_valid),
+      .se_req_ready           (se_req_ready),
+      .se_req_kind            (se_req_kind),
+      .se_req_addr            (se_req_addr),
+      .se_req_targets         (se_req_targets),
+      .se_req_fwd_link        (se_req_fwd_link),
+      .se_req_fwd_txnid       (se_req_fwd_txnid),
+      .se_req_entry           (se_req_entry),
+      .se_done_valid          (se_done_valid),
+      .se_done_entry          (se_done_entry),
+      .se_done_fwd_sent       (se_done_fwd_sent),
+      .se_done_dirty          (se_done_dirty),
+      .se_done_data_valid     (se_done_data_valid),
+      .se_done_data           (se_done_data),
+      .se_cam_valid           (se_cam_valid),
+      .se_cam_addr            (se_cam_addr),
+      .prx_cam_busy           (prx_cam_busy),
+      .prx_cam_home           (prx_cam_home),
+      .prx_cam_wb             (prx_cam_wb),
+      .prx_cam_wb_entry       (prx_cam_wb_entry),
+      .prx_cam_wb_link        (prx_cam_wb_link),
+      .prx_cam_grant          (prx_cam_grant),
+      .prx_cam_wb_home        (prx_cam_wb_home),
+      .se_wb_take_valid       (se_wb_take_valid),
+      .se_wb_take_entry       (se_wb_take_entry),
+      .prx_wb_data_valid      (prx_wb_data_valid),
+      .prx_wb_data            (prx_wb_data),
+      .prx_sq_addr            (prx_sq_addr),
+      .se_sq_hit              (se_sq_hit),
+      .prx_grant_free_valid   (prx_grant_free_valid),
+      .prx_grant_free_addr    (prx_grant_free_addr),
+      .prx_grant_free_link    (prx_grant_free_link),
+      .prx_wb_done_valid      (prx_wb_done_valid),
+      .prx_wb_done_addr       (prx_wb_done_addr),
+      .err_valid              (prx_err_valid),
+      .err_kind               (prx_err_kind),
+      .err_addr               (prx_err_addr),
+      .err_id                 (prx_err_id),
+      .err_link               (prx_err_link)
+  );
+
+  // Remote-sharer filter
+  mcb_filter #(
+      .PRESENCE_W(PRESENCE_W),
+      .SETS      (FILTER_SETS),
+      .WAYS      (FILTER_WAYS)
+  ) u_filter (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .flt_req_valid          (flt_req_valid),
+      .flt_req_ready          (flt_req_ready),
+      .flt_req_op             (flt_req_op),
+      .flt_req_addr           (flt_req_addr),
+      .flt_req_tag            (flt_req_tag),
+      .flt_req_set_mask       (flt_req_set_mask),
+      .flt_req_clear_mask     (flt_req_clear_mask),
+      .flt_req_u_write        (flt_req_u_write),
+      .flt_req_u_value        (flt_req_u_value),
+      .flt_rsp_valid          (flt_rsp_valid),
+      .flt_rsp_tag            (flt_rsp_tag),
+      .flt_rsp_status         (flt_rsp_status),
+      .flt_rsp_presence       (flt_rsp_presence),
+      .flt_rsp_u              (flt_rsp_u),
+      .flt_rsp_victim_addr    (flt_rsp_victim_addr),
+      .flt_rsp_victim_presence(flt_rsp_victim_presence),
+      .flt_rsp_victim_u       (flt_rsp_victim_u),
+      .flt_free_valid         (flt_free_valid),
+      .flt_free_tag           (flt_free_tag),
+      .se_lk_valid            (se_lk_valid),
+      .se_lk_addr             (se_lk_addr),
+      .flt_lk_hit             (flt_lk_hit),
+      .flt_lk_presence        (flt_lk_presence),
+      .flt_lk_u               (flt_lk_u),
+      .se_up_valid            (se_up_valid),
+      .se_up_ready            (se_up_ready),
+      .se_up_addr             (se_up_addr),
+      .se_up_clear_mask       (se_up_clear_mask),
+      .se_up_set_mask         (se_up_set_mask),
+      .se_up_u_write          (se_up_u_write),
+      .se_up_u_value          (se_up_u_value),
+      .drop_valid             (drop_valid),
+      .drop_link              (drop_link)
+  );
+
+  // Snoop engine
+  mcb_snoop_engine #(
+      .NUM_LINKS (NUM_LINKS),
+      .PRESENCE_W(PRESENCE_W),
+      .ENTRIES   (SNOOP_ENTRIES),
+      .RESERVED  (SNOOP_RESERVED)
+  ) u_snoop (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg_socket_id       (cfg_socket_id),
+      .link_down           (link_down),
+      .se_snp_in_valid     (se_snp_in_valid),
+      .se_snp_in_ready     (se_snp_in_ready),
+      .se_snp_in_opcode    (se_snp_in_opcode),
+      .se_snp_in_addr      (se_snp_in_addr),
+      .se_snp_in_txnid     (se_snp_in_txnid),
+      .se_rsp_out_valid    (se_rsp_out_valid),
+      .se_rsp_out_ready    (se_rsp_out_ready),
+      .se_rsp_out_opcode   (se_rsp_out_opcode),
+      .se_rsp_out_txnid    (se_rsp_out_txnid),
+      .se_rsp_out_dbid     (se_rsp_out_dbid),
+      .se_rsp_out_state    (se_rsp_out_state),
+      .se_rsp_out_err      (se_rsp_out_err),
+      .se_dat_out_valid    (se_dat_out_valid),
+      .se_dat_out_ready    (se_dat_out_ready),
+      .se_dat_out_opcode   (se_dat_out_opcode),
+      .se_dat_out_txnid    (se_dat_out_txnid),
+      .se_dat_out_dbid     (se_dat_out_dbid),
+      .se_dat_out_state    (se_dat_out_state),
+      .se_dat_out_dirty    (se_dat_out_dirty),
+      .se_dat_out_err      (se_dat_out_err),
+      .se_dat_out_data     (se_dat_out_data),
+      .se_lk_valid         (se_lk_valid),
+      .se_lk_addr          (se_lk_addr),
+      .flt_lk_hit          (flt_lk_hit),
+      .flt_lk_presence     (flt_lk_presence),
+      .flt_lk_u            (flt_lk_u),
+      .se_up_valid         (se_up_valid),
+      .se_up_ready         (se_up_ready),
+      .se_up_addr          (se_up_addr),
+      .se_up_clear_mask    (se_up_clear_mask),
+      .se_up_set_mask      (se_up_set_mask),
+      .se_up_u_write       (se_up_u_write),
+      .se_up_u_value       (se_up_u_value),
+      .se_cam_valid        (se_cam_valid),
+      .se_cam_addr         (se_cam_addr),
+      .prx_cam_busy        (prx_cam_busy),
+      .prx_cam_home        (prx_cam_home),
+      .prx_cam_wb          (prx_cam_wb),
+      .prx_cam_wb_entry    (prx_cam_wb_entry),
+      .prx_cam_wb_link     (prx_cam_wb_link),
+      .prx_cam_grant       (prx_cam_grant),
+      .prx_cam_wb_home     (prx_cam_wb_home),
+      .se_wb_take_valid    (se_wb_take_valid),
+      .se_wb_take_entry    (se_wb_take_entry),
+      .prx_wb_data_valid   (prx_wb_data_valid),
+      .prx_wb_data         (prx_wb_data),
+      .prx_sq_addr         (prx_sq_addr),
+      .se_sq_hit           (se_sq_hit),
+      .prx_grant_free_valid(prx_grant_free_valid),
+      .prx_grant_free_addr (prx_grant_free_addr),
+      .prx_grant_free_link (prx_grant_free_link),
+      .prx_wb_done_valid   (prx_wb_done_valid),
+      .prx_wb_done_addr    (prx_wb_done_addr),
+      .se_req_valid        (se_req_valid),
+      .se_req_ready        (se_req_ready),
+      .se_req_kind         (se_req_kind),
+      .se_req_addr         (se_req_addr),
+      .se_req_targets      (se_req_targets),
+      .se_req_fwd_link     (se_req_fwd_link),
+      .se_req_fwd_txnid    (se_req_fwd_txnid),
+      .se_req_entry        (se_req_entry),
+      .se_done_valid       (se_done_valid),
+      .se_done_entry       (se_done_entry),
+      .se_done_fwd_sent    (se_done_fwd_sent),
+      .se_done_dirty       (se_done_dirty),
+      .se_done_data_valid  (se_done_data_valid),
+      .se_done_data        (se_done_data),
+      .ltx_snp_valid       (se_ltx_snp_valid),
+      .ltx_snp_ready       (se_ltx_snp_ready),
+      .ltx_snp_hdr         (se_ltx_snp_hdr),
+      .ltx_snp_link        (se_ltx_snp_link),
+      .lrx_rsp_valid       (se_lrx_rsp_valid),
+      .lrx_rsp_ready       (se_lrx_rsp_ready),
+      .lrx_rsp_hdr         (se_lrx_rsp_hdr),
+      .lrx_rsp_link        (se_lrx_rsp_link),
+      .lrx_dat_valid       (se_lrx_dat_valid),
+      .lrx_dat_ready       (se_lrx_dat_ready),
+      .lrx_dat_hdr         (se_lrx_dat_hdr),
+      .lrx_dat_data        (se_lrx_dat_data),
+      .lrx_dat_link        (se_lrx_dat_link),
+      .err_valid           (se_err_valid),
+      .err_kind            (se_err_kind),
+      .err_addr            (se_err_addr),
+      .err_id              (se_err_id),
+      .err_link            (se_err_link)
+  );
+
+  // Queue one presence drop per link that goes down
+  reg  [NUM_LINKS-1:0] down_q;
+  reg  [NUM_LINKS-1:0] drop_pending_q;
+  wire [NUM_LINKS-1:0] drop_pick = drop_pending_q & ~(drop_pending_q - 1'b1);
+  reg  [          1:0] drop_index;
+
+  always @* begin : pick_drop
+    integer l;
+    drop_index = 2'd0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      if (drop_pick[l]) begin
+        drop_index = l[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      down_q <= {NUM_LINKS{1'b0}};
+      drop_pending_q <= {NUM_LINKS{1'b0}};
+    end else begin
+      down_q <= link_down;
+      drop_pending_q <= (drop_pending_q & ~drop_pick) | (link_down & ~down_q);
+    end
+  end
+
+  assign drop_valid = |drop_pending_q;
+  assign drop_link  = drop_index;
+
+  // Turn the replay-limit level into one report
+  reg  [NUM_LINKS-1:0] limit_q;
+  wire [NUM_LINKS-1:0] limit_rise = link_replay_limit_hit & ~limit_q;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      limit_q <= {NUM_LINKS{1'b0}};
+    end else begin
+      limit_q <= link_replay_limit_hit;
+    end
+  end
+
+  // Gather error reports, units first, then seven kinds per link
+  wire [ERR_SOURCES-1:0] err_valid;
+  wire [ERR_SOURCES*4-1:0] err_kind;
+  wire [ERR_SOURCES*48-1:0] err_addr;
+  wire [ERR_SOURCES*10-1:0] err_id;
+  wire [ERR_SOURCES*2-1:0] err_link;
+
+  assign err_valid[UNIT_ERRS-1:0] = {se_err_valid, prx_err_valid, trk_err_valid, fab_err_valid};
+  assign err_kind[UNIT_ERRS*KIND_W-1:0] = {se_err_kind, prx_err_kind, trk_err_kind, fab_err_kind};
+  assign err_addr[UNIT_ERRS*ADDR_W-1:0] = {se_err_addr, prx_err_addr, trk_err_addr, fab_err_addr};
+  assign err_id[UNIT_ERRS*TXNID_W-1:0] = {se_err_id, prx_err_id, trk_err_id, fab_err_id};
+  assign err_link[UNIT_ERRS*2-1:0] = {se_err_link, prx_err_link, trk_err_link, 2'd0};
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_LINKS; e = e + 1) begin : g_link_err
+      localparam integer BASE = UNIT_ERRS + LINK_ERRS * e;
+      localparam [1:0] LINK = e;
+
+      assign err_valid[BASE+:LINK_ERRS] = {
+        limit_rise[e],
+        link_peer_reset[e],
+        link_replay_timeout[e],
+        link_credit_error[e],
+        link_proto_error[e],
+        link_seq_error[e],
+        link_crc_error[e]
+      };
+      assign err_kind[BASE*KIND_W+:LINK_ERRS*KIND_W] = {
+        MCB_ERR_REPLAY_LIMIT,
+        MCB_ERR_PEER_RESET,
+        MCB_ERR_REPLAY_TIMEOUT,
+        MCB_ERR_CREDIT,
+        MCB_ERR_PROTOCOL,
+        MCB_ERR_SEQUENCE,
+        MCB_ERR_CRC
+      };
+      assign err_addr[BASE*ADDR_W+:LINK_ERRS*ADDR_W] = {(LINK_ERRS * ADDR_W) {1'b0}};
+      assign err_id[BASE*TXNID_W+:LINK_ERRS*TXNID_W] = {(LINK_ERRS * TXNID_W) {1'b0}};
+      assign err_link[BASE*2+:LINK_ERRS*2] = {LINK_ERRS{LINK}};
+    end
+  endgenerate
+
+  // Register block, status and error log
+  wire ev_decode_error = fab_err_valid &&
+      ((fab_err_kind == MCB_ERR_DECODE_MISS) || (fab_err_kind == MCB_ERR_DECODE_LOCAL));
+
+  mcb_csr #(
+      .NUM_LINKS  (NUM_LINKS),
+      .ERR_SOURCES(ERR_SOURCES)
+  ) u_csr (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .apb_psel         (apb_psel),
+      .apb_penable      (apb_penable),
+      .apb_pwrite       (apb_pwrite),
+      .apb_paddr        (apb_paddr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_prdata       (apb_prdata),
+      .apb_pready       (apb_pready),
+      .apb_pslverr      (apb_pslverr),
+      .irq              (irq),
+      .cfg_socket_id    (cfg_socket_id),
+      .cfg_range_valid  (cfg_range_valid),
+      .cfg_range_base   (cfg_range_base),
+      .cfg_range_limit  (cfg_range_limit),
+      .cfg_range_home   (cfg_range_home),
+      .cfg_replay_timer (cfg_replay_timer),
+      .cfg_replay_limit (cfg_replay_limit),
+      .cfg_req_credits  (cfg_req_credits),
+      .cfg_link_enable  (cfg_link_enable),
+      .link_up          (link_up),
+      .link_down        (link_down),
+      .link_init_seen   (link_init_seen),
+      .link_replay_req  (link_replay_req),
+      .ev_crc_error     (link_crc_error),
+      .ev_seq_error     (link_seq_error),
+      .ev_replay        (link_replay),
+      .ev_replay_timeout(link_replay_timeout),
+      .ev_proto_error   (link_proto_error | link_credit_error),
+      .ev_decode_error  (ev_decode_error),
+      .err_valid        (err_valid),
+      .err_kind         (err_kind),
+      .err_addr         (err_addr),
+      .err_id           (err_id),
+      .err_link         (err_link)
+  );
+
+endmodule
