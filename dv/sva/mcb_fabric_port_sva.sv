@@ -61,17 +61,32 @@ module mcb_fabric_port_sva #(
       die_dat_out_payload
   ));
 
+  // Start the in-reset checks at the first clock edge in reset. A flop whose reset is low from
+  // time zero sees no reset edge in simulation and keeps its random start value until that edge.
+  // The flag itself needs a known start, so it takes a declaration value on purpose
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edge_q <= 1'b1;
+    end
+  end
+
+  wire resetting = reset_edge_q && !rst_n;
+
   // Refuse die inputs in reset
   a_req_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !die_req_in_ready);
+  assert property (@(posedge clk) resetting |-> !die_req_in_ready);
   a_snp_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !die_snp_in_ready);
+  assert property (@(posedge clk) resetting |-> !die_snp_in_ready);
   a_rsp_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !die_rsp_in_ready);
+  assert property (@(posedge clk) resetting |-> !die_rsp_in_ready);
   a_dat_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !die_dat_in_ready);
+  assert property (@(posedge clk) resetting |-> !die_dat_in_ready);
   a_out_valid_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) resetting |->
       !die_req_out_valid && !die_snp_out_valid && !die_rsp_out_valid && !die_dat_out_valid);
 
   // Keep the decode result one-hot

@@ -36,6 +36,8 @@ module mcb_in_proxy_sva #(
     input logic [  1:0] flt_req_op,
     input logic [ 47:0] flt_req_addr,
     input logic [  7:0] flt_req_tag,
+    input logic         flt_free_valid,
+    input logic [  7:0] flt_free_tag,
     input logic         se_req_valid,
     input logic         se_req_ready,
     input logic [ 47:0] se_req_addr,
@@ -57,11 +59,15 @@ module mcb_in_proxy_sva #(
     input logic [        ENTRIES-1:0] ent_decided,
     input logic [        ENTRIES-1:0] ent_alloc_done,
     input logic [        ENTRIES-1:0] ent_granted,
+    input logic [        ENTRIES-1:0] ent_reserved,
+    input logic [        ENTRIES-1:0] ent_released,
     input logic [     ENTRIES*42-1:0] ent_line,
     input logic                       entry_pop,
     input logic                       entry_available,
     input logic [$clog2(ENTRIES)-1:0] entry_index,
     input logic [  $clog2(ENTRIES):0] entry_free_count,
+    input logic                       entry_retire,
+    input logic [$clog2(ENTRIES)-1:0] entry_retire_index,
     input logic                       ack_load,
     input logic [$clog2(ENTRIES)-1:0] ack_load_index,
 
@@ -72,12 +78,24 @@ module mcb_in_proxy_sva #(
 );
 
   // Check from the first edge after reset release. Using a flop keeps rst_n asynchronous only.
-  logic checking;
+  // A flop whose reset is low from time zero sees no reset edge in simulation and keeps its
+  // random start value until the first clock edge in reset, so checking also waits for that
+  // edge. Its flag needs a known start, so it takes a declaration value on purpose.
+  logic checking_q;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checking <= 1'b0;
-    else checking <= 1'b1;
+    if (!rst_n) checking_q <= 1'b0;
+    else checking_q <= 1'b1;
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge_q <= 1'b1;
+  end
+
+  wire checking = checking_q && reset_edge_q;
 
   // Handshakes: valid holds and the payload is stable until taken
   a_req_out_held :
@@ -179,6 +197,37 @@ module mcb_in_proxy_sva #(
   a_grant_reserve :
   assert property (@(posedge clk) disable iff (!checking) grant_reserve |-> grant_available);
 
+  // A busy mark is freed once, after the grant of a read whose filter word needs no RELEASE
+  wire [$clog2(ENTRIES)-1:0] free_entry = flt_free_tag[$clog2(ENTRIES)-1:0];
+  wire [$clog2(ENTRIES)-1:0] release_entry = flt_req_tag[$clog2(ENTRIES)-1:0];
+
+  a_free_tag :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_free_valid |-> (int'(flt_free_tag) < ENTRIES));
+  a_free_after_grant :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_free_valid |-> ent_valid[free_entry] && ent_read[free_entry] &&
+      ent_decided[free_entry] && !ent_released[free_entry]);
+  a_free_no_word_change :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_free_valid |-> !ent_reserved[free_entry]);
+
+  // In 4S every grant writes U, so it always ends with RELEASE
+  if (NUM_LINKS > 1) begin : g_no_free
+    a_no_free_with_u :
+    assert property (@(posedge clk) disable iff (!checking) !flt_free_valid);
+  end
+
+  a_release_changes_word :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_req_valid && (flt_req_op == 2'd2) |-> (int'(flt_req_tag) < ENTRIES) &&
+      ent_read[release_entry] && ent_decided[release_entry] &&
+      ((NUM_LINKS > 1) || ent_reserved[release_entry]));
+  a_read_released_before_retire :
+  assert property (@(posedge clk) disable iff (!checking)
+      entry_retire && ent_read[entry_retire_index] && ent_decided[entry_retire_index] |->
+      ent_released[entry_retire_index]);
+
   // Each WriteData beat follows its WriteBack request
   int unsigned wb_offered;
   int unsigned wd_sent;
@@ -249,6 +298,8 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .flt_req_op        (flt_req_op),
     .flt_req_addr      (flt_req_addr),
     .flt_req_tag       (flt_req_tag),
+    .flt_free_valid    (flt_free_valid),
+    .flt_free_tag      (flt_free_tag),
     .se_req_valid      (se_req_valid),
     .se_req_ready      (se_req_ready),
     .se_req_addr       (se_req_addr),
@@ -266,11 +317,15 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .ent_decided       (ent_decided_q),
     .ent_alloc_done    (ent_alloc_done_q),
     .ent_granted       (ent_granted_q),
+    .ent_reserved      (ent_reserved_q),
+    .ent_released      (ent_released_q),
     .ent_line          (ent_line_flat),
     .entry_pop         (s0_new),
     .entry_available   (entry_available),
     .entry_index       (entry_index),
     .entry_free_count  (entry_free_count),
+    .entry_retire      (free_valid && free_advance),
+    .entry_retire_index(free_index),
     .ack_load          (ack_load),
     .ack_load_index    (ack_load_index),
     .grant_valid       (grant_valid),

@@ -116,9 +116,21 @@ module mcb_out_tracker_sva #(
       trk_snp_out_payload
   ));
 
-  // Stay quiet in reset
+  // Stay quiet in reset, from the first clock edge in reset on. A flop whose reset is low from
+  // time zero sees no reset edge in simulation and keeps its random start value until that edge.
+  // The flag itself needs a known start, so it takes a declaration value on purpose
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_edge_q <= 1'b1;
+    end
+  end
+
   a_out_valid_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) reset_edge_q && !rst_n |->
       !ltx_req_valid && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
       !trk_dat_out_valid && !trk_snp_out_valid && (snp_credit_free == '0));
 

@@ -15,12 +15,24 @@ module mcb_skid_sva #(
 );
 
   // Check from the first edge after reset release. Using a flop keeps rst_n asynchronous only.
-  logic checking;
+  // A flop whose reset is low from time zero sees no reset edge in simulation and keeps its
+  // random start value until the first clock edge in reset, so checking also waits for that
+  // edge. Its flag needs a known start, so it takes a declaration value on purpose.
+  logic checking_q;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checking <= 1'b0;
-    else checking <= 1'b1;
+    if (!rst_n) checking_q <= 1'b0;
+    else checking_q <= 1'b1;
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge_q <= 1'b1;
+  end
+
+  wire checking = checking_q && reset_edge_q;
 
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
