@@ -35,17 +35,64 @@ module mcb_snoop_engine_sva #(
     input logic                        take_push,
     input logic                        take_pop,
     input logic                        se_done_valid,
-    input logic                        fb_local
+    input logic                        fb_local,
+    input logic                        local_fire,
+    input logic [ $clog2(ENTRIES)-1:0] free_pick_idx,
+    input logic                        s3_valid_q,
+    input logic                        s3_local_q,
+    input logic [ $clog2(ENTRIES)-1:0] s3_idx_q,
+    input logic [      ENTRIES*42-1:0] ent_line,
+    input logic                        snp_back_inv,
+    input logic [                41:0] snp_line
 );
 
   localparam int LocalMax = ENTRIES - RESERVED;
   localparam logic [3:0] StFree = 4'd0;
 
-  // Checks start once reset has been seen, without a disable on the asynchronous reset
-  logic seen_q;
+  // Checks start once reset has been seen, without a disable on the asynchronous reset. A reset
+  // held low from time zero gives no reset edge in simulation, so the flop keeps its random start
+  // value until the first clock edge in reset. Checking also waits for that edge, whose flag
+  // takes a declaration value on purpose.
+  logic seen;
+  logic released_q;
+  /* verilator lint_off PROCASSINIT */
+  logic reset_edge_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seen_q <= 1'b0;
-    else seen_q <= 1'b1;
+    if (!rst_n) released_q <= 1'b0;
+    else released_q <= 1'b1;
+  end
+
+  // The reset is sampled on the clock here only to find its first edge
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge_q <= 1'b1;
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign seen = released_q && reset_edge_q;
+
+  // Mark local snoops whose lookup found neither the line busy nor a WriteBack with the home
+  logic [ENTRIES-1:0] passed_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else begin
+      if (s3_valid_q && s3_local_q && !prx_cam_busy && !prx_cam_wb_home) passed_q[s3_idx_q] <= 1'b1;
+      if (local_fire) passed_q[free_pick_idx] <= 1'b0;
+    end
+  end
+
+  // Find such a snoop of the line a SnpBackInv is for
+  logic blocker;
+  always_comb begin
+    blocker = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (passed_q[e] && ent_local[e] && ent_state[e*4+:4] != StFree &&
+          ent_line[e*42+:42] == snp_line)
+        blocker = 1'b1;
+    end
   end
 
   // Count live local entries
@@ -60,50 +107,54 @@ module mcb_snoop_engine_sva #(
   // Hold outputs until taken
   a_rsp_out_hold :
   assert property (@(posedge clk)
-      seen_q && se_rsp_out_valid && !se_rsp_out_ready |=> se_rsp_out_valid && $stable(
+      seen && se_rsp_out_valid && !se_rsp_out_ready |=> se_rsp_out_valid && $stable(
       se_rsp_out_payload
   ));
   a_dat_out_hold :
   assert property (@(posedge clk)
-      seen_q && se_dat_out_valid && !se_dat_out_ready |=> se_dat_out_valid && $stable(
+      seen && se_dat_out_valid && !se_dat_out_ready |=> se_dat_out_valid && $stable(
       se_dat_out_payload
   ));
   a_snp_out_hold :
   assert property (@(posedge clk)
-      seen_q && ltx_snp_valid && !ltx_snp_ready |=> ltx_snp_valid && $stable(
+      seen && ltx_snp_valid && !ltx_snp_ready |=> ltx_snp_valid && $stable(
       ltx_snp_payload
   ));
   a_up_hold :
-  assert property (@(posedge clk) seen_q && se_up_valid && !se_up_ready |=> se_up_valid && $stable(
+  assert property (@(posedge clk) seen && se_up_valid && !se_up_ready |=> se_up_valid && $stable(
       se_up_addr
   ));
 
   // Snoops go only to links the build has
   a_snp_link :
-  assert property (@(posedge clk) seen_q && ltx_snp_valid |-> int'(ltx_snp_link) < NUM_LINKS);
+  assert property (@(posedge clk) seen && ltx_snp_valid |-> int'(ltx_snp_link) < NUM_LINKS);
 
   // Local-home snoops never hold the reserved entries
   a_local_count :
-  assert property (@(posedge clk) seen_q |-> int'(local_count_q) == local_live);
+  assert property (@(posedge clk) seen |-> int'(local_count_q) == local_live);
   a_local_max :
-  assert property (@(posedge clk) seen_q |-> local_live <= LocalMax);
+  assert property (@(posedge clk) seen |-> local_live <= LocalMax);
   a_snp_ready_room :
   assert property (@(posedge clk)
-      seen_q && se_snp_in_valid && se_snp_in_ready |-> local_live < LocalMax);
+      seen && se_snp_in_valid && se_snp_in_ready |-> local_live < LocalMax);
 
   // The fast answer needs a filter miss and no hold
   a_fast_miss :
   assert property (@(posedge clk)
-      seen_q && fast_s3 |-> !prx_cam_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
+      seen && fast_s3 && !passed_q[s3_idx_q] |-> !prx_cam_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
+
+  // A SnpBackInv never overtakes a local snoop of its line that was in the table first
+  a_back_inv_after_local :
+  assert property (@(posedge clk) seen && ltx_snp_valid && snp_back_inv |-> !blocker);
 
   // Taken WriteBacks stay within their queue
   a_take_room :
   assert property (@(posedge clk)
-      seen_q && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
+      seen && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
 
   // Completions are for proxy requests only
   a_done_proxy :
-  assert property (@(posedge clk) seen_q && se_done_valid |-> !fb_local);
+  assert property (@(posedge clk) seen && se_done_valid |-> !fb_local);
 
 endmodule
 
@@ -152,5 +203,13 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .take_push(take_push),
     .take_pop(take_pop),
     .se_done_valid(se_done_valid),
-    .fb_local(fb_local)
+    .fb_local(fb_local),
+    .local_fire(local_fire),
+    .free_pick_idx(free_pick_idx),
+    .s3_valid_q(s3_valid_q),
+    .s3_local_q(s3_local_q),
+    .s3_idx_q(s3_idx_q),
+    .ent_line(ent_line),
+    .snp_back_inv(ltx_snp_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] == MCB_LOP_SNP_BACK_INV),
+    .snp_line(ltx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W])
 );

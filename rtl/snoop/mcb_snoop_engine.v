@@ -243,6 +243,7 @@ module mcb_snoop_engine #(
   wire    [    ENTRIES*2-1:0] ent_fwd_link;
   wire    [   ENTRIES*10-1:0] ent_fwd_txnid;
   wire    [      ENTRIES-1:0] ent_wake;
+  wire    [      ENTRIES-1:0] ent_ordered;
 
   // Candidate vectors of the engines
   reg     [      ENTRIES-1:0] free_vec;
@@ -253,7 +254,7 @@ module mcb_snoop_engine #(
   reg     [      ENTRIES-1:0] fin_vec;
   reg     [      ENTRIES-1:0] proxy_live_vec;
   reg     [      ENTRIES-1:0] local_live_vec;
-  reg     [      ENTRIES-1:0] local_active_vec;
+  reg     [      ENTRIES-1:0] local_block_vec;
   integer                     i;
 
   always @* begin
@@ -266,7 +267,7 @@ module mcb_snoop_engine #(
       fin_vec[i] = (ent_state[i*4+:4] == StAnsDat) || (ent_state[i*4+:4] == StDone);
       proxy_live_vec[i] = !ent_local[i] && (ent_state[i*4+:4] != StFree);
       local_live_vec[i] = ent_local[i] && (ent_state[i*4+:4] != StFree);
-      local_active_vec[i] = local_live_vec[i] && (ent_state[i*4+:4] != StHold);
+      local_block_vec[i] = local_live_vec[i] && ((ent_state[i*4+:4] != StHold) || ent_ordered[i]);
     end
   end
 
@@ -351,12 +352,14 @@ module mcb_snoop_engine #(
   reg [LineW-1:0] s2_line_q;
   reg s2_late_q;
 
-  // A local snoop waits for a proxy entry of its line, a back-invalidation for an active local one
+  // A local snoop waits for a proxy entry of its line. A back-invalidation waits for every local
+  // snoop of its line except those held by the line-busy hold, which arrived after the victim
+  // was reserved and wait for the back-invalidation.
   reg [ENTRIES-1:0] own_vec_s2;
   always @* begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       own_vec_s2[i] = (ent_line[i*LineW+:LineW] == s2_line_q) &&
-          (s2_local_q ? proxy_live_vec[i] : local_active_vec[i]);
+          (s2_local_q ? proxy_live_vec[i] : local_block_vec[i]);
     end
     own_vec_s2 = own_vec_s2 & ~entry_bit(s2_idx_q);
   end
@@ -385,6 +388,7 @@ module mcb_snoop_engine #(
   reg s3_late_q;
   reg s3_own_hit_q;
   reg [IdxW-1:0] s3_own_idx_q;
+  reg s3_ordered_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,6 +406,7 @@ module mcb_snoop_engine #(
       s3_late_q <= 1'b0;
       s3_own_hit_q <= 1'b0;
       s3_own_idx_q <= {IdxW{1'b0}};
+      s3_ordered_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid;
       s2_idx_q <= s1_idx;
@@ -417,6 +422,7 @@ module mcb_snoop_engine #(
       s3_late_q <= s2_late_q || event_match(s2_line_q);
       s3_own_hit_q <= (|own_vec_s2) || s1_own_s2;
       s3_own_idx_q <= own_idx_s2;
+      s3_ordered_q <= s2_local_q && ent_ordered[s2_idx_q];
     end
   end
 
@@ -424,7 +430,11 @@ module mcb_snoop_engine #(
   reg [TakeCountW-1:0] take_count_q;
 
   wire [PW-1:0] targets_s3 = ent_targets[s3_idx_q*PW+:PW];
-  wire [PW-1:0] presence_s3 = flt_lk_hit ? flt_lk_presence : {PW{1'b0}};
+
+  // A snoop that passed its holds before the victim was reserved keeps its targets, because the
+  // victim's presence has moved from the filter to the back-invalidation, which waits for it
+  wire keep_s3 = s3_ordered_q && prx_cam_busy;
+  wire [PW-1:0] presence_s3 = keep_s3 ? targets_s3 : flt_lk_hit ? flt_lk_presence : {PW{1'b0}};
   wire [PW-1:0] wb_bit_s3 = ({1'b0, prx_cam_wb_link} < LinkLimit) ? link_bit(
       prx_cam_wb_link
   ) : {PW{1'b0}};
@@ -432,14 +442,14 @@ module mcb_snoop_engine #(
 
   // Local-home snoop outcomes, holds first
   wire local_s3 = s3_valid_q && s3_local_q;
-  wire hold_busy_s3 = prx_cam_busy;
-  wire hold_wb_s3 = !prx_cam_busy && prx_cam_wb_home;
-  wire miss_s3 = !prx_cam_busy && !prx_cam_wb_home && (presence_s3 == {PW{1'b0}});
+  wire hold_busy_s3 = prx_cam_busy && !s3_ordered_q;
+  wire hold_wb_s3 = !hold_busy_s3 && prx_cam_wb_home;
+  wire pass_s3 = !hold_busy_s3 && !prx_cam_wb_home;
+  wire miss_s3 = pass_s3 && (presence_s3 == {PW{1'b0}});
   wire take_match_s3 = prx_cam_wb && ((presence_s3 & wb_bit_s3) != {PW{1'b0}});
-  wire take_s3 = !prx_cam_busy && !prx_cam_wb_home && !miss_s3 && take_match_s3 && take_room_s3;
-  wire take_full_s3 = !prx_cam_busy && !prx_cam_wb_home && !miss_s3 && take_match_s3 &&
-      !take_room_s3;
-  wire grant_local_s3 = !prx_cam_busy && !prx_cam_wb_home && !miss_s3 && !take_match_s3 &&
+  wire take_s3 = pass_s3 && !miss_s3 && take_match_s3 && take_room_s3;
+  wire take_full_s3 = pass_s3 && !miss_s3 && take_match_s3 && !take_room_s3;
+  wire grant_local_s3 = pass_s3 && !miss_s3 && !take_match_s3 &&
       ((prx_cam_grant & presence_s3) != {PW{1'b0}});
 
   // The fast answer leaves straight from this stage when the output register is empty
@@ -893,6 +903,7 @@ module mcb_snoop_engine #(
       .dec_wait_idx    (s3_own_idx_q),
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
+      .dec_ordered     (s3_local_q && pass_s3),
       .send_valid      (snd_load),
       .send_idx        (send_pick_idx),
       .send_bit        (snd_bit),
@@ -945,7 +956,8 @@ module mcb_snoop_engine #(
       .ent_home        (ent_home),
       .ent_fwd_link    (ent_fwd_link),
       .ent_fwd_txnid   (ent_fwd_txnid),
-      .ent_wake        (ent_wake)
+      .ent_wake        (ent_wake),
+      .ent_ordered     (ent_ordered)
   );
 
   mcb_snoop_engine_pick #(

@@ -32,6 +32,7 @@ module mcb_snoop_engine_table #(
     input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
     input wire                       dec_wake,
     input wire                       dec_home,
+    input wire                       dec_ordered,
 
     // Snoop sent
     input wire                       send_valid,
@@ -98,7 +99,8 @@ module mcb_snoop_engine_table #(
     output wire [          ENTRIES-1:0] ent_home,
     output wire [        ENTRIES*2-1:0] ent_fwd_link,
     output wire [       ENTRIES*10-1:0] ent_fwd_txnid,
-    output wire [          ENTRIES-1:0] ent_wake
+    output wire [          ENTRIES-1:0] ent_wake,
+    output wire [          ENTRIES-1:0] ent_ordered
 );
 
   localparam integer IdxW = $clog2(ENTRIES);
@@ -148,6 +150,7 @@ module mcb_snoop_engine_table #(
       reg [1:0] fwd_link_q;
       reg [9:0] fwd_txnid_q;
       reg wake_q;
+      reg ordered_q;
       reg [1:0] hold_kind_q;
       reg [IdxW-1:0] wait_idx_q;
 
@@ -191,6 +194,7 @@ module mcb_snoop_engine_table #(
           fwd_sent_q  <= 1'b0;
           home_q      <= 1'b0;
           wake_q      <= 1'b0;
+          ordered_q   <= 1'b0;
           hold_kind_q <= 2'd0;
           wait_idx_q  <= {IdxW{1'b0}};
         end else begin
@@ -207,6 +211,7 @@ module mcb_snoop_engine_table #(
             fwd_sent_q  <= 1'b0;
             home_q      <= 1'b0;
             wake_q      <= 1'b0;
+            ordered_q   <= 1'b0;
           end
 
           if (hit_retry) begin
@@ -223,6 +228,7 @@ module mcb_snoop_engine_table #(
             wait_idx_q  <= dec_wait_idx;
             wake_q      <= dec_wake;
             home_q      <= dec_home;
+            ordered_q   <= ordered_q || dec_ordered;
             if (dec_set_targets) begin
               targets_q <= dec_targets;
             end
@@ -288,7 +294,8 @@ module mcb_snoop_engine_table #(
       end
 
       assign rel_free[e] = (state_q == StFree);
-      assign rel_idle[e] = (state_q == StFree) || (state_q == StHold);
+      // Let a back-invalidation pass a local snoop that waits for it in the line-busy hold
+      assign rel_idle[e] = (state_q == StFree) || ((state_q == StHold) && !ordered_q);
 
       assign ent_state[e*4+:4] = state_q;
       assign ent_local[e] = local_q;
@@ -307,6 +314,7 @@ module mcb_snoop_engine_table #(
       assign ent_fwd_link[e*2+:2] = fwd_link_q;
       assign ent_fwd_txnid[e*10+:10] = fwd_txnid_q;
       assign ent_wake[e] = wake_q;
+      assign ent_ordered[e] = ordered_q;
     end
   endgenerate
 
