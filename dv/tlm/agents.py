@@ -16,10 +16,11 @@ CHANNELS = [f"{kind}_{way}" for kind in FIELDS for way in ("in", "out")]
 TXNIDS = 1 << 10
 
 
-def new_id(used, start):
-    """Return a free 10-bit ID at or after start, skipping the decode-error dbid."""
-    for offset in range(TXNIDS):
-        candidate = (start + offset) % (TXNIDS - 1)
+def new_id(used, start, low=0, high=TXNIDS - 1):
+    """Return a free ID in [low, high) at or after start, skipping the decode-error dbid by default."""
+    span = high - low
+    for offset in range(span):
+        candidate = low + (start - low + offset) % span
         if candidate not in used:
             return candidate
     raise RuntimeError("no free transaction ID")
@@ -28,7 +29,7 @@ def new_id(used, start):
 class CachingAgent:
     """One die's caching agent: a MESI cache per line, one request per line at a time."""
 
-    def __init__(self, env, socket, model, rng, home_of, home, lines):
+    def __init__(self, env, socket, model, rng, home_of, home, lines, txnids=(0, TXNIDS - 1)):
         self.env = env
         self.socket = socket
         self.model = model
@@ -42,7 +43,9 @@ class CachingAgent:
         self.by_txnid = {}
         self.snooping = set()
         self.writebacks = {}
-        self.next_txnid = 0
+        self.txnids = txnids
+        self.offsets = False
+        self.next_txnid = txnids[0]
         self.completed = 0
 
     # Issue side
@@ -80,23 +83,26 @@ class CachingAgent:
         self.data[line] = value
         return True
 
-    def request(self, op, line):
+    def request(self, op, line, to_bridge=False):
+        """Issue a request; to_bridge sends it to the bridge even for a line this socket homes."""
         if self.busy(line):
             return False
-        if self.home_of(line) == self.socket:
+        if self.home_of(line) == self.socket and not to_bridge:
             self.pending[line] = op
             data = self.data.get(line, 0)
             if op in (WRITE_BACK, EVICT):
                 self._set_local(line, I)
             self.home.core_request(op, line, data, self)
             return True
-        txnid = new_id(self.by_txnid, self.next_txnid)
-        self.next_txnid = (txnid + 1) % TXNIDS
+        txnid = new_id(self.by_txnid, self.next_txnid, *self.txnids)
+        self.next_txnid = txnid + 1
         self.pending[line] = op
         self.by_txnid[txnid] = line
-        msg = Msg(op, addr=line << LINE_SHIFT, txnid=txnid)
+        # Random offset bits test that the bridge ignores address bits [5:0]
+        offset = self.rng.getrandbits(LINE_SHIFT) if self.offsets else 0
+        msg = Msg(op, addr=(line << LINE_SHIFT) | offset, txnid=txnid)
         if op == WRITE_BACK:
-            data = self.data[line]
+            data = self.data.get(line, 0)
             self.state[line] = I
             self.writebacks[line] = data
             beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=data)
@@ -245,6 +251,7 @@ class LocalHome:
 
     def _start(self, line):
         if not self.queue[line]:
+            del self.queue[line]
             return
         self.active.add(line)
         work = self.queue[line].popleft()
@@ -328,6 +335,7 @@ class ChannelDriver:
         self.on_handshake = on_handshake
         self.gap = gap
         self.queue = deque()
+        self.current = None
         self.signal("valid").value = 0
 
     def signal(self, field):
@@ -336,20 +344,23 @@ class ChannelDriver:
     def send(self, msg, on_accept=None):
         self.queue.append((msg, on_accept))
 
+    @property
+    def busy(self):
+        return self.current is not None or bool(self.queue)
+
     async def run(self):
-        current = None
         while True:
-            if current is None and self.queue and self.rng.random() >= self.gap:
-                current = self.queue.popleft()
+            if self.current is None and self.queue and self.rng.random() >= self.gap:
+                self.current = self.queue.popleft()
                 for field in FIELDS[self.kind]:
-                    self.signal(field).value = current[0].op if field == "opcode" else getattr(current[0], field)
+                    self.signal(field).value = self.current[0].op if field == "opcode" else getattr(self.current[0], field)
                 self.signal("valid").value = 1
             await ReadOnly()
-            fired = current is not None and int(self.signal("ready").value)
+            fired = self.current is not None and int(self.signal("ready").value)
             await RisingEdge(self.clk)
             if fired:
-                msg, on_accept = current
-                current = None
+                msg, on_accept = self.current
+                self.current = None
                 self.signal("valid").value = 0
                 self.on_handshake(msg)
                 if on_accept:

@@ -119,6 +119,7 @@ class RefModel:
         self.cab_acks = {}
         self.home_snoops = {}
         self.lost = set()
+        self.granted_lines = {}
         self.stats = Counter()
         self.handlers = {
             ("req_in", None): self._request,
@@ -183,9 +184,9 @@ class RefModel:
         for name, table in tables.items():
             if table:
                 self._fail("quiescent", f"{len(table)} {name} still open, first {next(iter(table.items()))}")
+        modified = {key[1] for key, state in self.view.items() if state == M}
         for line, value in self.golden.items():
-            owners = [key for key, state in self.view.items() if key[1] == line and state == M]
-            if self.local.get(line, I) == M or owners:
+            if self.local.get(line, I) == M or line in modified:
                 continue
             if self.memory.get(line, 0) != value:
                 self._fail("lost_write", f"line {line:#x}: no modified copy and memory {self.memory.get(line, 0):#x} != {value:#x}")
@@ -400,10 +401,13 @@ class RefModel:
             self._fail("single_writer", f"line {line:#x} granted S to {self._who(socket)} while held by {self._names(holders)}")
 
     def _filter_capacity(self, line):
+        # Lines enter a remote cache only through a grant, so the lines granted per set are the candidates
         home = self.home_of(line)
         index = line % self.filter_sets
-        held = {key[1] for key, state in self.view.items()
-                if state != I and key[1] % self.filter_sets == index and self.home_of(key[1]) == home}
+        members = self.granted_lines.setdefault((home, index), set())
+        members.add(line)
+        held = {member for member in members
+                if any(self.view.get((socket, member), I) != I for socket in range(self.sockets))}
         if len(held) > self.filter_ways:
             self._fail("filter", f"home {home} set {index} has {len(held)} lines held remotely, {self.filter_ways} ways")
 
