@@ -91,9 +91,12 @@ module mcb_in_proxy_sva #(
     else checking_q <= 1'b1;
   end
 
+  // The reset is sampled on the clock here only to find its first edge
+  /* verilator lint_off SYNCASYNCNET */
   always @(posedge clk) begin
     if (!rst_n) reset_edge_q <= 1'b1;
   end
+  /* verilator lint_on SYNCASYNCNET */
 
   wire checking = checking_q && reset_edge_q;
 

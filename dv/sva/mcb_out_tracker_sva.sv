@@ -123,11 +123,13 @@ module mcb_out_tracker_sva #(
   logic reset_edge_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  /* verilator lint_off SYNCASYNCNET */
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_edge_q <= 1'b1;
     end
   end
+  /* verilator lint_on SYNCASYNCNET */
 
   a_out_valid_reset :
   assert property (@(posedge clk) reset_edge_q && !rst_n |->
