@@ -17,7 +17,7 @@ TOPS_4S ?= mcb_bridge_4s
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint: lint-verilator lint-slang
 

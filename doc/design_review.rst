@@ -97,7 +97,8 @@ row, as it is named in ``dv``.
      - major
      - In 2S the request is presented at once with the filter allocation in
        parallel (6 cycles). In 4S the budget is 8 cycles.
-     - ``test_perf.py::test_idle_latency``, not yet written
+     - ``test_bridge_2s.py::test_idle_latency`` (2S: 6 cycles measured); the
+       4S figure is not yet measured
    * - 9
      - The 2S build with full tables is about 95,000 cells, with about 68,000
        in CAM flops, and does not route within 24 GB.
@@ -114,7 +115,8 @@ row, as it is named in ``dv``.
      - Init flits carry init-seen. A side starts on an init with init-seen or
        on any non-init flit, and takes an init as a peer reset only after the
        peer's first non-init flit.
-     - ``test_link_pair.py::test_bringup``
+     - ``test_link_pair.py::test_bringup`` and
+       ``test_bridge_2s.py::test_staggered_release``
    * - 11
      - A's WriteBack (D1) reaches B's proxy while a local-home snoop of B is
        out to A. A answers D1 from its writeback buffer, the local home grants
@@ -125,7 +127,7 @@ row, as it is named in ``dv``.
        the snoop table, so the crossing WriteBack then finds A no longer
        present and is dropped as stale.
      - ``test_bridge_2s.py::test_writeback_crosses_snoop`` (both arrival
-       orders), not yet written
+       orders)
    * - 12
      - One bridge is reset alone. The other stops using the link, and its
        local home's snoops and its outstanding reads never complete, so its
@@ -154,7 +156,8 @@ row, as it is named in ``dv``.
      - critical
      - Every CleanUnique home phase is presented as ReadUnique, and the
        requester always receives CompData (E or M), never a dataless Comp.
-     - ``test_bridge_2s.py::test_clean_unique_after_snoop``, not yet written
+     - ``test_bridge_2s.py::test_clean_unique`` checks that every CleanUnique
+       gets CompData; the snoop-first variant is not yet written
    * - D2
      - The pseudo-LRU victim has an active proxy transaction in its home
        phase. The back-invalidation waits for it, so the new request waits
@@ -165,7 +168,9 @@ row, as it is named in ``dv``.
        back-invalidation is on its line. Victims are chosen only among ways
        neither busy nor reserved, and with none eligible the request waits
        in its proxy entry and retries when a transaction in that set ends.
-     - ``test_bridge_2s.py::test_backinv_busy_set``, not yet written
+     - ``test_filter.py::test_retry_marked_reserved`` and the filter checker's
+       rule that no victim is a busy way; the top-level
+       ``test_bridge_2s.py::test_backinv_busy_set`` is not yet written
    * - D3
      - A local-home snoop is answered from an unpresented proxy WriteBack
        whose sender had already answered a crossing snoop from its writeback
@@ -293,6 +298,6 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - A requesting bridge answers only the first snoop that meets its
        WriteBack with the buffered data. Every later snoop during that
        WriteBack is answered SnpResp I without data.
-     - ``make model`` (``protocol_3s_backinv``); case
-       ``model_backinv_after_snoop_of_writeback``, top-level test not yet
-       written
+     - ``make model`` (``protocol_3s_backinv``) and
+       ``test_bridge_2s.py::test_writeback_crosses_snoop`` (two snoops during
+       one WriteBack)
