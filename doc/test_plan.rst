@@ -95,10 +95,14 @@ are expected and the lost socket's copies no longer count.
 Running the tests
 -----------------
 
-Each cocotb test module has a pytest entry that builds its testbench top with
-Verilator and ``--assert``, so the bound checkers run. Random tests use fixed
-seeds, and every test prints a line for each phase. A test that cannot run
-fails.
+Each cocotb test module has a pytest entry
+(``test_bridge_2s.py::test_bridge_2s``, ``test_filter.py::test_filter`` and
+``test_link_pair.py::test_link_pair``) that builds its testbench top with
+Verilator and ``--assert``, so the bound checkers run, and runs each cocotb
+test as its own case. Random tests use fixed seeds, and every test prints a
+line for each phase. A test that cannot run
+fails. A module or test marked planned is not written yet, and its entry says
+what it will check.
 
 .. list-table::
    :header-rows: 1
@@ -111,16 +115,23 @@ fails.
        tight filter that back-invalidates constantly and a roomy one), faults
        injected into the ideal system that the model must catch, the model fed
        by hand, and directed scenarios.
+   * - ``common/test_common.py``
+     - The shared blocks alone, and lint and elaboration of their shapes.
+   * - ``test_filter.py``
+     - The snoop filter alone, in three parameter sets.
    * - ``test_link_pair.py``
      - The link units alone, joined through the PHY model.
-   * - ``test_bridge_2s.py``, ``test_bridge_4s.py``
-     - Coherence at the top level.
-   * - ``test_replay.py``, ``test_link_down.py``, ``test_reset.py``
+   * - ``test_bridge_2s.py``
+     - Coherence, decode errors, resets and the idle latency and read
+       throughput of the 2S build.
+   * - ``test_bridge_4s.py`` (planned)
+     - Coherence in the 4S build.
+   * - ``test_replay.py``, ``test_link_down.py``, ``test_reset.py`` (planned)
      - Link errors and resets at the top level.
-   * - ``test_csr.py``
+   * - ``test_csr.py`` (planned)
      - APB registers, the error log and the interrupt.
-   * - ``test_perf.py``
-     - The performance targets.
+   * - ``test_perf.py`` (planned)
+     - The performance targets that ``test_bridge_2s.py`` does not measure.
 
 Directed scenarios are YAML files in ``dv/tests/cases``. A file has ``name``,
 ``build`` (2S or 4S), ``description``, ``steps`` and ``expect``. A step is
@@ -136,7 +147,8 @@ Top-level tests
 ---------------
 
 Every test below runs with the reference model attached, so each also checks
-the model's rules. The columns name what the test adds.
+the model's rules. The columns name what the test adds. A test marked planned
+is not written yet.
 
 End-to-end reads and writebacks
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -148,9 +160,9 @@ End-to-end reads and writebacks
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_read_shared``
-     - One ReadShared from socket 1 for a line homed on socket 0 returns the
-       home's data in S, with CompAck at both ends.
+   * - ``test_bridge_2s.py::test_read_remote``
+     - Each socket in turn sends one ReadShared for a line homed on the other.
+       It gets the home's data in S, with CompAck at both ends.
      - grant_rs_s
    * - ``test_bridge_2s.py::test_writeback``
      - ReadUnique, store, WriteBack. The home's memory holds the stored value
@@ -160,9 +172,10 @@ End-to-end reads and writebacks
      - An Evict gets Comp with no CA-B request, and the next local snoop of
        the line gets the fast miss answer.
      - evict, snoop_miss
-   * - ``test_bridge_2s.py::test_random``
-     - Random traffic from both dies, eight seeds, random backpressure on
-       every channel.
+   * - ``test_bridge_2s.py::test_random_mixed``
+     - Random traffic from two caching agents on each die, 3,000 requests for
+       each of three seeds (11, 23 and 37), with random backpressure on every
+       channel.
      - every cover point of the 2S build
 
 ReadUnique and CleanUnique
@@ -176,12 +189,15 @@ ReadUnique and CleanUnique
      - Checks
      - Cover points
    * - ``test_bridge_2s.py::test_read_unique``
-     - Granted E from a clean home and M when the home passes dirty data.
+     - Granted E from a clean home and M when the home passes dirty data. An
+       upgrade from S is granted E.
      - grant_ru_e, grant_ru_m
    * - ``test_bridge_2s.py::test_clean_unique``
      - CleanUnique from S is presented as ReadUnique and answered CompData.
-     - grant_cu_e, grant_cu_m
-   * - ``test_bridge_2s.py::test_clean_unique_after_snoop``
+       A CleanUnique sent after the home core took the line away installs
+       the home's dirty data in M.
+     - grant_cu_e, grant_cu_m, cu_lost_line
+   * - ``test_bridge_2s.py::test_clean_unique_after_snoop`` (planned)
      - A SnpUnique invalidates the requester between its CleanUnique and the
        grant. The requester installs the CompData it gets.
      - cu_lost_line
@@ -196,19 +212,19 @@ Local snoops
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_snoop_miss``
-     - SnpShared and SnpUnique to lines no socket holds get SnpResp I within
-       4 cycles.
+   * - ``test_bridge_2s.py::test_local_snoop_miss``
+     - SnpShared, SnpUnique and SnpBackInv to lines no socket holds get
+       SnpResp I within 4 cycles.
      - snoop_miss
-   * - ``test_bridge_2s.py::test_snoop_hit``
-     - SnpShared to a remote M line returns dirty data and leaves S.
+   * - ``test_bridge_2s.py::test_local_snoop_hit``
+     - SnpShared to a remote M line returns dirty data and leaves S or I.
        SnpUnique to remote S and M lines invalidates them.
      - snoop_hit_shared, snoop_hit_unique, snoop_dirty
-   * - ``test_bridge_2s.py::test_snoop_miss_during_update``
+   * - ``test_bridge_2s.py::test_snoop_miss_during_update`` (planned)
      - Snoop misses to a set under read-modify-write are each answered in 4
        cycles.
      - snoop_miss_rmw
-   * - ``test_bridge_4s.py::test_snoop_table_full``
+   * - ``test_bridge_4s.py::test_snoop_table_full`` (planned)
      - 56 local snoops fill the unreserved entries. A 57th waits at
        ``die_snp_in``, and remote phases and back-invalidations still run.
      - snoop_table_full
@@ -223,15 +239,15 @@ Same-line conflicts
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_same_line_requests``
+   * - ``test_bridge_2s.py::test_same_line_requests`` (planned)
      - Two die requests for one line. The second waits at the REQ input until
        the first entry retires, and so does every request behind it.
      - req_same_line_wait
-   * - ``test_bridge_2s.py::test_remote_request_during_snoop``
+   * - ``test_bridge_2s.py::test_remote_request_during_snoop`` (planned)
      - A remote request for a line with a local snoop in the snoop table waits
        in its proxy entry.
      - proxy_wait_snoop
-   * - ``test_bridge_4s.py::test_random_same_line``
+   * - ``test_bridge_4s.py::test_random_same_line`` (planned)
      - Three sockets and the home core on two lines, many seeds.
      - proxy_wait_active
 
@@ -248,32 +264,33 @@ named state of the outbound tracker entry.
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_snoop_vs_read_no_response``
+   * - ``test_bridge_2s.py::test_snoop_vs_read_no_response`` (planned)
      - The snoop goes to the die at once and the die answers from its current
        state.
      - rsnp_read_idle
-   * - ``test_bridge_4s.py::test_snoop_vs_read_partial``
+   * - ``test_bridge_4s.py::test_snoop_vs_read_partial`` (planned)
      - With CompData or Comp received but not both, the snoop waits until the
        entry retires.
      - rsnp_read_partial
-   * - ``test_bridge_2s.py::test_snoop_vs_read_unacked``
+   * - ``test_bridge_2s.py::test_snoop_vs_read_unacked`` (planned)
      - With the die's CompAck held back, the snoop reaches the die only after
        it.
      - rsnp_read_unacked
-   * - ``test_bridge_2s.py::test_snoop_vs_writeback``
+   * - ``test_bridge_2s.py::test_snoop_vs_writeback`` (planned)
      - Before the WriteData beat the snoop waits for it, after it the snoop is
        answered from the writeback buffer. The WriteBack then completes as
        stale.
      - rsnp_wb_before_data, rsnp_wb_after_data, wb_stale
-   * - ``test_bridge_2s.py::test_snoop_vs_evict``
+   * - ``test_bridge_2s.py::test_snoop_vs_evict`` (planned)
      - The snoop is answered SnpResp I and the die is not snooped.
      - rsnp_evict
 
 Back-invalidation
 ^^^^^^^^^^^^^^^^^
 
-These tests use a build with a small filter (``make pnr`` sizes or smaller) so
-that sets fill quickly.
+``test_backinv`` fills one set of the full-size filter with 17 lines that map
+to it. The planned tests use a build with a small filter (``make pnr`` sizes or
+smaller) so that sets fill quickly.
 
 .. list-table::
    :header-rows: 1
@@ -282,18 +299,16 @@ that sets fill quickly.
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_backinv_clean``
-     - A clean victim is invalidated with no CA-B request.
-     - backinv_clean
-   * - ``test_bridge_2s.py::test_backinv_dirty``
-     - A dirty victim is written back through CA-B before the new request
-       goes on.
-     - backinv_dirty
-   * - ``test_bridge_2s.py::test_backinv_grant_unacked``
+   * - ``test_bridge_2s.py::test_backinv``
+     - Every read into a full set back-invalidates one held line of the set.
+       A clean victim is invalidated with no CA-B request, and a dirty victim
+       is written back through CA-B with its stored value.
+     - backinv_clean, backinv_dirty
+   * - ``test_bridge_2s.py::test_backinv_grant_unacked`` (planned)
      - The victim's grant is unacknowledged while the requester's DAT credits
        are held at zero. The SnpBackInv waits for the CompAck.
      - backinv_grant_hold
-   * - ``test_bridge_2s.py::test_backinv_busy_set``
+   * - ``test_bridge_2s.py::test_backinv_busy_set`` (planned)
      - Every way of a set is busy. The request waits and retries when a
        transaction in the set ends.
      - alloc_no_victim
@@ -308,23 +323,24 @@ Corner cases of the requirements
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_4s.py::test_snoop_between_compdata_and_comp``
+   * - ``test_bridge_4s.py::test_snoop_between_compdata_and_comp`` (planned)
      - A SnpUnique arriving between the forwarded CompData and the home's
        Comp of a ReadUnique waits until the entry retires.
      - rsnp_read_partial
    * - ``test_bridge_2s.py::test_writeback_crosses_snoop``
      - A WriteBack crossing a local snoop for the same line, in both arrival
-       orders at the home.
+       orders at the home, once with the WriteData beat held back, and once
+       with a back-invalidation of the line behind the snoop.
      - wb_stale, wb_answered_from_proxy
-   * - ``test_bridge_2s.py::test_backinv_races_owner``
+   * - ``test_bridge_2s.py::test_backinv_races_owner`` (planned)
      - A back-invalidation of V meets a new request for V from its owner.
        The request waits and allocates again.
      - backinv_owner_race
-   * - ``test_replay.py::test_only_ack_corrupted``
+   * - ``test_replay.py::test_only_ack_corrupted`` (planned)
      - The flit carrying the only acknowledge is corrupted while the
        transmitter has no credits. The replay timer recovers.
      - replay_timer
-   * - ``test_bridge_4s.py::test_forward_before_and_after_comp``
+   * - ``test_bridge_4s.py::test_forward_before_and_after_comp`` (planned)
      - Forwarded data arrives before the home's Comp, and after it.
      - fwd_before_comp, fwd_after_comp
 
@@ -338,24 +354,24 @@ Corner cases of the requirements
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_4s.py::test_read_shared_forward``
+   * - ``test_bridge_4s.py::test_read_shared_forward`` (planned)
      - With U = 0, a ReadShared is forwarded by the lowest present socket and
        granted S.
      - grant_rs_s_fwd
-   * - ``test_bridge_4s.py::test_read_shared_of_modified``
+   * - ``test_bridge_4s.py::test_read_shared_of_modified`` (planned)
      - With U = 1, a ReadShared invalidates the owner and is granted M for
        dirty data and E for clean.
      - grant_rs_e, grant_rs_m
-   * - ``test_bridge_4s.py::test_clean_unique_race``
+   * - ``test_bridge_4s.py::test_clean_unique_race`` (planned)
      - Two sharers race CleanUnique. The loser gets CompData.
      - cu_lost_line
-   * - ``test_bridge_4s.py::test_remote_phase_grant_unacked``
+   * - ``test_bridge_4s.py::test_remote_phase_grant_unacked`` (planned)
      - A remote-phase snoop to a socket with an unacknowledged grant waits.
      - remote_grant_hold
-   * - ``test_bridge_4s.py::test_sharing_after_writeback``
+   * - ``test_bridge_4s.py::test_sharing_after_writeback`` (planned)
      - U is written at every grant and cleared by a local downgrade.
      - u_cleared
-   * - ``test_bridge_4s.py::test_random``
+   * - ``test_bridge_4s.py::test_random`` (planned)
      - Random traffic from four dies, eight seeds.
      - every cover point of the 4S build
 
@@ -369,27 +385,34 @@ CSR and errors
    * - Test
      - Checks
      - Cover points
-   * - ``test_csr.py::test_registers``
+   * - ``test_csr.py::test_registers`` (planned)
      - Every register's reset value, access type and PSLVERR cases.
      - csr_each
-   * - ``test_csr.py::test_range_decode``
+   * - ``test_csr.py::test_range_decode`` (planned)
      - Lowest matching range wins. A miss and a local home get error
        completions with dbid 1023, and the WriteBack's beat is taken first.
      - decode_miss, decode_local
-   * - ``test_csr.py::test_error_log``
+   * - ``test_bridge_2s.py::test_decode_error``
+     - Every request kind to an unmapped address and to a local line gets an
+       error completion with dbid 1023 and sends nothing over the link, and a
+       WriteBack's beat is taken before its Comp. ERR_STATUS, the DECODE
+       counter and the first-error capture are read back, and ``irq``
+       follows the enabled status bit.
+     - decode_miss, decode_local, err_first_held, irq
+   * - ``test_csr.py::test_error_log`` (planned)
      - The first error is captured and held, status bits are sticky and W1C,
        counters count, and ``irq`` follows the enabled status.
      - err_first_held, irq
-   * - ``test_csr.py::test_credit_split``
+   * - ``test_csr.py::test_credit_split`` (planned)
      - REQ_CREDIT_SPLIT is refused while a link is up or when its sum is over
        128, and is used at link-up.
      - credit_split
-   * - ``test_bridge_2s.py::test_dirty_shared``
+   * - ``test_bridge_2s.py::test_dirty_shared`` (planned)
      - The local home answers a CA-B ReadShared with dirty data. The bridge
        logs MCB_ERR_DIRTY_SHARED and grants S. The model is expected to raise
        ``grant`` here, and the test checks that it does.
      - err_dirty_shared
-   * - ``test_csr.py::test_protocol_error``
+   * - ``test_csr.py::test_protocol_error`` (planned)
      - A CompAck for a free tracker entry is dropped and logged.
      - err_protocol
 
@@ -403,16 +426,16 @@ Replay and link-down
    * - Test
      - Checks
      - Cover points
-   * - ``test_replay.py::test_random_corruption``
+   * - ``test_replay.py::test_random_corruption`` (planned)
      - Coherent traffic while flits are corrupted at random. Nothing is lost
        or duplicated and the model sees no violation.
      - replay_request, replay_timer
-   * - ``test_link_down.py::test_replay_limit``
+   * - ``test_link_down.py::test_replay_limit`` (planned)
      - The link goes DOWN at the replay limit. Outstanding and new
        transactions complete with ``err`` = 1, snoops for lines the lost
        socket may hold get SnpResp I with ``err`` = 1.
      - link_down_limit, err_completion
-   * - ``test_link_down.py::test_peer_reset``
+   * - ``test_link_down.py::test_peer_reset`` (planned)
      - One bridge is reset alone in mid-traffic. Every die transaction of the
        other completes, then the other is reset and the link forms again.
      - link_down_peer_reset
@@ -427,20 +450,24 @@ Resets
    * - Test
      - Checks
      - Cover points
-   * - ``test_reset.py::test_reset_each_alone``
+   * - ``test_reset.py::test_reset_each_alone`` (planned)
      - Each bridge reset alone, idle and in mid-traffic. No die ready is high
        while in reset, the peer completes with errors, and after both resets
        the link forms again.
      - reset_alone_idle, reset_alone_busy
-   * - ``test_reset.py::test_first_cycle_access``
-     - After each reset a die request, a die snoop and an APB access are
-       offered in the first cycle that ready allows, and each completes.
+   * - ``test_bridge_2s.py::test_reset_mid_traffic``
+     - Both bridges and dies are reset together in mid-traffic. A die
+       request, a die snoop and an APB read are offered in the first cycle
+       that ready allows, and each completes. Every die ready rises within 4
+       cycles of release, and the request, decoded before the range table is
+       programmed, gets a decode-miss completion.
      - first_cycle_req, first_cycle_snp, first_cycle_apb
-   * - ``test_reset.py::test_staggered_release``
-     - The two resets are released 0 to L cycles apart (several values). The
-       link forms every time.
+   * - ``test_bridge_2s.py::test_staggered_release``
+     - The two resets are released 0 to 3L cycles apart (seven cases at
+       L = 40, either socket first). The link forms every time and a read
+       from each socket completes.
      - stagger_zero, stagger_full
-   * - ``test_reset.py::test_random_initial_state``
+   * - ``test_reset.py::test_random_initial_state`` (planned)
      - Verilator random initial state with several seeds, then reset and
        random traffic.
      - (none)
@@ -459,47 +486,47 @@ ports with a cycle counter on the 2S build unless stated.
      - Bound
      - Start event
      - End event
-   * - ``test_perf.py::test_idle_latency`` (request)
+   * - ``test_bridge_2s.py::test_idle_latency`` (request)
      - 6
      - ``die_req_in`` transfer
      - first ``phy_tx_flit`` with the request's header slot
-   * - ``test_perf.py::test_idle_latency`` (CompData)
+   * - ``test_bridge_2s.py::test_idle_latency`` (CompData)
      - 6
      - ``phy_rx_flit`` with the CompData's last data slot
      - ``die_dat_out_valid`` with that CompData
-   * - ``test_perf.py::test_idle_latency`` (home side)
-     - 6 (2S), 8 (4S)
+   * - ``test_bridge_2s.py::test_idle_latency`` (home side)
+     - 6 (2S), 8 (4S, planned)
      - ``phy_rx_flit`` with the request's header slot
      - ``die_req_out_valid`` with the CA-B request
-   * - ``test_perf.py::test_idle_latency`` (home CompData)
+   * - ``test_bridge_2s.py::test_idle_latency`` (home CompData)
      - 6
      - ``die_dat_in`` transfer of the home's CompData
      - first ``phy_tx_flit`` with its header slot
-   * - ``test_perf.py::test_snoop_miss_latency``
+   * - ``test_bridge_2s.py::test_local_snoop_miss``
      - 4
      - ``die_snp_in`` transfer of a snoop no socket holds
      - ``die_rsp_out_valid`` with its SnpResp
-   * - ``test_perf.py::test_sequential_reads``
+   * - ``test_bridge_2s.py::test_seq_read_throughput``
      - ≥ 0.72 lines per cycle
      - cycle 1,000 of traffic, L = 100, 40-cycle home
      - a window of 10,000 cycles, CompData beats counted
-   * - ``test_perf.py::test_full_rate``
+   * - ``test_perf.py::test_full_rate`` (planned)
      - 16 cycles, and 4 for snoop misses
      - SNP or RSP message accepted by the link transmitter
      - first ``phy_tx_flit`` carrying it
-   * - ``test_perf.py::test_replay_time``
+   * - ``test_perf.py::test_replay_time`` (planned)
      - L + 12
      - corrupted sequenced flit at the receiving ``phy_rx_flit``
      - its good replayed copy there
-   * - ``test_perf.py::test_throughput_with_errors``
+   * - ``test_perf.py::test_throughput_with_errors`` (planned)
      - ≥ 0.68 lines per cycle
      - as for sequential reads, one flit in 10,000 corrupted each way
      - as for sequential reads
-   * - ``test_perf.py::test_4s_per_home_reads``
+   * - ``test_perf.py::test_4s_per_home_reads`` (planned)
      - reported
      - as for sequential reads, 4S, default credit split
      - as for sequential reads
-   * - ``test_perf.py::test_reads_with_evictions``
+   * - ``test_perf.py::test_reads_with_evictions`` (planned)
      - reported
      - as for sequential reads, with an Evict per read
      - as for sequential reads
@@ -514,52 +541,260 @@ Design-review rows
    * - Row
      - Test
    * - 1
-     - ``test_bridge_2s.py::test_backinv_grant_unacked``,
-       ``test_bridge_4s.py::test_remote_phase_grant_unacked``
+     - ``test_bridge_2s.py::test_backinv_grant_unacked`` (planned),
+       ``test_bridge_4s.py::test_remote_phase_grant_unacked`` (planned)
    * - 2
-     - ``test_bridge_2s.py::test_dirty_shared``
+     - ``test_bridge_2s.py::test_dirty_shared`` (planned)
    * - 3
-     - ``test_bridge_4s.py::test_clean_unique_race``
+     - ``test_bridge_4s.py::test_clean_unique_race`` (planned)
    * - 4
-     - ``test_bridge_4s.py::test_read_shared_of_modified``
+     - ``test_bridge_4s.py::test_read_shared_of_modified`` (planned)
    * - 5
-     - ``test_perf.py::test_4s_per_home_reads``
+     - ``test_perf.py::test_4s_per_home_reads`` (planned)
    * - 6
-     - ``test_bridge_2s.py::test_snoop_miss_during_update``
+     - ``test_bridge_2s.py::test_snoop_miss_during_update`` (planned)
    * - 7
-     - ``test_perf.py::test_reads_with_evictions``
+     - ``test_perf.py::test_reads_with_evictions`` (planned)
    * - 8
-     - ``test_perf.py::test_idle_latency``
+     - ``test_bridge_2s.py::test_idle_latency``
    * - 9
-     - ``make pnr`` and ``make synth`` reports
+     - ``make pnr`` report (planned); ``make synth`` of a full build top
+       (planned; unit synthesis runs with ``make synth-unit``)
    * - 10
      - ``test_link_pair.py::test_bringup``,
-       ``test_reset.py::test_staggered_release``
+       ``test_bridge_2s.py::test_staggered_release``
    * - 11
      - ``test_bridge_2s.py::test_writeback_crosses_snoop``
    * - 12
      - ``test_link_pair.py::test_peer_reset``,
-       ``test_reset.py::test_reset_each_alone``
+       ``test_reset.py::test_reset_each_alone`` (planned)
    * - 13
-     - ``make model``, ``test_bridge_4s.py::test_random_same_line``
+     - ``make model``,
+       ``test_bridge_4s.py::test_random_same_line`` (planned)
    * - D1
-     - ``test_bridge_2s.py::test_clean_unique_after_snoop``
+     - ``test_bridge_2s.py::test_clean_unique_after_snoop`` (planned)
    * - D2
-     - ``test_bridge_2s.py::test_backinv_busy_set``
+     - ``test_bridge_2s.py::test_backinv_busy_set`` (planned)
    * - D3
-     - ``test_bridge_2s.py::test_snoop_stale_writeback``
+     - ``test_bridge_2s.py::test_snoop_stale_writeback`` (planned)
    * - D4
-     - ``test_bridge_4s.py::test_sharing_after_writeback``
+     - ``test_bridge_4s.py::test_sharing_after_writeback`` (planned)
    * - D5
      - ``test_link_pair.py::test_peer_reset``
    * - D6
-     - ``test_bridge_4s.py::test_snoop_table_full``
+     - ``test_bridge_4s.py::test_snoop_table_full`` (planned)
+
+Unit and link tests
+-------------------
+
+These modules test the reference model, the shared blocks, the snoop filter and
+the link units without the top-level testbench.
+
+Reference model
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``test_refmodel.py::test_random_traffic``
+     - Random traffic on the ideal system with 2 and 4 sockets, a tight and a
+       roomy filter and four seeds. The expected grants, snoops and
+       completions occur and no violation is raised.
+   * - ``test_refmodel.py::test_local_home_passing_dirty_data``
+     - A local home that passes dirty data leads to M grants.
+   * - ``test_refmodel.py::test_fault_is_caught``
+     - Each fault injected into the ideal system raises a violation of an
+       expected kind.
+   * - ``test_refmodel.py::test_response_without_request``,
+       ``test_refmodel.py::test_two_exclusive_grants``,
+       ``test_refmodel.py::test_exclusive_grant_while_home_core_shares``,
+       ``test_refmodel.py::test_stale_read_data``,
+       ``test_refmodel.py::test_read_shared_granted_exclusive_in_2s``,
+       ``test_refmodel.py::test_clean_grant_of_dirty_line``,
+       ``test_refmodel.py::test_snoop_answer_must_follow_remote_holders``,
+       ``test_refmodel.py::test_filter_capacity``,
+       ``test_refmodel.py::test_error_completion_only_after_link_down``,
+       ``test_refmodel.py::test_decode_error_completion``,
+       ``test_refmodel.py::test_writeback_completion_needs_its_data``,
+       ``test_refmodel.py::test_lost_write_at_quiescence``
+     - The model is fed handshakes by hand, and each test checks that one
+       rule is raised with its kind, or that a legal sequence is accepted.
+   * - ``test_refmodel.py::test_built_in_scenario``
+     - The built-in directed scenarios on the ideal system.
+   * - ``test_refmodel.py::test_case_files``
+     - Every file in ``dv/tests/cases`` is parsed, and those with runnable
+       steps are played on the ideal system.
+
+Shared blocks
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``common/test_common.py::test_crc32``
+     - The CRC-32 block.
+   * - ``common/test_common.py::test_ram``
+     - The RAM wrapper in each shape used.
+   * - ``common/test_common.py::test_fifo``
+     - The FIFO in each shape used.
+   * - ``common/test_common.py::test_skid``
+     - The skid buffer.
+   * - ``common/test_common.py::test_rr_arb``
+     - The round-robin arbiter with 1, 4, 5 and 8 requesters.
+   * - ``common/test_common.py::test_reset_sync``
+     - The reset synchronizer.
+   * - ``common/test_common.py::test_lint_and_elab``
+     - Lint and elaboration of each shape.
+
+Snoop filter
+^^^^^^^^^^^^
+
+The cocotb tests run with 16 sets and one presence bit and with 16 sets and
+three presence bits. Eight of them also run with the full 4,096 sets and one
+presence bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``test_filter.py::test_reset_state``
+     - Lookups, updates, releases and first allocations straight after
+       reset.
+   * - ``test_filter.py::test_fill_set``
+     - Filling a set, the victim taken by the seventeenth line and the
+       reserved way.
+   * - ``test_filter.py::test_victim_choice``
+     - Victim choice over many rounds.
+   * - ``test_filter.py::test_retry_all_busy``
+     - RETRY when every way is busy or reserved.
+   * - ``test_filter.py::test_release_reserved``
+     - A victim way stays reserved until it is released.
+   * - ``test_filter.py::test_invalidate_on_zero``
+     - An update or release to presence 0 invalidates the way.
+   * - ``test_filter.py::test_unique_bit``
+     - Writing, keeping and clearing U (three presence bits only).
+   * - ``test_filter.py::test_free_victim``
+     - The free port clears busy marks, so a freed way becomes a victim.
+   * - ``test_filter.py::test_alloc_replaces_mark``
+     - An allocation with a marked tag moves the mark.
+   * - ``test_filter.py::test_free_same_cycle``
+     - A free in the same cycle as an allocation, update or release.
+   * - ``test_filter.py::test_retry_marked_reserved``
+     - Retries against marked and reserved ways.
+   * - ``test_filter.py::test_throughput_with_frees``
+     - Back-to-back requests while the free port pulses every cycle.
+   * - ``test_filter.py::test_lookup_bypass``
+     - Snoop lookups around each write to a line and in every cycle of
+       back-to-back proxy operations.
+   * - ``test_filter.py::test_stall_same_set``
+     - Dependent operations on one set, offered back to back.
+   * - ``test_filter.py::test_throughput``
+     - Request rate, alone and under snoop lookups.
+   * - ``test_filter.py::test_snoop_update_port``
+     - The snoop-engine update port alone and together with the proxy port.
+   * - ``test_filter.py::test_random_seed1``,
+       ``test_filter.py::test_random_seed2``
+     - Random traffic over hot and random sets.
+   * - ``test_filter.py::test_model_victim_rules``,
+       ``test_filter.py::test_model_busy_marks``
+     - The Python model of the filter on its own.
+   * - ``test_filter.py::test_names_complete``
+     - Every cocotb test runs in at least one parameter set.
+
+Link units
+^^^^^^^^^^
+
+The two link units are joined through the PHY model, and a scoreboard checks
+every delivered message and the credit count on each side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``test_link_pair.py::test_bringup``
+     - The link forms at L = 100 and L = 4 with the resets released 0, 1, L/2
+       and L cycles apart, and messages offered in the first cycle out of
+       reset are delivered.
+   * - ``test_link_pair.py::test_traffic``
+     - Each class alone, then mixed random traffic with backpressure at
+       L = 100.
+   * - ``test_link_pair.py::test_credits``
+     - A sender stops at the advertised credits and sends again once one is
+       freed. The REQ advertisement is fixed at link-up.
+   * - ``test_link_pair.py::test_latency``
+     - Idle latency of each class. REQ and DAT take at most 3 cycles from
+       handshake to flit and from flit to receive valid.
+   * - ``test_link_pair.py::test_full_rate``
+     - Under full REQ and DAT load, SNP and RSP wait at most 16 cycles for
+       their flit, and DAT alone reaches 0.8 lines per flit.
+   * - ``test_link_pair.py::test_corruption``
+     - Single, mid-line, burst and random corruption, a lost replay request
+       and a lost replayed copy, past the sequence wrap. The replay time is
+       reported against L + 12.
+   * - ``test_link_pair.py::test_idle_ack_lost``
+     - The only acknowledge is lost while the sender has no REQ credits. The
+       replay timer recovers with no duplicate delivered.
+   * - ``test_link_pair.py::test_replay_timer``
+     - The last flits of a burst are dropped or corrupted with the replay
+       requests lost, and the replay timer recovers.
+   * - ``test_link_pair.py::test_replay_limit``
+     - With every flit corrupted the link goes DOWN at the replay limit,
+       stays DOWN and discards offered messages.
+   * - ``test_link_pair.py::test_peer_reset``
+     - One side is reset alone in mid-traffic. The other goes DOWN with one
+       peer-reset pulse, and the link forms again after its own reset.
+   * - ``test_link_pair.py::test_credit_overflow``
+     - One credit returned above the advertised count is flagged and
+       ignored.
+   * - ``test_link_pair.py::test_malformed``
+     - A flit with a reserved opcode is dropped and counted as a protocol
+       error.
+   * - ``test_link_pair.py::test_drops``
+     - Flits lost on the PHY are recovered by replay.
+   * - ``test_link_pair.py::test_window``
+     - At L = 300 the replay window nearly fills and traffic still completes.
+   * - ``test_link_pair.py::test_bringup_faults``
+     - The link forms with 30 % of flits corrupted during bring-up.
+   * - ``test_link_pair.py::test_replay_limit_low``
+     - With a replay limit of 1, isolated errors recover, and two replays
+       without progress take the link down.
+   * - ``test_link_pair.py::test_random_soak``
+     - Four seeds of random L, credits, replay timer, traffic, corruption
+       and loss.
+   * - ``test_link_pair.py::test_checker_sensitivity``
+     - A message altered on the wire with its CRC rewritten is reported by
+       the scoreboard.
+   * - ``test_link_pair.py::test_disabled``
+     - Disabled sides deliver and accept nothing, and the link forms once
+       both are enabled at several staggers.
+   * - ``test_link_pair.py::test_epoch_resync``
+     - A corrupted flit is recovered by the replay request, or by the timer
+       when the requests are dropped, as the receiver epoch changes.
+   * - ``test_link_pair.py::test_reset_reenable``
+     - One side is reset alone and left disabled, then both are reset and
+       enabled. The link forms and messages offered earlier are delivered.
+   * - ``test_link_pair.py::test_flit_codec``
+     - Flit coding against the CRC examples of the interface specification,
+       and a packing round trip.
+   * - ``test_link_pair.py::test_names_complete``
+     - Every cocotb test has its own pytest case.
 
 Cover points
 ------------
 
-Each cover point is counted by the testbench from the model's statistics or a
-monitor, and the coverage run needs every one at least once.
+Each cover point will be counted by the testbench from the model's statistics
+or a monitor, and the coverage run needs every one at least once. The counting
+is planned, so no test reports these points yet.
 
 .. list-table::
    :header-rows: 1
