@@ -132,7 +132,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - `make pnr`, `make synth` of the full 4S build and the gate-level test are not built or run.
 - `make coverage` and `make formal` (the link-layer and tracker proofs) are not built.
 - The register header for software is not written, and the error log is tested at the top level for decode errors only.
-- Mutant rows of the tracker, proxy, snoop engine, fabric port and top MUTANT_STATUS
+- Mutants M10 (tracker snoop-table retire compare), M21 (proxy entry error flag at allocation) and M25 (error IDs of link reports at the top) survive the 2S top-level tests and stay out of CI until a new test kills each. M30 (a CSR range-read default) was not run before this release. The other 26 rows run in CI: 25 were killed by their tests, and M27 is waived as described next.
 - Mutant M27 (FIFO write-buffer fill value) survives and is waived: the slots it changes are always written before they are read. The argument is from the RTL and is not yet proved with eqy.
 - Snoop engine holds whose release has no broadcast (a proxy transaction leaving its busy phase) rely on a 64-cycle retry, so such a snoop can take up to about 64 extra cycles.
 - A stream of snoop lookups to one filter bank holds off proxy operations to that bank for as long as it lasts, because lookups have priority. No bound is set.
