@@ -3,6 +3,8 @@ rtl/common/mcb_ram_sp.v
 rtl/common/mcb_fifo.v
 rtl/common/mcb_skid.v
 rtl/common/mcb_rr_arb.v
+rtl/common/mcb_rr_pick.v
+rtl/common/mcb_rr_merge.v
 rtl/common/mcb_crc32.v
 rtl/common/mcb_crc32_slots.v
 rtl/common/mcb_crc32_ctrl.v

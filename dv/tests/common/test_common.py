@@ -110,7 +110,7 @@ FIFO_SHAPES = [
 
 @pytest.mark.parametrize("name,width,depth,macros", FIFO_SHAPES, ids=[s[0] for s in FIFO_SHAPES])
 def test_fifo(name, width, depth, macros):
-    sources = [RTL_COMMON / "mcb_ram_sp.v", RTL_COMMON / "mcb_fifo.v", SVA_DIR / "mcb_fifo_sva.sv"]
+    sources = [RTL_COMMON / "mcb_ram_sp.v", RTL_COMMON / "mcb_fifo.v", SVA_DIR / "mcb_sva_start.sv", SVA_DIR / "mcb_fifo_sva.sv"]
     defines = {}
     if macros:
         sources += MACRO_MODELS
@@ -126,7 +126,7 @@ def test_fifo(name, width, depth, macros):
 
 
 def test_skid():
-    sources = [RTL_COMMON / "mcb_skid.v", SVA_DIR / "mcb_skid_sva.sv"]
+    sources = [RTL_COMMON / "mcb_skid.v", SVA_DIR / "mcb_sva_start.sv", SVA_DIR / "mcb_skid_sva.sv"]
     run("skid", "mcb_skid", sources, "stream_cases", parameters={"WIDTH": 40})
 
 
@@ -196,3 +196,26 @@ def test_lint_and_elab(case):
 
 if __name__ == "__main__":
     os.sys.exit(pytest.main([__file__, "-v"]))
+
+
+@pytest.mark.parametrize("count,recheck", [(1, 0), (5, 0), (8, 1), (128, 0), (128, 1)])
+def test_rr_pick(count, recheck):
+    run(
+        f"rr_pick_{count}_{recheck}",
+        "mcb_rr_pick",
+        [RTL_COMMON / "mcb_rr_pick.v"],
+        "pick_cases",
+        parameters={"N": count, "RECHECK": recheck},
+        env={"PICK_RECHECK": str(recheck)},
+    )
+
+
+@pytest.mark.parametrize("count", [1, 3, 4])
+def test_rr_merge(count):
+    run(
+        f"rr_merge_{count}",
+        "mcb_rr_merge",
+        [RTL_COMMON / "mcb_rr_arb.v", RTL_COMMON / "mcb_rr_merge.v"],
+        "merge_cases",
+        parameters={"N": count, "WIDTH": 16, "SEL_W": 2},
+    )
