@@ -71,19 +71,17 @@ module mcb_bridge_sva #(
 
   localparam logic [2:0] Links = 3'(NUM_LINKS);
 
-  // Start checking at the first clock edge in reset. A flop whose reset is low from time zero
-  // sees no reset edge in simulation, so it holds its random start value until that edge.
-  // The checker's own flag needs a known start, so it takes a declaration value on purpose
-  /* verilator lint_off PROCASSINIT */
-  logic reset_edge_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Start checking at the first clock edge in reset
   wire  in_reset = !(rst_n && rst_sync_n);
-
-  always @(posedge clk) begin
-    if (in_reset) begin
-      reset_edge_q <= 1'b1;
-    end
-  end
+  logic reset_seen;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (!in_reset),
+      .reset_seen(reset_seen),
+      .checking  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Count cycles since the internal reset was released
   logic [1:0] run_q;
@@ -96,8 +94,8 @@ module mcb_bridge_sva #(
     end
   end
 
-  wire running = reset_edge_q && (run_q != 2'd0);
-  wire resetting = reset_edge_q && in_reset;
+  wire running = reset_seen && (run_q != 2'd0);
+  wire resetting = reset_seen && in_reset;
 
   // Hold die outputs until taken
   a_req_out_hold :

@@ -61,22 +61,18 @@ module mcb_fabric_port_sva #(
       die_dat_out_payload
   ));
 
-  // Start the in-reset checks at the first clock edge in reset. A flop whose reset is low from
-  // time zero sees no reset edge in simulation and keeps its random start value until that edge.
-  // The flag itself needs a known start, so it takes a declaration value on purpose
-  /* verilator lint_off PROCASSINIT */
-  logic reset_edge_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Check in reset from the first clock edge in reset
+  logic reset_seen;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .checking  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_edge_q <= 1'b1;
-    end
-  end
-  /* verilator lint_on SYNCASYNCNET */
-
-  wire resetting = reset_edge_q && !rst_n;
+  wire resetting = reset_seen && !rst_n;
 
   // Refuse die inputs in reset
   a_req_in_reset :

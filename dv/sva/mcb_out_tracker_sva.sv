@@ -116,23 +116,19 @@ module mcb_out_tracker_sva #(
       trk_snp_out_payload
   ));
 
-  // Stay quiet in reset, from the first clock edge in reset on. A flop whose reset is low from
-  // time zero sees no reset edge in simulation and keeps its random start value until that edge.
-  // The flag itself needs a known start, so it takes a declaration value on purpose
-  /* verilator lint_off PROCASSINIT */
-  logic reset_edge_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_edge_q <= 1'b1;
-    end
-  end
-  /* verilator lint_on SYNCASYNCNET */
+  // Check in reset from the first clock edge in reset
+  logic reset_seen;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .checking  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   a_out_valid_reset :
-  assert property (@(posedge clk) reset_edge_q && !rst_n |->
+  assert property (@(posedge clk) reset_seen && !rst_n |->
       !ltx_req_valid && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
       !trk_dat_out_valid && !trk_snp_out_valid && (snp_credit_free == '0));
 

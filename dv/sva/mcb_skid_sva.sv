@@ -14,28 +14,16 @@ module mcb_skid_sva #(
     input logic             skid_valid
 );
 
-  // Check from the first edge after reset release. Using a flop keeps rst_n asynchronous only.
-  // A flop whose reset is low from time zero sees no reset edge in simulation and keeps its
-  // random start value until the first clock edge in reset, so checking also waits for that
-  // edge. Its flag needs a known start, so it takes a declaration value on purpose.
-  logic checking_q;
-  /* verilator lint_off PROCASSINIT */
-  logic reset_edge_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) checking_q <= 1'b0;
-    else checking_q <= 1'b1;
-  end
-
-  // The reset is sampled on the clock here only to find its first edge
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk) begin
-    if (!rst_n) reset_edge_q <= 1'b1;
-  end
-  /* verilator lint_on SYNCASYNCNET */
-
-  wire checking = checking_q && reset_edge_q;
+  // Start checking after the first reset
+  logic checking;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .checking  (checking)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;

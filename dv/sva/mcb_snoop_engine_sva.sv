@@ -49,29 +49,16 @@ module mcb_snoop_engine_sva #(
   localparam int LocalMax = ENTRIES - RESERVED;
   localparam logic [3:0] StFree = 4'd0;
 
-  // Checks start once reset has been seen, without a disable on the asynchronous reset. A reset
-  // held low from time zero gives no reset edge in simulation, so the flop keeps its random start
-  // value until the first clock edge in reset. Checking also waits for that edge, whose flag
-  // takes a declaration value on purpose.
+  // Start checking after the first reset
   logic seen;
-  logic released_q;
-  /* verilator lint_off PROCASSINIT */
-  logic reset_edge_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) released_q <= 1'b0;
-    else released_q <= 1'b1;
-  end
-
-  // The reset is sampled on the clock here only to find its first edge
-  /* verilator lint_off SYNCASYNCNET */
-  always @(posedge clk) begin
-    if (!rst_n) reset_edge_q <= 1'b1;
-  end
-  /* verilator lint_on SYNCASYNCNET */
-
-  assign seen = released_q && reset_edge_q;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .checking  (seen)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Mark local snoops whose lookup found neither the line busy nor a WriteBack with the home
   logic [ENTRIES-1:0] passed_q;

@@ -1928,9 +1928,8 @@ def filter_sources():
     sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "filter").glob("*.v"))
-    checker = ROOT / "dv" / "sva" / "mcb_filter_sva.sv"
-    if checker.exists():
-        sources.append(checker)
+    sources.append(ROOT / "dv" / "sva" / "mcb_sva_start.sv")
+    sources.append(ROOT / "dv" / "sva" / "mcb_filter_sva.sv")
     return sources
 
 

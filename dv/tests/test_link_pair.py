@@ -2048,10 +2048,8 @@ def link_pair_sim():
     sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "link").glob("*.v"))
-    for name in ("mcb_fifo_sva.sv", "mcb_skid_sva.sv"):
-        path = ROOT / "dv" / "sva" / name
-        if path.exists():
-            sources.append(path)
+    for name in ("mcb_sva_start.sv", "mcb_fifo_sva.sv", "mcb_skid_sva.sv"):
+        sources.append(ROOT / "dv" / "sva" / name)
     sources += sorted((ROOT / "dv" / "sva").glob("mcb_link_*_sva.sv"))
     sources.append(ROOT / "dv" / "tb" / "mcb_link_pair_tb.sv")
     print("link pair sources:", " ".join(str(path.relative_to(ROOT)) for path in sources))
