@@ -47,6 +47,8 @@ class CachingAgent:
         self.offsets = False
         self.next_txnid = txnids[0]
         self.completed = 0
+        # Answer snoops of clean lines without data, as the mesh rules allow
+        self.dataless_clean = False
 
     # Issue side
     def busy(self, line):
@@ -138,7 +140,7 @@ class CachingAgent:
         if line in self.writebacks:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=self.writebacks[line])
             channel = "dat_in"
-        elif held == I:
+        elif held == I or (self.dataless_clean and held in (S, E)):
             answer = Msg(SNP_RESP, txnid=msg.txnid, state=kept)
             channel = "rsp_in"
         else:

@@ -162,6 +162,15 @@ class LinkWatch:
         self.tx_headers = []
         self.rx_headers = []
         self.rx_messages = []
+        self.last_was_new = False
+        self.last_seq = None
+        self.last_data_left = 0
+        # Edits made by a FlitEditor at the PHY
+        self.injected = []
+        self.removed = []
+        self.malformed = {}
+        self.dropped = []
+        self.drop_next_line = False
 
     def outstanding(self):
         return sum(len(queue) for queue in self.sent)
@@ -171,6 +180,7 @@ class LinkWatch:
 
     # Sender side
     def transmit(self, stamp, valid, value):
+        self.last_was_new = False
         if not valid:
             return
         if not fl.crc_ok(value):
@@ -210,6 +220,9 @@ class LinkWatch:
             self.total["replayed"] += 1
 
     def new_flit(self, stamp, flit, payload):
+        self.last_was_new = True
+        self.last_seq = flit.seq
+        self.last_data_left = self.tx_unpacker.data_left
         self.history[flit.seq] = payload
         self.next_new += 1
         self.total["new"] += 1
@@ -254,8 +267,10 @@ class LinkWatch:
         if not self.rx_armed or flit.kind != fl.KIND_SEQ or flit.seq != self.expected & fl.SEQ_MASK:
             return
         self.expected += 1
+        continuing = self.rx_unpacker.data_left > 0
         headers = header_slots(flit.slots, self.rx_unpacker.data_left)
         messages, _, _ = self.rx_unpacker.feed(flit.slots)
+        messages = self.apply_edits(stamp, flit, messages, continuing)
         back = self.opposite
         for c in fl.CLASSES:
             back.credit_in[c] += flit.credits[c]
@@ -274,6 +289,32 @@ class LinkWatch:
             if not first.same_as(message):
                 self.fail(f"{fl.CLASS_NAMES[message.cls]} order broken at edge {stamp}: accepted {message.describe()}, "
                           f"next sent was {first.describe()}")
+
+    def apply_edits(self, stamp, flit, messages, continuing):
+        """Drop the messages of a malformed flit and skip injected ones, as the receiver must."""
+        kept = []
+        originals = self.malformed.pop(flit.seq, None)
+        for cls, hdr in originals or ():
+            queue = self.sent[cls]
+            if queue and queue[0][1].hdr == hdr:
+                self.dropped.append((stamp, queue.popleft()[1]))
+            else:
+                self.fail(f"malformed flit seq {flit.seq}: header {hdr:#x} is not the next {fl.CLASS_NAMES[cls]} message sent")
+        for position, message in enumerate(messages):
+            carried_over = continuing and position == 0
+            if carried_over and self.drop_next_line or not carried_over and originals is not None and fl.has_data(message.opcode):
+                queue = self.sent[message.cls]
+                if queue and queue[0][1].same_as(message):
+                    self.dropped.append((stamp, queue.popleft()[1]))
+                continue
+            if not carried_over and originals is not None:
+                continue
+            if (message.cls, message.hdr) in self.injected:
+                self.injected.remove((message.cls, message.hdr))
+                continue
+            kept.append(message)
+        self.drop_next_line = originals is not None and self.rx_unpacker.data_left > 0
+        return kept
 
     def check_drained(self):
         for c in fl.CLASSES:
@@ -326,6 +367,8 @@ class BenchEnv(CocotbEnv):
         def observe(msg):
             self.bench.progress = self.bench.edge_now()
             self.handshakes[(socket, channel, msg.op)] += 1
+            for listener in self.bench.listeners:
+                listener(self.bench.edge_now(), socket, channel, msg)
             if self.bench.probing:
                 self.bench.events.append((self.bench.edge_now(), socket, channel, msg))
             if channel.endswith("_out"):
@@ -452,6 +495,8 @@ class Bench:
         self.errors = []
         self.probing = False
         self.events = []
+        # Called as listener(edge, socket, channel, msg) at every die handshake
+        self.listeners = []
         self.watches = [LinkWatch(self, 0, 1, half_delay), LinkWatch(self, 1, 0, half_delay)]
         self.watches[0].opposite = self.watches[1]
         self.watches[1].opposite = self.watches[0]
