@@ -1,0 +1,294 @@
+# Two-socket bridge hold tests
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+DV_DIR = Path(__file__).resolve().parents[1]
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+from test_bridge_2s import first, new_bench, peer, start_probe  # noqa: E402
+from tlm import flit as fl  # noqa: E402
+from tlm import runner2s  # noqa: E402
+from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
+from tlm.inject import FlitEditor  # noqa: E402
+from tlm.refmodel import COMP_ACK, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M, S  # noqa: E402
+
+BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_holds"
+INJECTED_TXNID = 60
+# Release bounds at the ports. The section "Holds on one line" of the interface specification lets a
+# held snoop start its next lookup 3 cycles after its releasing event reaches the snoop engine, and a
+# held remote request take the proxy's input stage 5 cycles after its event under steady link input.
+# The Performance budgets of the same specification cover the paths on either side: 6 cycles for a
+# flit to reach its consumer (CompData flit to die DAT valid), 4 from a snoop's lookup to its answer
+# (filter-miss local snoop) and 6 from the proxy's input to die REQ valid (remote REQ flit to die REQ
+# valid, 2S). The snoop answer that frees a snoop-table entry is sampled at the port no earlier than
+# the entry leaves the table.
+SNOOP_RELEASE_BOUND = 6 + 3 + 4
+REQUEST_RELEASE_BOUND = 5 + 6
+
+
+class AckHold:
+    """Holds the die's CompAck for one line of one caching agent until released."""
+
+    def __init__(self, bench, socket, line):
+        self.env = bench.world.env
+        self.agent = bench.world.agent(socket, line)
+        self.socket = socket
+        self.line = line
+        self.held = []
+        self.armed = False
+        self.receive = self.agent.receive
+        self.send = self.env.send
+        self.agent.receive = self._receive
+        self.env.send = self._send
+
+    def _receive(self, channel, msg):
+        self.armed = channel == "dat_out" and self.agent.by_txnid.get(msg.txnid) == self.line
+        try:
+            return self.receive(channel, msg)
+        finally:
+            self.armed = False
+
+    def _send(self, socket, channel, msg, on_accept=None):
+        if self.armed and socket == self.socket and channel == "rsp_in" and msg.op == COMP_ACK:
+            self.held.append((msg, on_accept))
+            return
+        self.send(socket, channel, msg, on_accept)
+
+    def release(self):
+        self.agent.receive = self.receive
+        self.env.send = self.send
+        for msg, on_accept in self.held:
+            self.send(self.socket, "rsp_in", msg, on_accept)
+        held, self.held = self.held, []
+        return held
+
+
+def die_snoops(bench, socket, line):
+    return [event for event in bench.events if event[1] == socket and event[2] == "snp_out" and event[3].line == line]
+
+
+async def snoop_behind_partial_read(bench, requester, target, evicted, read):
+    """A remote snoop of a line whose read has its CompData but not yet the die's CompAck."""
+    world = bench.world
+    home = peer(requester)
+    label = f"socket {requester}, line {target:#x}"
+    agent = world.agent(requester, target)
+    agent.dataless_clean = True
+    for line in evicted:
+        await bench.operate(requester, "read_shared", line)
+    start_probe(bench)
+
+    bench.info(f"{label}: ReadShared with the die's CompAck held back")
+    hold = AckHold(bench, requester, target)
+    agent.operate("read_shared", target)
+    await bench.wait_until(lambda: hold.held, 2000, f"{label}: CompData and the held CompAck")
+    data_edge = bench.edge_now()
+
+    bench.info(f"{label}: inject a SnpShared from home {home} into the PHY; Evicts carry it")
+    towards = FlitEditor(bench, home)
+    back = FlitEditor(bench, requester)
+    header = fl.Header(opcode=fl.OP_SNP_SHARED, src=home, txnid=INJECTED_TXNID, addr=target << LINE_SHIFT).encode()
+    towards.inject(header, after=data_edge)
+    back.remove(lambda h: h.opcode == fl.OP_SNP_RESP and h.txnid == INJECTED_TXNID)
+    back.credit(fl.SNP, -1, after=data_edge)
+    for line in evicted[:2]:
+        world.agent(requester, line).operate("evict", line)
+    await bench.wait_until(lambda: not towards.pending(), 2000, f"{label}: a flit to carry the injected snoop")
+    await bench.cycles(2 * bench.half_delay + 20)
+
+    bench.info(f"{label}: other tracker entries retire while the snoop waits")
+    retire_start = bench.edge_now()
+    for line in evicted[2:]:
+        world.agent(requester, line).operate("evict", line)
+    for line in read:
+        world.agent(requester, line).operate("read_shared", line)
+    others = evicted + read
+    await bench.wait_until(lambda: not any(world.agent(requester, line).busy(line) for line in others), 3000,
+                           f"{label}: the other requests")
+    await bench.cycles(40)
+    retired = [event for event in bench.events if event[0] >= retire_start and event[1] == requester
+               and ((event[2] == "rsp_out" and event[3].op != COMP_ACK) or (event[2] == "rsp_in" and event[3].op == COMP_ACK))]
+    early = die_snoops(bench, requester, target)
+    bench.info(f"{label}: {len(retired)} other completions and CompAcks since edge {retire_start}, "
+               f"die snoops of the line so far {len(early)}")
+    if len(retired) < len(others) - 2:
+        bench.fail(f"{label}: expected {len(others) - 2} other requests to retire while the snoop waits, saw {len(retired)}")
+    if early:
+        bench.fail(f"{label}: the remote snoop reached the die at edge {early[0][0]} while its read still waited for the "
+                   f"die's CompAck (CompData at edge {data_edge})")
+
+    bench.info(f"{label}: release the CompAck; the snoop must then reach the die")
+    released = hold.release()
+    dbid = released[0][0].txnid
+    await bench.wait_until(lambda: die_snoops(bench, requester, target), 1000, f"{label}: the snoop at the die")
+    ack = first(bench.events, lambda e: e[1] == requester and e[2] == "rsp_in" and e[3].op == COMP_ACK
+                and e[3].txnid == dbid, after=data_edge)
+    snoop = die_snoops(bench, requester, target)[-1]
+    bench.info(f"{label}: CompAck taken at edge {ack and ack[0]}, snoop at the die at edge {snoop[0]}")
+    if ack is None or snoop[0] <= ack[0]:
+        bench.fail(f"{label}: snoop at the die at edge {snoop[0]}, not after the CompAck (edge {ack and ack[0]})")
+    if snoop[3].op != SNP_SHARED:
+        bench.fail(f"{label}: the die got snoop opcode {snoop[3].op}, SnpShared was injected")
+    await bench.wait_until(lambda: len(back.log) >= 2, 2000, f"{label}: the answer and the SNP credit at the PHY")
+    towards.credit(fl.RSP, +1)
+    for line in read:
+        await bench.operate(requester, "evict", line)
+    await bench.wait_until(lambda: not towards.pending(), 2000, f"{label}: an RSP credit return to raise")
+    bench.expect_state(requester, target, (S,))
+    agent.dataless_clean = False
+    bench.info(f"{label}: PHY edits {towards.log + back.log}")
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_snoop_behind_partial_read(dut):
+    lines = {home: [home_line(home, 0x300 + k) for k in range(12)] for home in SOCKETS}
+    bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0, lines=lines)
+    bench.probing = True
+    for requester in SOCKETS:
+        pool = lines[peer(requester)]
+        await snoop_behind_partial_read(bench, requester, pool[0], pool[1:7], pool[7:11])
+        bench.check(f"snoop behind a partly answered read at socket {requester}")
+    bench.probing = False
+    await bench.drain()
+    await bench.expect_no_errors()
+    bench.check("test_snoop_behind_partial_read")
+
+
+# Hold releases at the home bridge
+def release_figure(bench, label, ends, next_step, bound):
+    if ends is None or next_step is None:
+        bench.fail(f"{label}: events missing (hold end {ends}, next step {next_step})")
+        return None
+    took = next_step - ends
+    bench.info(f"{label}: hold ended at edge {ends}, next step at the ports at edge {next_step}, {took} cycles "
+               f"(bound {bound})")
+    # Collect misses and report them at the end, so every figure is measured
+    if took > bound:
+        bench.release_misses.append(f"{label}: {took} cycles from the end of the hold (edge {ends}) to the next step "
+                                    f"(edge {next_step}), bound {bound}")
+    if took < 0:
+        bench.fail(f"{label}: the held item moved at edge {next_step}, before its hold ended at edge {ends}")
+    return took
+
+
+async def snoop_held_by_backinv(bench, requester, members):
+    """A local-home snoop of a line under back-invalidation waits until the back-invalidation ends."""
+    world = bench.world
+    home = peer(requester)
+    label = f"snoop held by a back-invalidation, socket {requester}"
+    bench.info(f"{label}: fill set {members[0] % FILTER_SETS:#x} of home {home} with 16 shared lines")
+    for line in members[:16]:
+        await bench.operate(requester, "read_shared", line)
+    start_probe(bench)
+    snoops = world.env.monitors[(requester, "snp_out")]
+    snoops.stall = 1.0
+    newcomer = members[16]
+    bench.info(f"{label}: read {newcomer:#x}, the 17th line of the set, with the die's snoop input stalled")
+    world.agent(requester, newcomer).operate("read_shared", newcomer)
+    await bench.wait_until(lambda: link_headers(bench, home, (fl.OP_SNP_BACK_INV,)), 2000, f"{label}: SnpBackInv on the link")
+    sent, backinv = link_headers(bench, home, (fl.OP_SNP_BACK_INV,))[0]
+    victim = backinv.addr >> LINE_SHIFT
+    bench.info(f"{label}: SnpBackInv of victim {victim:#x} left at edge {sent}; the local home snoops the victim")
+    answered = []
+    world.homes[home]._snoop_cab(victim, SNP_UNIQUE, lambda: answered.append(bench.edge_now()))
+    await bench.wait_until(lambda: first(bench.events, lambda e: e[1] == home and e[2] == "snp_in" and e[3].line == victim),
+                           500, f"{label}: the local-home snoop taken")
+    await bench.cycles(4 * bench.half_delay + 40)
+    held = first(bench.events, lambda e: e[1] == home and e[2] == "snp_in" and e[3].line == victim)
+    early = first(bench.events, lambda e: e[1] == home and e[2] in ("rsp_out_valid",) and e[3]["txnid"] == held[3].txnid
+                  and e[3]["opcode"] in (SNP_RESP,))
+    if answered or early:
+        bench.fail(f"{label}: the snoop of victim {victim:#x} was answered while its back-invalidation was out")
+    snoops.stall = 0.0
+    await bench.wait_until(lambda: answered and world.idle(), 3000, f"{label}: the snoop answer and the read")
+    await bench.cycles(8)
+    reply = first(link_headers(bench, requester, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), rx=True),
+                  lambda item: item[1].txnid == backinv.txnid)
+    valid = first(bench.events, lambda e: e[1] == home and e[2] == "rsp_out_valid" and e[3]["opcode"] == SNP_RESP
+                  and e[3]["txnid"] == held[3].txnid)
+    answer = first(bench.events, lambda e: e[1] == home and e[2] in ("rsp_out", "dat_out") and e[3].txnid == held[3].txnid
+                   and e[3].op in (SNP_RESP, SNP_RESP_DATA))
+    if answer is None or answer[3].op != SNP_RESP or answer[3].state != I:
+        bench.fail(f"{label}: expected SnpResp I for the back-invalidated victim, saw {answer[3] if answer else None}")
+    bench.expect_state(requester, victim, (I,))
+    return release_figure(bench, label, reply and reply[0], valid and valid[0], SNOOP_RELEASE_BOUND)
+
+
+async def request_held_by_snoop(bench, requester, line):
+    """A remote request for a line with a local-home snoop in the snoop table waits until the snoop completes."""
+    world = bench.world
+    home = peer(requester)
+    label = f"request held by a snoop, socket {requester}"
+    await bench.operate(requester, "read_shared", line)
+    start_probe(bench)
+    snoops = world.env.monitors[(requester, "snp_out")]
+    snoops.stall = 1.0
+    answered = []
+    bench.info(f"{label}: the local home snoops line {line:#x}, held by socket {requester}, with the die's snoop input stalled")
+    world.homes[home]._snoop_cab(line, SNP_UNIQUE, lambda: answered.append(bench.edge_now()))
+    await bench.wait_until(lambda: link_headers(bench, home, (fl.OP_SNP_UNIQUE,), line << LINE_SHIFT), 1000,
+                           f"{label}: SnpUnique on the link")
+    agent = world.agent(requester, line)
+    agent.operate("read_unique", line)
+    await bench.wait_until(lambda: link_headers(bench, requester, (fl.OP_READ_UNIQUE,), line << LINE_SHIFT, rx=True), 1000,
+                           f"{label}: ReadUnique at the home")
+    await bench.cycles(2 * bench.half_delay + 40)
+    early = first(bench.events, lambda e: e[1] == home and e[2] == "req_out_valid" and e[3]["addr"] == line << LINE_SHIFT)
+    if early:
+        bench.fail(f"{label}: the ReadUnique was presented at edge {early[0]} while the snoop of its line was in the table")
+    snoops.stall = 0.0
+    await bench.wait_until(lambda: answered and world.idle(), 3000, f"{label}: the snoop answer and the ReadUnique")
+    await bench.cycles(8)
+    snoop = first(bench.events, lambda e: e[1] == home and e[2] == "snp_in" and e[3].line == line)
+    answer = first(bench.events, lambda e: e[1] == home and e[2] in ("rsp_out", "dat_out") and e[3].txnid == snoop[3].txnid
+                   and e[3].op in (SNP_RESP, SNP_RESP_DATA))
+    presented = first(bench.events, lambda e: e[1] == home and e[2] == "req_out_valid" and e[3]["addr"] == line << LINE_SHIFT)
+    bench.expect_state(requester, line, (E, M))
+    return release_figure(bench, label, answer and answer[0], presented and presented[0], REQUEST_RELEASE_BOUND)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_hold_release(dut):
+    lines = {home: [home_line(home, 0x1B7 + FILTER_SETS * k) for k in range(17)] + [home_line(home, 0x55)]
+             for home in SOCKETS}
+    bench = await new_bench(dut, half_delay=16, stall=0.0, gap=0.0, lines=lines)
+    bench.probing = True
+    bench.release_misses = []
+    figures = []
+    for requester in SOCKETS:
+        pool = lines[peer(requester)]
+        figures.append(await snoop_held_by_backinv(bench, requester, pool[:17]))
+        figures.append(await request_held_by_snoop(bench, requester, pool[17]))
+        bench.check(f"hold releases at socket {peer(requester)}")
+    bench.probing = False
+    bench.info(f"release cycles: snoop behind a back-invalidation {figures[0::2]} (bound {SNOOP_RELEASE_BOUND}), "
+               f"request behind a snoop {figures[1::2]} (bound {REQUEST_RELEASE_BOUND})")
+    await bench.drain()
+    await bench.expect_no_errors()
+    for miss in bench.release_misses:
+        bench.fail(miss)
+    bench.check("test_hold_release")
+
+
+def link_headers(bench, sender, opcodes, address=None, rx=False):
+    watch = bench.watches[sender]
+    return [(stamp, header) for stamp, header in (watch.rx_headers if rx else watch.tx_headers)
+            if header.opcode in opcodes and (address is None or header.addr == address)]
+
+
+TEST_NAMES = ["test_snoop_behind_partial_read", "test_hold_release"]
+
+
+@pytest.fixture(scope="module")
+def holds_build():
+    return runner2s.build(BUILD_DIR)
+
+
+@pytest.mark.parametrize("name", TEST_NAMES)
+def test_bridge_2s_holds(holds_build, name):
+    runner2s.run(holds_build, BUILD_DIR, "test_bridge_2s_holds", name)
