@@ -1577,6 +1577,10 @@ build unless stated.
      - ≥ 0.68
      - lines per cycle
      - see below
+   * - Die request under load, 2S
+     - 5 (L + H + 48) + 640
+     - ``die_req_in`` transfer
+     - ``die_rsp_out`` or ``die_dat_out`` transfer of its Comp or CompData
 
 The PHY model delays each direction by L/2 cycles, so L is the loop latency.
 
@@ -1597,6 +1601,16 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   holds when a sequenced flit follows the corrupted one, as it does under this
   load. A loss at the end of a burst is recovered by the replay timer instead.
   The throughput figure is measured as for sequential reads.
+
+* The die request bound holds under any load with every die ready input high,
+  where H is the local home's answer time to a CA-B request that meets no
+  other transaction on its line. With fair pickers and credits equal to
+  entries, a request waits on the link behind at most the 256 tracker entries
+  of both bridges, at 1.25 flits each and in both directions 640 cycles. On
+  its line it waits behind at most a local-home snoop, a back-invalidation, a
+  transaction of the local cores and its own allocation's back-invalidation,
+  each no longer than its own round trip of L + H + 48 cycles (the four 6-cycle
+  budgets of each direction).
 
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43
