@@ -163,6 +163,8 @@ def carries_request(flit, index, cycle):
 async def read_with_fault(bench, requester, line, action, what, follow=None):
     """Read a line homed on the peer while the PHY applies action to the flit carrying the request."""
     channel = bench.watches[requester].channel
+    channel.log.clear()
+    channel.keep_log = True
     channel.add_rule(carries_request, action)
     agent = bench.world.agent(requester, line)
     agent.operate("read_shared", line)
@@ -170,8 +172,16 @@ async def read_with_fault(bench, requester, line, action, what, follow=None):
         await bench.cycles(30)
         bench.world.agent(requester, follow).operate("read_shared", follow)
     await bench.wait_until(lambda: bench.world.idle(), 4 * REPLAY_TIMER_RESET, what)
+    channel.keep_log = False
     if channel.rules:
         bench.fail(f"{what}: the PHY found no sequenced flit carrying the request")
+    faulty = [record for record in channel.log if record.corrupted or record.dropped]
+    if faulty:
+        seq = fl.Flit.decode(faulty[0].flit).seq
+        copy = [record for record in channel.log if record.index > faulty[0].index and not record.corrupted
+                and not record.dropped and fl.Flit.decode(record.flit).kind == fl.KIND_SEQ and fl.Flit.decode(record.flit).seq == seq]
+        bench.info(f"{what}: flit seq {seq} faulted at the receiver at edge {faulty[0].cycle_out}, good copy there at edge "
+                   f"{copy[0].cycle_out if copy else None}")
     bench.expect_state(requester, line, (S,))
 
 
