@@ -73,14 +73,20 @@ def die_snoops(bench, socket, line):
 
 
 async def snoop_behind_partial_read(bench, requester, target, evicted, read):
-    """A remote snoop of a line whose read has its CompData but not yet the die's CompAck."""
+    """A remote snoop of a line whose read has its CompData but not yet the die's CompAck.
+
+    The snoop rides in the middle of a train of Comps for Evicts, so other
+    tracker entries retire in every cycle around its arrival and while it waits.
+    """
     world = bench.world
     home = peer(requester)
     label = f"socket {requester}, line {target:#x}"
     agent = world.agent(requester, target)
     agent.dataless_clean = True
     for line in evicted:
-        await bench.operate(requester, "read_shared", line)
+        world.agent(requester, line).operate("read_shared", line)
+    await bench.wait_until(lambda: not any(world.agent(requester, line).busy(line) for line in evicted), 5000,
+                           f"{label}: {len(evicted)} lines to evict later")
     start_probe(bench)
 
     bench.info(f"{label}: ReadShared with the die's CompAck held back")
@@ -89,22 +95,24 @@ async def snoop_behind_partial_read(bench, requester, target, evicted, read):
     await bench.wait_until(lambda: hold.held, 2000, f"{label}: CompData and the held CompAck")
     data_edge = bench.edge_now()
 
-    bench.info(f"{label}: inject a SnpShared from home {home} into the PHY; Evicts carry it")
+    bench.info(f"{label}: {len(evicted)} Evicts; a SnpShared from home {home} is injected into the PHY with their "
+               f"eighth Comp")
     towards = FlitEditor(bench, home)
     back = FlitEditor(bench, requester)
     header = fl.Header(opcode=fl.OP_SNP_SHARED, src=home, txnid=INJECTED_TXNID, addr=target << LINE_SHIFT).encode()
-    towards.inject(header, after=data_edge)
+    comps = []
+
+    def eighth_comp(headers):
+        comps.extend(item for item in headers if item.opcode == fl.OP_COMP)
+        return len(comps) >= 8
+
+    towards.inject(header, after=data_edge, carrying=eighth_comp)
     back.remove(lambda h: h.opcode == fl.OP_SNP_RESP and h.txnid == INJECTED_TXNID)
     back.credit(fl.SNP, -1, after=data_edge)
-    for line in evicted[:2]:
+    retire_start = bench.edge_now()
+    for line in evicted:
         world.agent(requester, line).operate("evict", line)
     await bench.wait_until(lambda: not towards.pending(), 2000, f"{label}: a flit to carry the injected snoop")
-    await bench.cycles(2 * bench.half_delay + 20)
-
-    bench.info(f"{label}: other tracker entries retire while the snoop waits")
-    retire_start = bench.edge_now()
-    for line in evicted[2:]:
-        world.agent(requester, line).operate("evict", line)
     for line in read:
         world.agent(requester, line).operate("read_shared", line)
     others = evicted + read
@@ -114,10 +122,13 @@ async def snoop_behind_partial_read(bench, requester, target, evicted, read):
     retired = [event for event in bench.events if event[0] >= retire_start and event[1] == requester
                and ((event[2] == "rsp_out" and event[3].op != COMP_ACK) or (event[2] == "rsp_in" and event[3].op == COMP_ACK))]
     early = die_snoops(bench, requester, target)
-    bench.info(f"{label}: {len(retired)} other completions and CompAcks since edge {retire_start}, "
-               f"die snoops of the line so far {len(early)}")
-    if len(retired) < len(others) - 2:
-        bench.fail(f"{label}: expected {len(others) - 2} other requests to retire while the snoop waits, saw {len(retired)}")
+    arrival = towards.log[0][0] + bench.half_delay
+    around = sorted(event[0] for event in retired if arrival <= event[0] <= arrival + 12)
+    bench.info(f"{label}: {len(retired)} other completions and CompAcks since edge {retire_start}, at edges {around} "
+               f"in the 12 edges after the snoop's flit reached the PHY (edge {arrival}); die snoops of the line so far "
+               f"{len(early)}")
+    if len(retired) < len(others):
+        bench.fail(f"{label}: expected {len(others)} other requests to retire around the snoop, saw {len(retired)}")
     if early:
         bench.fail(f"{label}: the remote snoop reached the die at edge {early[0][0]} while its read still waited for the "
                    f"die's CompAck (CompData at edge {data_edge})")
@@ -146,12 +157,12 @@ async def snoop_behind_partial_read(bench, requester, target, evicted, read):
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_snoop_behind_partial_read(dut):
-    lines = {home: [home_line(home, 0x300 + k) for k in range(12)] for home in SOCKETS}
+    lines = {home: [home_line(home, 0x300 + k) for k in range(60)] for home in SOCKETS}
     bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
     for requester in SOCKETS:
         pool = lines[peer(requester)]
-        await snoop_behind_partial_read(bench, requester, pool[0], pool[1:7], pool[7:11])
+        await snoop_behind_partial_read(bench, requester, pool[0], pool[1:49], pool[49:53])
         bench.check(f"snoop behind a partly answered read at socket {requester}")
     bench.probing = False
     await bench.drain()

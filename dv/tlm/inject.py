@@ -67,12 +67,18 @@ class FlitEditor:
         return len(self.channel.rules)
 
     # Injection
-    def inject(self, header, after=0):
-        """Add one single-slot message to the first flit with a free header position and no start of its class."""
+    def inject(self, header, after=0, carrying=None):
+        """Add one single-slot message to the first flit with a free header position and no start of its class.
+
+        carrying, if given, is called with the headers of every new sequenced
+        flit and must return true for the flit that takes the message.
+        """
         message_class = fl.opcode_class(header & 0x1F)
 
         def fits(decoded, data_left):
             found, free = starts(decoded.slots, data_left)
+            if carrying is not None and not carrying([item for _, item in found]):
+                return None
             if free is None or any(item.cls == message_class for _, item in found):
                 return None
             decoded.slots[free] = header
