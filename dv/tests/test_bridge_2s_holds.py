@@ -15,7 +15,7 @@ from tlm import flit as fl  # noqa: E402
 from tlm import runner2s  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
-from tlm.refmodel import COMP_ACK, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M, S  # noqa: E402
+from tlm.refmodel import COMP, COMP_ACK, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M, S  # noqa: E402
 
 BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_holds"
 INJECTED_TXNID = 60
@@ -286,13 +286,83 @@ async def test_hold_release(dut):
     bench.check("test_hold_release")
 
 
+async def writeback_from_proxy_buffer(bench, requester, line):
+    """A local-home snoop meets a WriteBack that waits unpresented at the home, its sender still present.
+
+    The requester's link CompAck for its ReadUnique is held back at the PHY, so
+    the WriteBack that follows waits in its proxy entry behind the grant.
+    """
+    world = bench.world
+    home = peer(requester)
+    address = line << LINE_SHIFT
+    label = f"WriteBack answered from the proxy buffer, line {line:#x}, socket {requester}"
+    back = FlitEditor(bench, requester)
+    for watch in bench.watches:
+        watch.tx_headers.clear()
+        watch.rx_headers.clear()
+    bench.events.clear()
+    back.remove(lambda header: header.opcode == fl.OP_COMP_ACK, after=bench.edge_now())
+    agent = await bench.operate(requester, "read_unique", line)
+    await bench.wait_until(lambda: not back.pending(), 1000, f"{label}: the link CompAck held at the PHY")
+    held = back.watch.removed[-1].encode()
+    grants = [header.dbid for _, header in bench.watches[home].tx_headers if header.opcode == fl.OP_COMP_DATA]
+    bench.info(f"{label}: link CompAck txnid {back.watch.removed[-1].txnid} held at the PHY; CompData grant entries "
+               f"sent since the read {grants}")
+    if grants != [back.watch.removed[-1].txnid]:
+        bench.fail(f"{label}: the CompAck held at the PHY does not acknowledge the ReadUnique's CompData")
+    await bench.operate(requester, "store", line)
+    value = agent.data[line]
+    agent.operate("write_back", line)
+    await bench.wait_until(lambda: any(header.opcode == fl.OP_WRITE_BACK and header.addr == address
+                                       for _, header in bench.watches[requester].rx_headers), 1000, f"{label}: WriteBack at the home")
+    await bench.cycles(20)
+    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line]:
+        bench.fail(f"{label}: the WriteBack was presented while its sender's CompAck was outstanding")
+    answered = []
+    world.homes[home]._snoop_cab(line, SNP_UNIQUE, lambda: answered.append(bench.edge_now()))
+    await bench.wait_until(lambda: answered, 1000, f"{label}: the snoop answer")
+    snoop = next((event for event in bench.events if event[1] == home and event[2] == "snp_in" and event[3].line == line), None)
+    answer = next((event for event in bench.events if snoop and event[1] == home and event[2] in ("rsp_out", "dat_out")
+                   and event[3].txnid == snoop[3].txnid and event[3].op in (SNP_RESP, SNP_RESP_DATA)), None)
+    seen = answer[3] if answer else None
+    bench.info(f"{label}: local-home snoop answered with {seen}")
+    if seen is None or seen.op != SNP_RESP_DATA or seen.state != I or not seen.dirty or seen.data != value:
+        bench.fail(f"{label}: expected SnpRespData I dirty with the WriteBack's line from the proxy buffer, saw {seen}")
+    if any(header.opcode in (fl.OP_SNP_SHARED, fl.OP_SNP_UNIQUE) and header.addr == address
+           for _, header in bench.watches[home].tx_headers):
+        bench.fail(f"{label}: socket {requester} was snooped although its WriteBack waited at the home")
+    back.inject(held, after=bench.edge_now())
+    await bench.wait_until(lambda: not agent.busy(line) and not back.pending(), 2000, f"{label}: the WriteBack's Comp")
+    await bench.cycles(2 * bench.half_delay + 20)
+    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line]:
+        bench.fail(f"{label}: the WriteBack answered from the proxy buffer was presented to the local home")
+    comp = next((event for event in bench.events if event[1] == requester and event[2] == "rsp_out" and event[3].op == COMP), None)
+    if comp is None or comp[3].err or comp[3].state != I:
+        bench.fail(f"{label}: expected Comp I without err for the WriteBack, saw {comp[3] if comp else None}")
+    bench.info(f"{label}: WriteBack completed with {comp[3] if comp else None}")
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_writeback_behind_open_grant(dut):
+    lines = {home: [home_line(home, 0x49 + k) for k in range(4)] for home in SOCKETS}
+    bench = await new_bench(dut, half_delay=16, stall=0.0, gap=0.0, lines=lines)
+    bench.probing = True
+    for requester in SOCKETS:
+        await writeback_from_proxy_buffer(bench, requester, lines[peer(requester)][0])
+        bench.check(f"WriteBack behind an open grant at socket {peer(requester)}")
+    bench.probing = False
+    await bench.drain()
+    await bench.expect_no_errors()
+    bench.check("test_writeback_behind_open_grant")
+
+
 def link_headers(bench, sender, opcodes, address=None, rx=False):
     watch = bench.watches[sender]
     return [(stamp, header) for stamp, header in (watch.rx_headers if rx else watch.tx_headers)
             if header.opcode in opcodes and (address is None or header.addr == address)]
 
 
-TEST_NAMES = ["test_snoop_behind_partial_read", "test_hold_release"]
+TEST_NAMES = ["test_snoop_behind_partial_read", "test_hold_release", "test_writeback_behind_open_grant"]
 
 
 @pytest.fixture(scope="module")
