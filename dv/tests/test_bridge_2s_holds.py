@@ -15,7 +15,7 @@ from tlm import flit as fl  # noqa: E402
 from tlm import runner2s  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
-from tlm.refmodel import COMP, COMP_ACK, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M, S  # noqa: E402
+from tlm.refmodel import COMP, COMP_ACK, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, E, I, M, S  # noqa: E402
 
 BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_holds"
 INJECTED_TXNID = 60
@@ -316,7 +316,8 @@ async def writeback_from_proxy_buffer(bench, requester, line):
     await bench.wait_until(lambda: any(header.opcode == fl.OP_WRITE_BACK and header.addr == address
                                        for _, header in bench.watches[requester].rx_headers), 1000, f"{label}: WriteBack at the home")
     await bench.cycles(20)
-    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line]:
+    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line
+            and event[3].op == WRITE_BACK]:
         bench.fail(f"{label}: the WriteBack was presented while its sender's CompAck was outstanding")
     answered = []
     world.homes[home]._snoop_cab(line, SNP_UNIQUE, lambda: answered.append(bench.edge_now()))
@@ -334,7 +335,8 @@ async def writeback_from_proxy_buffer(bench, requester, line):
     back.inject(held, after=bench.edge_now())
     await bench.wait_until(lambda: not agent.busy(line) and not back.pending(), 2000, f"{label}: the WriteBack's Comp")
     await bench.cycles(2 * bench.half_delay + 20)
-    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line]:
+    if [event for event in bench.events if event[1] == home and event[2] == "req_out" and event[3].line == line
+            and event[3].op == WRITE_BACK]:
         bench.fail(f"{label}: the WriteBack answered from the proxy buffer was presented to the local home")
     comp = next((event for event in bench.events if event[1] == requester and event[2] == "rsp_out" and event[3].op == COMP), None)
     if comp is None or comp[3].err or comp[3].state != I:
