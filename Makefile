@@ -47,15 +47,17 @@ elab:
 	  scripts/elab.sh $(FILELIST_4S) $$top $(BUILD)/elab; \
 	done
 
-# Test files run side by side, each file in one worker because its tests share one build
-TEST_JOBS ?= 4
+# Tests spread over one worker per core, sharing each testbench build through dv/tests/simbuild.py
+NPROC := $(shell nproc)
+TEST_JOBS ?= $(NPROC)
 
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist loadfile dv/tests
+	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist worksteal dv/tests
 
 -include dv/protocol/model.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -59,6 +59,19 @@ OPERATORS = [
 ]
 
 
+RUNNING = set()
+
+
+def stop_running(signum, frame):
+    # Tests run in their own sessions, so stop them before exiting
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def log(text):
     print(text, flush=True)
 
@@ -221,6 +234,47 @@ def draw(args):
     log(f"draw: added {len(picks)} rows to {table}")
 
 
+def test_parts(test):
+    """A test column entry as its file and its case, which is None for the whole file."""
+    name, _, case = test.partition("::")
+    return name, case or None
+
+
+def node_case(node):
+    """The case a pytest node id names: its parameter id, or its function name."""
+    function, _, parameter = node.rpartition("::")[2].partition("[")
+    return parameter[:-1] or function
+
+
+def collected(name, cache={}):
+    if name not in cache:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-p", "no:cacheprovider", f"--rootdir={ROOT}", "--collect-only", "-q", name],
+                                cwd=ROOT, capture_output=True, text=True)
+        cache[name] = [line for line in result.stdout.splitlines() if line.startswith(name + "::")]
+    return cache[name]
+
+
+def test_nodes(test):
+    """Pytest node ids for a test column entry. A case matches a function name, a parameter id, or the
+    start of a parameter id before a dash (test_random_mixed matches test_random_mixed-seed11)."""
+    name, case = test_parts(test)
+    if case is None:
+        return [name]
+    return [node for node in collected(name) if node.rpartition("::")[2].partition("[")[0] == case
+            or node_case(node) == case or node_case(node).startswith(case + "-")]
+
+
+def row_problem(root, row):
+    """Why a row cannot be applied at its named line, or None."""
+    target = root / row["file"]
+    lines = target.read_text().splitlines() if target.exists() else []
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        return f"{row['file']}:{number} does not read as the table says" + (f" (the text is at line {found})" if found else "")
+    return None
+
+
 def lint_messages(tree, files, top):
     command = ["verilator", "--lint-only", "-Wall", "-Irtl/include", "-Irtl/common", "--top-module", top, *files]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
@@ -242,11 +296,12 @@ def run_one(row, args):
     shutil.copy2(ROOT / "Makefile", tree / "Makefile")
 
     # Check the old text is still in place
+    problem = row_problem(tree, row)
+    if problem:
+        return done("gone", problem)
     target = tree / row["file"]
-    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return done("gone", f"{row['file']}:{number} no longer reads as the table says")
 
     # Apply the fault and compare lint with the original
     files = read_file_lists(tree, FILE_LISTS)
@@ -259,14 +314,17 @@ def run_one(row, args):
     if code != 0 and after - before:
         return done("error", "lint: " + "; ".join(sorted(after - before))[:300])
 
-    # Run the row's test with a wall-clock limit
+    # Run the row's case, or its whole file, with a wall-clock limit
     transcript = tree / "pytest.log"
+    tests = [test_parts(row["test"])[0]] if args.whole_file else row["nodes"]
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-s", f"--rootdir={tree}",
-               f"--junitxml={tree / 'pytest.xml'}", row["test"]]
-    environment = {**os.environ, "TMPDIR": "/tmp"}
+               f"--junitxml={tree / 'pytest.xml'}", *tests]
+    environment = {**os.environ, "TMPDIR": "/tmp", "MCB_BUILD_JOBS": str(args.build_jobs),
+                   "MCB_VERILATOR_OPT": args.verilator_opt, "MCB_CXX_OPT": args.cxx_opt}
     with transcript.open("w") as handle:
         process = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
+        RUNNING.add(process.pid)
         try:
             code = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
@@ -274,16 +332,30 @@ def run_one(row, args):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return done("error", f"time-out after {args.timeout} s, see {transcript}")
+        finally:
+            RUNNING.discard(process.pid)
 
-    # Sort a build failure from a test failure
+    # Sort a build failure from a test failure; a cocotb time-out is a test failure
     text = transcript.read_text(errors="replace")
-    build_failed = re.search(r"%Error: Exiting due to|^make(\[\d+\])?: \*\*\*|ERROR at setup", text, re.M)
+    build_failed = (re.search(r"%Error: Exiting due to|^make(\[\d+\])?: \*\*\*|ERROR at setup", text, re.M)
+                    or any((tree / "build").glob("sim/*/build.failed")))
+    failed = re.findall(r"^FAILED (\S+)", text, re.M)
     if code == 0:
         return done("survived", f"see {transcript}")
-    if code == 1 and not build_failed:
-        failed = re.findall(r"^FAILED (\S+)", text, re.M)
-        return done("killed", failed[0] if failed else f"see {transcript}")
+    if code == 1 and failed and not build_failed:
+        return done("killed", failed[0])
     return done("error", f"pytest exit {code}, {'build failed' if build_failed else 'no test result'}, see {transcript}")
+
+
+def record(table, found):
+    """Write each row's killing case into its test column."""
+    lines = table.read_text().splitlines(keepends=True)
+    for index, raw in enumerate(lines):
+        fields = raw.rstrip("\n").split("\t")
+        if fields[0] in found and len(fields) >= len(COLUMNS):
+            fields[COLUMNS.index("test")] = found[fields[0]]
+            lines[index] = "\t".join(fields) + "\n"
+    table.write_text("".join(lines))
 
 
 def run(args):
@@ -303,10 +375,28 @@ def run(args):
     if not chosen:
         log("run: no row has status ci, so nothing was checked")
         return 1
-    log(f"run: {len(chosen)} mutants, {args.jobs} at a time, copies in {args.build}")
 
+    # Check every row's text and test before building anything
+    problems = []
+    for row in chosen:
+        row["nodes"] = test_nodes(row["test"])
+        problem = row_problem(ROOT, row)
+        if problem:
+            problems.append(f"{row['id']}: {problem}")
+        if not row["nodes"]:
+            problems.append(f"{row['id']}: no pytest case matches {row['test']}")
+    if problems:
+        log("run: the table does not match the tree, so no row was run:\n  " + "\n  ".join(problems))
+        return 2
+
+    # Start the longest runs first
+    chosen.sort(key=lambda row: test_parts(row["test"])[0] != DEFAULT_TEST)
+    scope = "whole files" if args.whole_file else "named cases"
+    log(f"run: {len(chosen)} mutants against {scope}, {args.jobs} at a time with {args.build_jobs} build jobs each, "
+        f"Verilator {args.verilator_opt or 'default'}, C++ {args.cxx_opt or 'default'}, copies in {args.build}")
     counts = {"killed": 0, "survived": 0, "error": 0, "gone": 0}
     failures = 0
+    found = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row, args): row for row in chosen}
         for future in concurrent.futures.as_completed(futures):
@@ -318,11 +408,37 @@ def run(args):
             excused = status == "survived" and row["id"] in waived
             failures += status != "killed" and not excused
             note = " (waived)" if excused else ""
+            if status == "killed":
+                found[row["id"]] = f"{test_parts(row['test'])[0]}::{node_case(detail)}"
             log(f"{row['id']} {status}{note} {seconds:.0f} s {row['file']}:{row['line']} {row['test']}: {detail}")
 
     log(f"run: {counts['killed']} killed, {counts['survived']} survived, {counts['error']} error"
         + (f", {counts['gone']} gone" if counts["gone"] else ""))
+    if args.record and found:
+        record(Path(args.table), found)
+        log(f"run: wrote the killing case of {len(found)} rows into {args.table}")
     return 1 if failures else 0
+
+
+def apply(args):
+    """Write one row's mutated file, for tools that compare it with the original."""
+    rows = [row for row in read_table(Path(args.table)) if row["id"] == args.id]
+    if not rows:
+        log(f"apply: no row {args.id}")
+        return 2
+    row = rows[0]
+    problem = row_problem(ROOT, row)
+    if problem:
+        log(f"apply: {args.id}: {problem}")
+        return 2
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    Path(args.output).parent.mkdir(parents=True, exist_ok=True)
+    Path(args.output).write_text("".join(lines))
+    log(f"apply: {args.id} {row['file']}:{number} written to {args.output}")
+    return 0
 
 
 def main():
@@ -338,12 +454,23 @@ def main():
     running.add_argument("ids", nargs="*")
     running.add_argument("--table", default=argparse.SUPPRESS)
     running.add_argument("--build", default=str(ROOT / "build/mutants"))
-    running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--jobs", type=int, default=os.cpu_count(), help="mutants run at once")
+    running.add_argument("--build-jobs", type=int, default=1, help="compile jobs per mutant build")
+    running.add_argument("--verilator-opt", default="-O0", help="Verilator optimization for mutant builds")
+    running.add_argument("--cxx-opt", default="-O0", help="C++ optimization for mutant builds")
     running.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per mutant")
+    running.add_argument("--whole-file", action="store_true", help="run each row's whole test file, not its case")
+    running.add_argument("--record", action="store_true", help="write each killing case into the test column")
+    applying = commands.add_parser("apply", help="write one row's mutated file")
+    applying.add_argument("id")
+    applying.add_argument("output")
+    applying.add_argument("--table", default=argparse.SUPPRESS)
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_running)
+    signal.signal(signal.SIGINT, stop_running)
     if args.command == "draw":
         args.file_list = args.file_list or FILE_LISTS
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "apply": apply}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -5,7 +5,8 @@ BUILD ?= build
 MUTANTS_TABLE ?= dv/mutants/table.tsv
 MUTANTS_COUNT ?= 30
 MUTANTS_SEED ?= 1
-MUTANTS_JOBS ?= 4
+MUTANTS_JOBS ?= $(shell nproc)
+MUTANTS_BUILD_JOBS ?= 1
 MUTANTS_TIMEOUT ?= 3600
 MUTANTS_IDS ?=
 
@@ -19,6 +20,6 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
-	  --jobs $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT) $(MUTANTS_IDS)
+	  --jobs $(MUTANTS_JOBS) --build-jobs $(MUTANTS_BUILD_JOBS) --timeout $(MUTANTS_TIMEOUT) $(MUTANTS_IDS)
 
 .DEFAULT_GOAL := $(mutants_default_goal)

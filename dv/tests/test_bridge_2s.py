@@ -6,13 +6,13 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import CSR, FILTER_SETS, SOCKETS, Bench, World, hole_line, home_line  # noqa: E402
 from tlm.refmodel import (CLEAN_UNIQUE, COMP, COMP_ACK, COMP_DATA, ERR_DBID, EVICT, LINE_SHIFT,  # noqa: E402
@@ -1001,88 +1001,6 @@ TEST_NAMES = [
     "test_seq_read_throughput",
 ]
 RANDOM_SEEDS = (11, 23, 37)
-CASES = [(name, seed) for name in TEST_NAMES for seed in (RANDOM_SEEDS if name == "test_random_mixed" else (1,))]
-BUILD_DIR = ROOT / "build" / "bridge_2s"
 
-
-def file_list(path):
-    """Sources and include folders of a .f file, paths relative to the repository root."""
-    sources, includes = [], []
-    for raw in path.read_text().splitlines():
-        text = raw.split("//")[0].split("#")[0].strip()
-        if not text:
-            continue
-        if text.startswith("+incdir+"):
-            includes += [ROOT / part for part in text[len("+incdir+"):].split("+") if part]
-        elif text.startswith("-f "):
-            more_sources, more_includes = file_list(ROOT / text[3:].strip())
-            sources += more_sources
-            includes += more_includes
-        elif not text.startswith("-"):
-            sources.append(ROOT / text if (ROOT / text).exists() else path.parent / text)
-    return sources, includes
-
-
-@pytest.fixture(scope="module")
-def bridge_2s_build():
-    from cocotb_tools import runner as cocotb_runner
-
-    top = ROOT / "rtl" / "mcb_bridge_2s.v"
-    listing = ROOT / "rtl" / "mcb_2s.f"
-    assert top.exists(), "rtl/mcb_bridge_2s.v does not exist, so the 2S testbench cannot be built"
-    sources, includes = file_list(listing)
-    if top not in sources:
-        sources.append(top)
-    missing = [str(path) for path in sources if not path.exists()]
-    assert not missing, f"rtl/mcb_2s.f names missing files: {missing}"
-    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
-    sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
-    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
-    sources = list(dict.fromkeys(sources))
-    includes = list(dict.fromkeys(includes + [ROOT / "rtl" / "include", ROOT / "rtl" / "common"]))
-    print(f"bridge 2s: building {len(sources)} sources into {BUILD_DIR}")
-    for path in (str(Path(__file__).resolve().parent), str(DV_DIR)):
-        if path not in sys.path:
-            sys.path.insert(0, path)
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=sources,
-        includes=includes,
-        hdl_toplevel="mcb_bridge_2s_tb",
-        build_dir=BUILD_DIR,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    return sim
-
-
-@pytest.mark.parametrize("name,seed", CASES, ids=[f"{name}-seed{seed}" if name == "test_random_mixed" else name
-                                                  for name, seed in CASES])
-def test_bridge_2s(bridge_2s_build, name, seed):
-    import xml.etree.ElementTree as ElementTree
-
-    label = f"{name}_seed{seed}" if name == "test_random_mixed" else name
-    results = BUILD_DIR / f"results_{label}.xml"
-    if results.exists():
-        results.unlink()
-    print(f"bridge 2s: running {label}")
-    try:
-        bridge_2s_build.test(
-            hdl_toplevel="mcb_bridge_2s_tb",
-            test_module="test_bridge_2s",
-            test_dir=BUILD_DIR,
-            build_dir=BUILD_DIR,
-            testcase=[name],
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-            extra_env={"MCB_SEED": str(seed)},
-            results_xml=str(results),
-            log_file=BUILD_DIR / f"{label}.log",
-        )
-    except (RuntimeError, SystemExit) as failure:
-        print(f"bridge 2s: {label}: simulator reported failure ({failure})")
-    assert results.exists(), f"{label}: the simulator wrote no results (see {BUILD_DIR / (label + '.log')})"
-    cases = ElementTree.parse(results).findall(".//testcase")
-    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert cases and not failed, f"{label} failed (see {BUILD_DIR / (label + '.log')})"
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s = bridge_2s_cases(__name__, TEST_NAMES, seeds={"test_random_mixed": RANDOM_SEEDS})

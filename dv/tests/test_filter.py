@@ -16,6 +16,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
+import simbuild  # noqa: E402
 from tlm.filter_model import (  # noqa: E402
     ALLOC,
     ALLOCATED,
@@ -1889,7 +1890,6 @@ async def test_random_seed2(dut):
 
 # Pytest entry: one build per configuration, one simulator run per test
 ROOT = DV_DIR.parent
-BUILD_ROOT = ROOT / "build" / "filter_tb"
 
 ALL_TESTS = [
     "test_reset_state",
@@ -1933,35 +1933,9 @@ def filter_sources():
     return sources
 
 
-_built = {}
-
-
 def build(config):
-    """Build one configuration once per pytest session."""
-    if config in _built:
-        return _built[config]
-    from cocotb_tools import runner as cocotb_runner
-
-    parameters, _ = CONFIGS[config]
-    sources = filter_sources()
-    for path in (str(Path(__file__).resolve().parent), str(DV_DIR)):
-        if path not in sys.path:
-            sys.path.insert(0, path)
-    print(f"filter {config}: building {parameters} from", " ".join(str(path.relative_to(ROOT)) for path in sources))
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=sources,
-        includes=[ROOT / "rtl" / "include", ROOT / "rtl" / "common"],
-        hdl_toplevel="mcb_filter",
-        parameters=parameters,
-        build_dir=BUILD_ROOT / config,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    _built[config] = sim
-    return sim
+    """Build one configuration once for every worker."""
+    return simbuild.build(f"filter_{config}", "mcb_filter", filter_sources(), parameters=CONFIGS[config][0])
 
 
 def test_model_victim_rules():
@@ -2054,32 +2028,4 @@ def test_names_complete():
 # Run each test in its own simulator so that an assertion stop fails only that test
 @pytest.mark.parametrize("config,name", CASES, ids=[f"{config}-{name}" for config, name in CASES])
 def test_filter(config, name):
-    import xml.etree.ElementTree as ElementTree
-
-    sim = build(config)
-    directory = BUILD_ROOT / config
-    results = directory / f"results_{name}.xml"
-    log = directory / f"{name}.log"
-    if results.exists():
-        results.unlink()
-    print(f"filter {config}: running {name}")
-    try:
-        sim.test(
-            hdl_toplevel="mcb_filter",
-            test_module="test_filter",
-            test_dir=directory,
-            build_dir=directory,
-            testcase=[name],
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-            extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])},
-            results_xml=str(results),
-            log_file=log,
-        )
-    except (RuntimeError, SystemExit) as failure:
-        print(f"filter {config}: {name}: simulator reported failure ({failure})")
-    assert results.exists(), f"{name} wrote no results; see {log}"
-    cases = ElementTree.parse(results).findall(".//testcase")
-    assert cases, f"{name} ran no test case; see {log}"
-    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert not failed, f"{name} failed; see {log}"
-    print(f"filter {config}: {name} passed")
+    simbuild.run(build(config), "test_filter", name, extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])})

@@ -15,6 +15,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
+import simbuild  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.phy import PhyChannel  # noqa: E402
 
@@ -2037,14 +2038,10 @@ TEST_NAMES = [
 ]
 
 ROOT = DV_DIR.parent
-BUILD_DIR = ROOT / "build" / "link_pair"
 
 
-@pytest.fixture(scope="module")
-def link_pair_sim():
-    """Build the link pair once for every test of this module."""
-    from cocotb_tools import runner as cocotb_runner
-
+def link_pair_build():
+    """The link pair, built once for every worker."""
     sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "link").glob("*.v"))
@@ -2052,23 +2049,7 @@ def link_pair_sim():
         sources.append(ROOT / "dv" / "sva" / name)
     sources += sorted((ROOT / "dv" / "sva").glob("mcb_link_*_sva.sv"))
     sources.append(ROOT / "dv" / "tb" / "mcb_link_pair_tb.sv")
-    print("link pair sources:", " ".join(str(path.relative_to(ROOT)) for path in sources))
-
-    for path in (str(Path(__file__).resolve().parent), str(DV_DIR)):
-        if path not in sys.path:
-            sys.path.insert(0, path)
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=sources,
-        includes=[ROOT / "rtl" / "include", ROOT / "rtl" / "common"],
-        hdl_toplevel="mcb_link_pair_tb",
-        build_dir=BUILD_DIR,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    return sim
+    return simbuild.build("link_pair", "mcb_link_pair_tb", sources)
 
 
 def test_names_complete():
@@ -2079,33 +2060,8 @@ def test_names_complete():
 
 # Run each test in its own simulator so that an assertion stop fails only that test
 @pytest.mark.parametrize("name", TEST_NAMES)
-def test_link_pair(link_pair_sim, name):
-    import xml.etree.ElementTree as ElementTree
-
-    results = BUILD_DIR / f"results_{name}.xml"
-    log = BUILD_DIR / f"{name}.log"
-    if results.exists():
-        results.unlink()
-    print(f"link pair: running {name}")
-    try:
-        link_pair_sim.test(
-            hdl_toplevel="mcb_link_pair_tb",
-            test_module="test_link_pair",
-            test_dir=BUILD_DIR,
-            build_dir=BUILD_DIR,
-            testcase=[name],
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-            results_xml=str(results),
-            log_file=log,
-        )
-    except (RuntimeError, SystemExit) as failure:
-        print(f"link pair: {name}: simulator reported failure ({failure})")
-    assert results.exists(), f"{name} wrote no results; see {log}"
-    cases = ElementTree.parse(results).findall(".//testcase")
-    assert cases, f"{name} ran no test case; see {log}"
-    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert not failed, f"{name} failed; see {log}"
-    print(f"link pair: {name} passed")
+def test_link_pair(name):
+    simbuild.run(link_pair_build(), "test_link_pair", name)
 
 
 PYTEST_ONLY = ("test_flit_codec", "test_names_complete", "test_link_pair")

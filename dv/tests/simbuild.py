@@ -1,0 +1,203 @@
+# Shared Verilator builds
+
+import fcntl
+import hashlib
+import os
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+import pytest
+
+TESTS_DIR = Path(__file__).resolve().parent
+DV_DIR = TESTS_DIR.parent
+ROOT = DV_DIR.parent
+BUILD_ROOT = ROOT / "build" / "sim"
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+7"]
+INCLUDES = [ROOT / "rtl" / "include", ROOT / "rtl" / "common"]
+
+# Test modules are imported by name inside the simulator
+for folder in (str(TESTS_DIR), str(DV_DIR)):
+    if folder not in sys.path:
+        sys.path.insert(0, folder)
+
+_builds = {}
+
+
+class Build:
+    def __init__(self, name, toplevel, runner, directory):
+        self.name = name
+        self.toplevel = toplevel
+        self.runner = runner
+        self.directory = directory
+
+
+def build_jobs():
+    """Compile jobs per build: MCB_BUILD_JOBS, or every core."""
+    return int(os.environ.get("MCB_BUILD_JOBS") or os.cpu_count() or 1)
+
+
+def options():
+    """Verilator and C++ options, with the optimization levels taken from the environment.
+
+    MCB_VERILATOR_OPT (for example -O0) and MCB_CXX_OPT (for example -O1) trade run time for build
+    time, which pays off when a build runs only one or two tests.
+    """
+    arguments = list(BUILD_ARGS)
+    if os.environ.get("MCB_VERILATOR_OPT"):
+        arguments += os.environ["MCB_VERILATOR_OPT"].split()
+    if os.environ.get("MCB_CXX_OPT"):
+        arguments += ["-CFLAGS", os.environ["MCB_CXX_OPT"]]
+    return arguments
+
+
+def fingerprint(toplevel, sources, includes, parameters, arguments):
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout
+    digest.update(f"{toplevel}\n{version}\n{sorted(parameters.items())}\n{arguments}\n".encode())
+    files = [Path(path) for path in sources]
+    files += sorted(path for folder in includes for path in Path(folder).iterdir() if path.is_file())
+    for path in files:
+        digest.update(f"{path}\n".encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def build(name, toplevel, sources, includes=INCLUDES, parameters=None):
+    """Build a testbench once for every pytest worker and every test file that names it.
+
+    The first worker to take the lock builds into build/sim/<name>, and the others wait for it. The
+    build is keyed on the source list and contents, includes, parameters and options, so a change to
+    any of them rebuilds. A failed build fails the other callers of the same pytest run at once.
+    """
+    if name in _builds:
+        return _builds[name]
+    from cocotb_tools import runner as cocotb_runner
+
+    parameters = dict(parameters or {})
+    sources = list(dict.fromkeys(Path(path) for path in sources))
+    missing = [str(path) for path in sources if not path.exists()]
+    assert not missing, f"{name}: missing sources {missing}"
+    arguments = options()
+    key = fingerprint(toplevel, sources, includes, parameters, arguments)
+    session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
+    directory = BUILD_ROOT / name
+    stamp = directory / "build.key"
+    failed = directory / "build.failed"
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    runner = cocotb_runner.get_runner("verilator")
+
+    # Build under the lock unless a build with this key is in place
+    with open(BUILD_ROOT / f"{name}.lock", "w") as lock:
+        print(f"{name}: waiting for the build lock")
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if failed.exists() and failed.read_text() == f"{key} {session}":
+            pytest.fail(f"{name}: the build failed in an earlier test, see that test's output")
+        if stamp.exists() and stamp.read_text() == key:
+            print(f"{name}: using the build in {directory}")
+        else:
+            print(f"{name}: building {len(sources)} sources into {directory} with {build_jobs()} jobs")
+            stamp.unlink(missing_ok=True)
+            failed.unlink(missing_ok=True)
+            cocotb_runner.MAX_PARALLEL_BUILD_JOBS = build_jobs()
+            try:
+                runner.build(
+                    sources=sources,
+                    includes=includes,
+                    hdl_toplevel=toplevel,
+                    parameters=parameters,
+                    build_dir=directory,
+                    build_args=arguments + ["-j", str(build_jobs())],
+                    timescale=("1ns", "1ps"),
+                    always=True,
+                )
+            except BaseException:
+                directory.mkdir(parents=True, exist_ok=True)
+                failed.write_text(f"{key} {session}")
+                raise
+            stamp.write_text(key)
+    _builds[name] = Build(name, toplevel, runner, directory)
+    return _builds[name]
+
+
+def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS):
+    """Run one cocotb test from a shared build, in its own folder with its own results and log."""
+    label = label or testcase
+    folder = build.directory.parent / f"{build.name}.runs" / test_module / label
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    log = folder / "sim.log"
+    results.unlink(missing_ok=True)
+    print(f"{build.name}: running {test_module} {label}, log in {log}")
+    try:
+        build.runner.test(
+            hdl_toplevel=build.toplevel,
+            hdl_toplevel_lang="verilog",
+            test_module=test_module,
+            test_dir=folder,
+            build_dir=build.directory,
+            testcase=[testcase],
+            plusargs=plusargs,
+            extra_env=extra_env or {},
+            results_xml=str(results),
+            log_file=log,
+        )
+    except (RuntimeError, SystemExit) as failure:
+        print(f"{build.name}: {label}: simulator reported failure ({failure})")
+    assert results.exists(), f"{label} wrote no results; see {log}"
+    cases = ElementTree.parse(results).findall(".//testcase")
+    assert cases, f"{label} ran no test case; see {log}"
+    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    assert not failed, f"{label} failed; see {log}"
+    print(f"{build.name}: {label} passed")
+
+
+def file_list(path):
+    """Sources and include folders of a .f file, paths relative to the repository root."""
+    sources, includes = [], []
+    for raw in path.read_text().splitlines():
+        text = raw.split("//")[0].split("#")[0].strip()
+        if not text:
+            continue
+        if text.startswith("+incdir+"):
+            includes += [ROOT / part for part in text[len("+incdir+"):].split("+") if part]
+        elif text.startswith("-f "):
+            more_sources, more_includes = file_list(ROOT / text[3:].strip())
+            sources += more_sources
+            includes += more_includes
+        elif not text.startswith("-"):
+            sources.append(ROOT / text if (ROOT / text).exists() else path.parent / text)
+    return sources, includes
+
+
+def bridge_2s():
+    """The 2S testbench, shared by every top-level test file."""
+    top = ROOT / "rtl" / "mcb_bridge_2s.v"
+    sources, includes = file_list(ROOT / "rtl" / "mcb_2s.f")
+    if top not in sources:
+        sources.append(top)
+    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
+    sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
+    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
+    includes = list(dict.fromkeys(includes + INCLUDES))
+    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes)
+
+
+def bridge_2s_cases(test_module, names, seeds=None):
+    """A pytest function with one case per cocotb test of a top-level test file.
+
+    seeds maps a test name to the MCB_SEED values it runs with, one case each; other tests run once
+    with seed 1.
+    """
+    seeds = seeds or {}
+    cases = [(name, seed) for name in names for seed in seeds.get(name, (1,))]
+    ids = [f"{name}-seed{seed}" if name in seeds else name for name, seed in cases]
+
+    @pytest.mark.parametrize("name,seed", cases, ids=ids)
+    def cases_of_file(name, seed):
+        label = f"{name}_seed{seed}" if name in seeds else name
+        run(bridge_2s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
+
+    return cases_of_file
