@@ -45,6 +45,8 @@ class CachingAgent:
         self.writebacks = {}
         self.txnids = txnids
         self.offsets = False
+        self.snoop_delay = 0
+        self.clean_without_data = False
         self.next_txnid = txnids[0]
         self.completed = 0
 
@@ -138,14 +140,19 @@ class CachingAgent:
         if line in self.writebacks:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=self.writebacks[line])
             channel = "dat_in"
-        elif held == I:
+        elif held == I or (held in (S, E) and self.clean_without_data):
             answer = Msg(SNP_RESP, txnid=msg.txnid, state=kept)
             channel = "rsp_in"
         else:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=kept, dirty=int(held == M), data=self.data[line])
             channel = "dat_in"
         self.snooping.add(line)
-        self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))
+        send = lambda: self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))  # noqa: E731
+        # Hold the answer back by snoop_delay cycles when a test asks for a slow die
+        if self.snoop_delay:
+            self.env.after(self.snoop_delay, send)
+        else:
+            send()
 
     # Local home side
     def core_grant(self, line, state, data):
@@ -176,6 +183,7 @@ class LocalHome:
         self.rng = rng
         self.latency = latency
         self.pass_dirty = pass_dirty
+        self.dirty_shared = None
         self.memory = dict(memory or {})
         self.core_record = {}
         self.cab_record = {}
@@ -288,9 +296,15 @@ class LocalHome:
         core = self.env.agents[self.socket]
         value = self.memory.get(line, 0)
         state = S if op == READ_SHARED else E
+        dirty = 0
         if self.core_record.get(line, I) != I:
             held, data = core.local_snoop(SNP_SHARED if op == READ_SHARED else SNP_UNIQUE, line)
-            if held == M and (op == READ_SHARED or not self.pass_dirty):
+            # A faulty home for tests: "flag" marks clean data dirty, "data" passes dirty data unwritten
+            if held == M and op == READ_SHARED and self.dirty_shared:
+                if self.dirty_shared == "flag":
+                    self._write(line, data)
+                value, dirty = data, 1
+            elif held == M and (op == READ_SHARED or not self.pass_dirty):
                 self._write(line, data)
                 value = data
             elif held == M:
@@ -299,7 +313,7 @@ class LocalHome:
         self.cab_record[line] = E if state != S or self.cab_record.get(line, I) == E else S
         dbid = self._id()
         self.grants[dbid] = line
-        self.env.send(self.socket, "dat_in", Msg(COMP_DATA, txnid=txnid, dbid=dbid, state=state, data=value))
+        self.env.send(self.socket, "dat_in", Msg(COMP_DATA, txnid=txnid, dbid=dbid, state=state, dirty=dirty, data=value))
 
 
 class DieSide:

@@ -680,6 +680,30 @@ class Bench:
         self.release(1 - first)
         await self.cycles(2)
 
+    # Credit holds at the PHY
+    def hold_credits(self, sender, cls):
+        """Keep in the PHY model every credit of one class that socket sender returns to its peer."""
+        self.watches[sender].channel.hold_credits(cls)
+
+    async def give_credits(self, sender, cls, count=None, kick=None, limit=2000):
+        """Pass count banked credits on (all of them, ending the hold, when None).
+
+        Credits ride only on sequenced flits, so kick() is called to make the sender transmit
+        whenever none has gone by for a loop time.
+        """
+        channel = self.watches[sender].channel
+        channel.release_credits(cls, count)
+        owed = lambda: channel.allowance[cls] if count is not None else channel.bank[cls]  # noqa: E731
+        start = last = self.edge_now()
+        while owed():
+            await self.cycles(1)
+            if self.edge_now() - start > limit:
+                self.fail(f"banked {fl.CLASS_NAMES[cls]} credits of socket {sender} not passed on after {limit} edges")
+                self.check("credit release")
+            if owed() and self.edge_now() - last > 2 * self.half_delay + 10 and kick is not None:
+                await kick()
+                last = self.edge_now()
+
     async def wait_filter_cleared(self):
         """Wait until both filters have cleared their sets, FILTER_SETS / 4 edges after the internal reset ends."""
         end = max(self.release_edge[socket] for socket in SOCKETS) + 2 + FILTER_CLEAR_EDGES

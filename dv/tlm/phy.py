@@ -4,7 +4,7 @@ import random
 from collections import deque
 from dataclasses import dataclass
 
-from .flit import FLIT_W, Flit, crc_ok, flip_bits
+from .flit import CREDIT_MAX, FLIT_W, KIND_SEQ, Flit, crc_ok, flip_bits
 
 
 @dataclass
@@ -43,6 +43,9 @@ class PhyChannel:
         self.keep_log = True
         self.line = deque()
         self.count = 0
+        self.held = set()
+        self.bank = [0, 0, 0, 0]
+        self.allowance = [0, 0, 0, 0]
         self.set_delay(delay)
 
     def set_delay(self, delay):
@@ -66,6 +69,41 @@ class PhyChannel:
         """
         self.rules.append([rule, action, count])
 
+    def hold_credits(self, cls):
+        """Take the credits of one class out of every sequenced flit and keep them in a bank."""
+        self.held.add(cls)
+
+    def release_credits(self, cls, count=None):
+        """Let count banked credits of a class through, or all of them and stop holding."""
+        if count is None:
+            self.held.discard(cls)
+        else:
+            self.allowance[cls] += count
+
+    def banked(self, cls):
+        return self.bank[cls]
+
+    def _move_credits(self, flit):
+        # Rewrite the credit fields of a sequenced flit and its CRC
+        if not (self.held or any(self.bank)):
+            return flit
+        decoded = Flit.decode(flit)
+        if decoded.kind != KIND_SEQ:
+            return flit
+        credits = list(decoded.credits)
+        for cls in range(4):
+            total = credits[cls] + self.bank[cls]
+            give = min(total, CREDIT_MAX)
+            if cls in self.held:
+                give = min(give, self.allowance[cls])
+                self.allowance[cls] -= give
+            credits[cls] = give
+            self.bank[cls] = total - give
+        if tuple(credits) == decoded.credits:
+            return flit
+        decoded.credits = tuple(credits)
+        return decoded.encode()
+
     def _positions(self):
         return tuple(self.rng.sample(range(FLIT_W), self.flip_count))
 
@@ -74,6 +112,7 @@ class PhyChannel:
         if not valid:
             self.line.append((cycle + self.delay, 0, 0))
             return None
+        flit = self._move_credits(flit)
         index = self.count
         self.count += 1
         action = None
