@@ -31,7 +31,7 @@ row, as it is named in ``dv``.
      - Every snoop to socket S for line L, whatever its origin, waits while
        the grant table holds L for S. A transaction's own snoops are exempt
        from the line holds only.
-     - ``test_bridge_2s.py::test_backinv_grant_unacked`` and
+     - ``test_bridge_2s_backinv.py::test_backinv_grant_unacked``, and
        ``test_bridge_4s.py::test_remote_phase_grant_unacked``, not yet
        written
    * - 2
@@ -41,7 +41,7 @@ row, as it is named in ``dv``.
      - critical
      - The local home must answer a CA-B ReadShared with clean data only. A
        dirty answer is logged as MCB_ERR_DIRTY_SHARED.
-     - ``test_bridge_2s.py::test_dirty_shared``, not yet written
+     - ``test_bridge_2s_holds.py::test_dirty_shared``
    * - 3
      - 4S. Q and R share L with U = 0 and both send CleanUnique. Q wins and
        writes (M, U = 1). R's CleanUnique then sends a SnpUnique that does
@@ -78,8 +78,8 @@ row, as it is named in ``dv``.
      - A snoop lookup never stalls. It has priority at the filter banks and
        reads the newest set contents from a write in flight or in the write
        buffer.
-     - ``test_bridge_2s.py::test_snoop_miss_during_update``, not yet
-       written
+     - ``test_bridge_2s_fullrate.py::test_snoop_miss_during_update`` and
+       ``test_bridge_2s_fullrate.py::test_full_rate``
    * - 7
      - A remote cache that evicts one line per read sends an Evict per read.
        Each Evict's home phase held a proxy entry, needing 1.44 REQ credits
@@ -127,7 +127,8 @@ row, as it is named in ``dv``.
        the snoop table, so the crossing WriteBack then finds A no longer
        present and is dropped as stale.
      - ``test_bridge_2s.py::test_writeback_crosses_snoop`` (both arrival
-       orders)
+       orders), ``test_bridge_2s_rsnoop.py::test_snoop_vs_writeback`` and
+       ``test_bridge_2s_holds.py::test_writeback_answered_from_proxy``
    * - 12
      - One bridge is reset alone. The other stops using the link, and its
        local home's snoops and its outstanding reads never complete, so its
@@ -146,7 +147,8 @@ row, as it is named in ``dv``.
      - minor
      - Only the active transaction on a line counts. Waiting entries set no
        presence until they become active.
-     - ``make model`` (message protocol model) and
+     - ``make model`` (message protocol model),
+       ``test_bridge_2s_conflicts.py::test_same_line_random`` in 2S, and
        ``test_bridge_4s.py::test_random_same_line``, not yet written
    * - D1
      - Q holds L in S and sends CleanUnique. Before it reaches the home, a
@@ -157,7 +159,8 @@ row, as it is named in ``dv``.
      - Every CleanUnique home phase is presented as ReadUnique, and the
        requester always receives CompData (E or M), never a dataless Comp.
      - ``test_bridge_2s.py::test_clean_unique`` checks that every CleanUnique
-       gets CompData; the snoop-first variant is not yet written
+       gets CompData, and ``test_bridge_2s_rsnoop.py::test_clean_unique_after_snoop``
+       is the snoop-first variant
    * - D2
      - The pseudo-LRU victim has an active proxy transaction in its home
        phase. The back-invalidation waits for it, so the new request waits
@@ -168,9 +171,9 @@ row, as it is named in ``dv``.
        back-invalidation is on its line. Victims are chosen only among ways
        neither busy nor reserved, and with none eligible the request waits
        in its proxy entry and retries when a transaction in that set ends.
-     - ``test_filter.py::test_retry_marked_reserved`` and the filter checker's
-       rule that no victim is a busy way; the top-level
-       ``test_bridge_2s.py::test_backinv_busy_set`` is not yet written
+     - ``test_filter.py::test_retry_marked_reserved``, the filter checker's
+       rule that no victim is a busy way, and
+       ``test_bridge_2s_backinv.py::test_backinv_busy_set``
    * - D3
      - A local-home snoop is answered from an unpresented proxy WriteBack
        whose sender had already answered a crossing snoop from its writeback
@@ -180,7 +183,7 @@ row, as it is named in ``dv``.
      - The WriteBack's line buffer answers a local-home snoop only while its
        sender is still present in the filter for the line. Otherwise the
        WriteBack is ignored and the present sockets are snooped.
-     - ``test_bridge_2s.py::test_snoop_stale_writeback``, not yet written
+     - ``test_bridge_2s_holds.py::test_snoop_stale_writeback``
    * - D4
      - 4S. A held L in E (U = 1) and its Evict is in flight. Q's ReadShared
        snoops A, gets no data and is granted S by the local home, but U stays
@@ -241,8 +244,8 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - critical
      - The grant-table entry is reserved before the home phase and written
        when the grant is decided, before the CompData leaves.
-     - ``make model``; case ``model_grant_recorded_at_home_grant``, top-level
-       test not yet written
+     - ``make model``; case ``model_grant_recorded_at_home_grant`` and
+       ``test_bridge_2s_models.py::test_grant_recorded_at_home_grant``
    * - M2
      - A requester's CompAck is overtaken by its next request for the same
        line, and the proxy would record a second grant of the line to the
@@ -250,8 +253,8 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - major
      - A request from socket S for line L waits while the grant table holds
        L for S.
-     - ``make model``; case ``model_request_behind_own_compack``, top-level
-       test not yet written
+     - ``make model``; case ``model_request_behind_own_compack`` and
+       ``test_bridge_2s_models.py::test_request_behind_own_compack``
    * - M3
      - A remote WriteBack in its home phase has cleared its sender's
        presence. A local-home snoop then misses and its SnpResp I reaches the
@@ -259,8 +262,8 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - critical
      - A local-home snoop waits while a proxy WriteBack for its line is
        presented and not yet completed by the local home.
-     - ``make model``; case ``model_writeback_home_phase_snoop``, top-level
-       test not yet written
+     - ``make model``; case ``model_writeback_home_phase_snoop`` and
+       ``test_bridge_2s_holds.py::test_writeback_home_phase_snoop``
    * - M4
      - A line whose local-home snoop is already out is chosen as a victim.
        The back-invalidation takes the dirty data, the snoop answers I, and
@@ -268,8 +271,8 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - critical
      - The back-invalidation of a line waits while a local-home snoop for it
        is in the snoop table. Both models check this rule.
-     - ``make model``; case ``model_backinv_waits_for_local_snoop``, top-level
-       test not yet written
+     - ``make model``; case ``model_backinv_waits_for_local_snoop`` and
+       ``test_bridge_2s_backinv.py::test_backinv_waits_for_local_snoop``
    * - M5
      - A local snoop for the victim arrives in the cycle its way is rewritten
        for the new line, misses, and is answered I while the owner still
@@ -277,16 +280,16 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - critical
      - The back-invalidation hold is checked before the filter-miss answer.
        The 4-cycle target applies to snoops that no hold delays.
-     - ``make model``; case ``model_backinv_holds_filter_miss``, top-level
-       test not yet written
+     - ``make model``; case ``model_backinv_holds_filter_miss`` and
+       ``test_bridge_2s_backinv.py::test_backinv_holds_filter_miss``
    * - M6
      - The local home's grant finds the grant table full. While the proxy
        waits for a free entry, the local home snoops, finds no grant entry
        and snoops the requester before its grant is recorded.
      - critical
      - The proxy reserves a grant-table entry before it presents the request.
-     - ``make model``; case ``model_grant_entry_reserved_before_home``,
-       top-level test not yet written
+     - ``make model``; case ``model_grant_entry_reserved_before_home`` and
+       ``test_bridge_2s_models.py::test_grant_entry_reserved_before_home``
    * - M7
      - The back-invalidation of V waits behind a local snoop of V and keeps
        the presence it captured. The owner meanwhile writes V back, answers

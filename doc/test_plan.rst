@@ -124,6 +124,13 @@ what it will check.
    * - ``test_bridge_2s.py``
      - Coherence, decode errors, resets and the idle latency and read
        throughput of the 2S build.
+   * - ``test_bridge_2s_conflicts.py``, ``test_bridge_2s_rsnoop.py``,
+       ``test_bridge_2s_holds.py``, ``test_bridge_2s_backinv.py``,
+       ``test_bridge_2s_models.py``, ``test_bridge_2s_fullrate.py``
+     - Same-line conflicts, remote snoops against pending requests, the
+       holds on one line, back-invalidation races, the protocol model
+       cases and the full-rate targets of the 2S build, each with its own
+       build folder.
    * - ``test_bridge_4s.py`` (planned)
      - Coherence in the 4S build.
    * - ``test_replay.py``, ``test_link_down.py``, ``test_reset.py`` (planned)
@@ -197,7 +204,7 @@ ReadUnique and CleanUnique
        A CleanUnique sent after the home core took the line away installs
        the home's dirty data in M.
      - grant_cu_e, grant_cu_m, cu_lost_line
-   * - ``test_bridge_2s.py::test_clean_unique_after_snoop`` (planned)
+   * - ``test_bridge_2s_rsnoop.py::test_clean_unique_after_snoop``
      - A SnpUnique invalidates the requester between its CleanUnique and the
        grant. The requester installs the CompData it gets.
      - cu_lost_line
@@ -220,7 +227,7 @@ Local snoops
      - SnpShared to a remote M line returns dirty data and leaves S or I.
        SnpUnique to remote S and M lines invalidates them.
      - snoop_hit_shared, snoop_hit_unique, snoop_dirty
-   * - ``test_bridge_2s.py::test_snoop_miss_during_update`` (planned)
+   * - ``test_bridge_2s_fullrate.py::test_snoop_miss_during_update``
      - Snoop misses to a set under read-modify-write are each answered in 4
        cycles.
      - snoop_miss_rmw
@@ -239,14 +246,18 @@ Same-line conflicts
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_same_line_requests`` (planned)
+   * - ``test_bridge_2s_conflicts.py::test_same_line_requests``
      - Two die requests for one line. The second waits at the REQ input until
        the first entry retires, and so does every request behind it.
      - req_same_line_wait
-   * - ``test_bridge_2s.py::test_remote_request_during_snoop`` (planned)
+   * - ``test_bridge_2s_holds.py::test_remote_request_during_snoop``
      - A remote request for a line with a local snoop in the snoop table waits
        in its proxy entry.
      - proxy_wait_snoop
+   * - ``test_bridge_2s_conflicts.py::test_same_line_random``
+     - Three caching agents on each die and the home cores on six lines,
+       1,500 requests for each of four seeds (5, 19, 42 and 77).
+     - proxy_wait_active
    * - ``test_bridge_4s.py::test_random_same_line`` (planned)
      - Three sockets and the home core on two lines, many seeds.
      - proxy_wait_active
@@ -264,7 +275,7 @@ named state of the outbound tracker entry.
    * - Test
      - Checks
      - Cover points
-   * - ``test_bridge_2s.py::test_snoop_vs_read_no_response`` (planned)
+   * - ``test_bridge_2s_rsnoop.py::test_snoop_vs_read_no_response``
      - The snoop goes to the die at once and the die answers from its current
        state.
      - rsnp_read_idle
@@ -272,16 +283,16 @@ named state of the outbound tracker entry.
      - With CompData or Comp received but not both, the snoop waits until the
        entry retires.
      - rsnp_read_partial
-   * - ``test_bridge_2s.py::test_snoop_vs_read_unacked`` (planned)
+   * - ``test_bridge_2s_rsnoop.py::test_snoop_vs_read_unacked``
      - With the die's CompAck held back, the snoop reaches the die only after
        it.
      - rsnp_read_unacked
-   * - ``test_bridge_2s.py::test_snoop_vs_writeback`` (planned)
+   * - ``test_bridge_2s_rsnoop.py::test_snoop_vs_writeback``
      - Before the WriteData beat the snoop waits for it, after it the snoop is
        answered from the writeback buffer. The WriteBack then completes as
        stale.
      - rsnp_wb_before_data, rsnp_wb_after_data, wb_stale
-   * - ``test_bridge_2s.py::test_snoop_vs_evict`` (planned)
+   * - ``test_bridge_2s_rsnoop.py::test_snoop_vs_evict``
      - The snoop is answered SnpResp I and the die is not snooped.
      - rsnp_evict
 
@@ -304,14 +315,24 @@ smaller) so that sets fill quickly.
        A clean victim is invalidated with no CA-B request, and a dirty victim
        is written back through CA-B with its stored value.
      - backinv_clean, backinv_dirty
-   * - ``test_bridge_2s.py::test_backinv_grant_unacked`` (planned)
+   * - ``test_bridge_2s_backinv.py::test_backinv_grant_unacked``
      - The victim's grant is unacknowledged while the requester's DAT credits
        are held at zero. The SnpBackInv waits for the CompAck.
      - backinv_grant_hold
-   * - ``test_bridge_2s.py::test_backinv_busy_set`` (planned)
+   * - ``test_bridge_2s_backinv.py::test_backinv_busy_set``
      - Every way of a set is busy. The request waits and retries when a
        transaction in the set ends.
      - alloc_no_victim
+   * - ``test_bridge_2s_backinv.py::test_backinv_holds_filter_miss``
+     - A local snoop of the victim waits for the back-invalidation although
+       the filter no longer names it, while unheld misses are answered in 4
+       cycles.
+     - backinv_snoop_hold
+   * - ``test_bridge_2s_backinv.py::test_backinv_waits_for_local_snoop``
+     - The SnpBackInv of a victim with a local snoop in the snoop table waits
+       for that snoop's answer, and a later local snoop waits for the
+       back-invalidation.
+     - backinv_waits_snoop
 
 Corner cases of the requirements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -332,10 +353,38 @@ Corner cases of the requirements
        orders at the home, once with the WriteData beat held back, and once
        with a back-invalidation of the line behind the snoop.
      - wb_stale, wb_answered_from_proxy
-   * - ``test_bridge_2s.py::test_backinv_races_owner`` (planned)
+   * - ``test_bridge_2s_backinv.py::test_backinv_races_owner``
      - A back-invalidation of V meets a new request for V from its owner.
        The request waits and allocates again.
      - backinv_owner_race
+   * - ``test_bridge_2s_holds.py::test_home_phase_snoop``
+     - A local snoop meets a proxy transaction that the local home has not
+       yet granted and is answered ahead of the grant.
+     - snoop_home_phase
+   * - ``test_bridge_2s_holds.py::test_writeback_answered_from_proxy``
+     - A local snoop meets an unpresented proxy WriteBack whose sender is
+       present and is answered from its line buffer. The WriteBack gets Comp
+       with no home phase.
+     - wb_answered_from_proxy
+   * - ``test_bridge_2s_holds.py::test_snoop_stale_writeback``
+     - A local snoop meets an unpresented WriteBack whose sender already
+       answered a crossing snoop, and gets SnpResp I, not the old data.
+     - wb_stale
+   * - ``test_bridge_2s_holds.py::test_writeback_home_phase_snoop``
+     - A local snoop meets a presented WriteBack and waits for the local
+       home's Comp.
+     - snoop_wait_wb
+   * - ``test_bridge_2s_models.py::test_grant_recorded_at_home_grant``
+     - With the requester's DAT credits held, a local snoop after the CA-B
+       CompAck waits for the requester's CompAck.
+     - grant_hold
+   * - ``test_bridge_2s_models.py::test_request_behind_own_compack``
+     - A CleanUnique that overtakes its own CompAck waits for it at the home.
+     - req_wait_grant
+   * - ``test_bridge_2s_models.py::test_grant_entry_reserved_before_home``
+     - With the grant table full, a request is not presented until an entry
+       frees.
+     - grant_table_full
    * - ``test_replay.py::test_only_ack_corrupted`` (planned)
      - The flit carrying the only acknowledge is corrupted while the
        transmitter has no credits. The replay timer recovers.
@@ -407,7 +456,7 @@ CSR and errors
      - REQ_CREDIT_SPLIT is refused while a link is up or when its sum is over
        128, and is used at link-up.
      - credit_split
-   * - ``test_bridge_2s.py::test_dirty_shared`` (planned)
+   * - ``test_bridge_2s_holds.py::test_dirty_shared``
      - The local home answers a CA-B ReadShared with dirty data. The bridge
        logs MCB_ERR_DIRTY_SHARED and grants S. The model is expected to raise
        ``grant`` here, and the test checks that it does.
@@ -510,7 +559,7 @@ ports with a cycle counter on the 2S build unless stated.
      - ≥ 0.72 lines per cycle
      - cycle 1,000 of traffic, L = 100, 40-cycle home
      - a window of 10,000 cycles, CompData beats counted
-   * - ``test_perf.py::test_full_rate`` (planned)
+   * - ``test_bridge_2s_fullrate.py::test_full_rate``
      - 16 cycles, and 4 for snoop misses
      - SNP or RSP message accepted by the link transmitter
      - first ``phy_tx_flit`` carrying it
@@ -541,10 +590,10 @@ Design-review rows
    * - Row
      - Test
    * - 1
-     - ``test_bridge_2s.py::test_backinv_grant_unacked`` (planned),
+     - ``test_bridge_2s_backinv.py::test_backinv_grant_unacked``,
        ``test_bridge_4s.py::test_remote_phase_grant_unacked`` (planned)
    * - 2
-     - ``test_bridge_2s.py::test_dirty_shared`` (planned)
+     - ``test_bridge_2s_holds.py::test_dirty_shared``
    * - 3
      - ``test_bridge_4s.py::test_clean_unique_race`` (planned)
    * - 4
@@ -552,7 +601,7 @@ Design-review rows
    * - 5
      - ``test_perf.py::test_4s_per_home_reads`` (planned)
    * - 6
-     - ``test_bridge_2s.py::test_snoop_miss_during_update`` (planned)
+     - ``test_bridge_2s_fullrate.py::test_snoop_miss_during_update``
    * - 7
      - ``test_perf.py::test_reads_with_evictions`` (planned)
    * - 8
@@ -570,13 +619,14 @@ Design-review rows
        ``test_reset.py::test_reset_each_alone`` (planned)
    * - 13
      - ``make model``,
+       ``test_bridge_2s_conflicts.py::test_same_line_random``,
        ``test_bridge_4s.py::test_random_same_line`` (planned)
    * - D1
-     - ``test_bridge_2s.py::test_clean_unique_after_snoop`` (planned)
+     - ``test_bridge_2s_rsnoop.py::test_clean_unique_after_snoop``
    * - D2
-     - ``test_bridge_2s.py::test_backinv_busy_set`` (planned)
+     - ``test_bridge_2s_backinv.py::test_backinv_busy_set``
    * - D3
-     - ``test_bridge_2s.py::test_snoop_stale_writeback`` (planned)
+     - ``test_bridge_2s_holds.py::test_snoop_stale_writeback``
    * - D4
      - ``test_bridge_4s.py::test_sharing_after_writeback`` (planned)
    * - D5

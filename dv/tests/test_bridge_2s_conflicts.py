@@ -1,0 +1,130 @@
+# Two-socket same-line conflict tests
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import RisingEdge
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from test_bridge_2s import finish, first, new_bench, peer  # noqa: E402
+from tlm import runner2s  # noqa: E402
+from tlm.bench2s import SOCKETS  # noqa: E402
+from tlm.refmodel import COMP_ACK, EVICT, READ_SHARED, S  # noqa: E402
+
+SEED = int(os.environ.get("MCB_SEED", "1"))
+MODULE = Path(__file__).stem
+BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_conflicts"
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_same_line_random(dut):
+    seed = SEED
+    rng = random.Random(seed)
+    half_delay = 2 + seed % 5
+    pass_dirty = (rng.random() < 0.5, rng.random() < 0.5)
+    target = int(os.environ.get("MCB_REQUESTS", "1500"))
+    bench = await new_bench(dut, half_delay=half_delay, seed=seed, agents_per_socket=3, lines_per_home=3,
+                            pass_dirty=pass_dirty, home_latency=rng.choice((10, 25, 40)))
+    world = bench.world
+    bench.watchdog = 3000
+    agents = [agent for socket in SOCKETS for agent in world.dies[socket].agents]
+    for agent in agents:
+        agent.offsets = True
+    lines = sorted(line for home in SOCKETS for line in world.lines[home])
+    bench.info(f"seed {seed}: {len(agents)} caching agents on {len(lines)} lines {[hex(line) for line in lines]}, "
+               f"L = {2 * half_delay}, homes pass dirty data {pass_dirty}, {target} requests")
+    start = bench.edge_now()
+    limit = 200 * target
+    reported = 0
+    while world.completed() < target:
+        for agent in agents:
+            if rng.random() < 0.6:
+                agent.random_step()
+        await RisingEdge(bench.clk)
+        bench.check("same-line traffic")
+        if bench.edge_now() - start > limit:
+            bench.fail(f"cycle watchdog: {world.completed()} of {target} requests after {limit} edges: {world.describe()}")
+            bench.check("same-line traffic")
+        if world.completed() >= reported + 250:
+            reported = world.completed() // 250 * 250
+            bench.info(f"{world.completed()} requests completed after {bench.edge_now() - start} edges")
+    await finish(bench, f"test_same_line_random seed {seed}")
+    stats = world.model.stats
+    bench.info(f"figures: {world.completed()} requests in {bench.edge_now() - start} edges; "
+               + ", ".join(f"{key} {value}" for key, value in sorted(stats.items()) if not key.startswith("violation")))
+    for needed in ("home_snoop.SnpUnique.hit", "remote_snoop.SnpUnique", "comp.WriteBack"):
+        if not stats.get(needed):
+            bench.fail(f"seed {seed}: the traffic never produced {needed}, so the conflicts were not exercised")
+    bench.check("test_same_line_random")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_same_line_requests(dut):
+    bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0)
+    world = bench.world
+    bench.probing = True
+    for requester in SOCKETS:
+        home = peer(requester)
+        line, other = world.lines[home][0], world.lines[home][1]
+        agent = world.agent(requester, line)
+        behind = world.agent(requester, other)
+        label = f"socket {requester}, line {line:#x}"
+        bench.events.clear()
+        bench.info(f"{label}: ReadShared with the die CompAck held, then Evict of the same line and a read of {other:#x}")
+        acks = world.env.drivers[(requester, "rsp_in")]
+        acks.gap = 1.0
+        agent.operate("read_shared", line)
+        await bench.wait_until(lambda: not agent.busy(line), 1000, f"{label}: CompData")
+        agent.operate("evict", line)
+        await bench.cycles(2)
+        behind.operate("read_shared", other)
+        await bench.cycles(60)
+        hold = bench.edge_now()
+        acks.gap = 0.0
+        await bench.wait_until(lambda: not agent.busy(line) and not behind.busy(other), 1000, f"{label}: both to complete")
+        await bench.cycles(8)
+
+        ack = first(bench.events, lambda e: e[1] == requester and e[2] == "rsp_in" and e[3].op == COMP_ACK)
+        evict = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == EVICT)
+        read = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == READ_SHARED
+                     and e[3].line == other)
+        bench.info(f"{label}: CompAck released at edge {hold}, taken at edge {ack and ack[0]}, Evict taken at edge "
+                   f"{evict and evict[0]}, read of the other line taken at edge {read and read[0]}")
+        if ack is None or evict is None or read is None:
+            bench.fail(f"{label}: missing handshakes (CompAck {ack}, Evict {evict}, read {read})")
+            continue
+        if ack[0] < hold:
+            bench.fail(f"{label}: CompAck taken at edge {ack[0]} while the testbench held it until edge {hold}")
+        if evict[0] <= ack[0]:
+            bench.fail(f"{label}: the second request for the line was taken at edge {evict[0]}, before the first "
+                       f"request's entry retired on its CompAck at edge {ack[0]}")
+        if read[0] <= evict[0]:
+            bench.fail(f"{label}: the request behind the waiting one was taken at edge {read[0]}, ahead of it "
+                       f"(edge {evict[0]})")
+        bench.expect_state(requester, other, (S,))
+    bench.probing = False
+    await finish(bench, "test_same_line_requests")
+
+
+RANDOM_SEEDS = (5, 19, 42, 77)
+CASES = [("test_same_line_random", seed) for seed in RANDOM_SEEDS] + [("test_same_line_requests", 1)]
+
+
+@pytest.fixture(scope="module")
+def conflicts_build():
+    return runner2s.build(BUILD_DIR)
+
+
+@pytest.mark.parametrize("name,seed", CASES, ids=[f"{name}-seed{seed}" if name == "test_same_line_random" else name
+                                                  for name, seed in CASES])
+def test_bridge_2s_conflicts(conflicts_build, name, seed):
+    label = f"{name}_seed{seed}" if name == "test_same_line_random" else name
+    runner2s.run(conflicts_build, BUILD_DIR, MODULE, name, label, {"MCB_SEED": str(seed)})
