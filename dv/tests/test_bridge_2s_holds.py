@@ -37,6 +37,16 @@ def event(bench, socket, channel, predicate=lambda msg: True):
     return first(bench.events, lambda e: e[1] == socket and e[2] == channel and predicate(e[3]))
 
 
+async def soft_wait(bench, predicate, limit):
+    """Wait up to limit edges for predicate and return whether it came true, without failing."""
+    for _ in range(limit):
+        if predicate():
+            return True
+        await RisingEdge(bench.clk)
+        bench.check("waiting")
+    return bool(predicate())
+
+
 def cab_request(bench, home, line, op):
     return event(bench, home, "req_out", lambda msg: msg.op == op and msg.line == line)
 
@@ -151,7 +161,8 @@ async def test_writeback_answered_from_proxy(dut):
         before = home_snoops_total(bench, home)
         core.operate("read_unique", line)
         await home_snoop_started(bench, home, before, f"{label}: home snoop")
-        await bench.wait_until(lambda: home_snoop_answer(bench, home, line)[1], 500, f"{label}: snoop answer")
+        stalled = await soft_wait(bench, lambda: home_snoop_answer(bench, home, line)[1], 300)
+        released = bench.edge_now()
         world.env.monitors[(home, "req_out")].stall = 0.0
         await bench.wait_until(lambda: not agent.busy(line) and not core.busy(line) and world.idle(), 3000,
                                f"{label}: all to complete")
@@ -162,6 +173,10 @@ async def test_writeback_answered_from_proxy(dut):
             bench.fail(f"{label}: setup failed, the WriteBack was offered on die_req_out at edge {offered[0]}, before "
                        f"the snoop at edge {snoop[0]}")
         seen = answer[3] if answer else None
+        if not stalled:
+            bench.fail(f"{label}: the local snoop was not answered within 300 edges while die_req_out was stalled; it was "
+                       f"answered {seen and (seen.op, seen.state, seen.dirty)} at edge {answer and answer[0]}, after "
+                       f"die_req_out was released at edge {released}")
         if seen is None or seen.op != SNP_RESP_DATA or seen.state != I or not seen.dirty or seen.data != value:
             bench.fail(f"{label}: expected SnpRespData I dirty with the WriteBack's data from the proxy, saw {seen}")
         if link_headers(bench, home, SNOOP_OPCODES, line << LINE_SHIFT):

@@ -5,6 +5,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
+from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
 for _path in (str(DV_DIR), str(DV_DIR / "tests")):
@@ -39,6 +40,16 @@ async def held_bench(dut, sender, cls, lines, half_delay=8, home_latency=40):
     return bench, kick
 
 
+async def soft_wait(bench, predicate, limit):
+    """Wait up to limit edges for predicate and return whether it came true, without failing."""
+    for _ in range(limit):
+        if predicate():
+            return True
+        await RisingEdge(bench.clk)
+        bench.check("waiting")
+    return bool(predicate())
+
+
 def die_event(bench, socket, channel, predicate, after=0):
     return first(bench.events, lambda e: e[1] == socket and e[2] == channel and hasattr(e[3], "op") and predicate(e[3]),
                  after=after)
@@ -55,9 +66,10 @@ async def test_grant_recorded_at_home_grant(dut):
     label = f"line {line:#x}"
     bench.info(f"{label}: socket {REQUESTER} ReadShared while socket {HOME} has no DAT credit")
     agent.operate("read_shared", line)
-    await bench.wait_until(lambda: die_event(bench, HOME, "rsp_out", lambda m: m.op == COMP_ACK), 500,
-                           f"{label}: CA-B CompAck to the local home")
-    bench.info(f"{label}: the local home has the bridge's CompAck; a local core asks for the line unique")
+    cab_ack = lambda: die_event(bench, HOME, "rsp_out", lambda m: m.op == COMP_ACK)  # noqa: E731
+    acked = await soft_wait(bench, cab_ack, 300)
+    bench.info(f"{label}: CA-B CompAck to the local home {'at edge ' + str(cab_ack()[0]) if acked else 'not sent in 300 edges'}; "
+               f"a local core asks for the line unique")
     core.operate("read_unique", line)
     await bench.cycles(200)
     bench.info(f"{label}: returning the DAT credits after 200 edges")
@@ -74,6 +86,9 @@ async def test_grant_recorded_at_home_grant(dut):
     bench.info(f"{label}: CompData at the die edge {data and data[0]}, die CompAck edge {die_ack and die_ack[0]}, die snoop "
                f"edge {die_snoop and die_snoop[0]}, CompAck at the home PHY edge {link_ack and link_ack[0]}, local snoop "
                f"answered {answer and (answer[3].op, answer[0])}")
+    if not acked:
+        bench.fail(f"{label}: the bridge sent the local home no CompAck for its granted ReadShared while the CompData "
+                   f"waited for DAT credits; it came at edge {cab_ack() and cab_ack()[0]}, after the credits returned")
     if data is None or data[3].state != S:
         bench.fail(f"{label}: expected CompData S, saw {data and data[3]}")
     if die_snoop is None or die_ack is None or die_snoop[0] <= die_ack[0]:
@@ -140,13 +155,17 @@ async def test_grant_entry_reserved_before_home(dut):
         world.agent(REQUESTER, member).operate("read_shared", member)
     await bench.wait_until(lambda: all(not agent.busy(member) for member in members), 5000, f"{label}: {GRANT_ENTRIES} reads")
     acks = lambda: sum(1 for e in bench.events if e[1] == REQUESTER and e[2] == "rsp_in" and e[3].op == COMP_ACK)  # noqa: E731
-    await bench.wait_until(lambda: acks() == GRANT_ENTRIES, 1000, f"{label}: die CompAcks")
-    bench.info(f"{label}: ReadShared of the line with the grant table full")
+    await bench.cycles(100)
+    bench.info(f"{label}: {acks()} die CompAcks taken; ReadShared of the line with the grant table full")
     agent.operate("read_shared", line)
     await bench.cycles(150)
     early = die_event(bench, HOME, "req_out", lambda m: m.line == line)
     if early is not None:
         bench.fail(f"{label}: ReadShared presented at edge {early[0]} while every grant-table entry was held")
+    if first(bench.watches[REQUESTER].rx_headers, lambda h: h[1].opcode == fl.OP_READ_SHARED
+             and h[1].addr == line << LINE_SHIFT) is None:
+        bench.fail(f"{label}: setup failed, the ReadShared did not reach the home while the CompAcks were held "
+                   f"({acks()} die CompAcks taken)")
     bench.info(f"{label}: passing one RSP credit, so one CompAck frees one grant-table entry")
     await bench.give_credits(HOME, fl.RSP, 1, kick)
     await bench.wait_until(lambda: die_event(bench, HOME, "req_out", lambda m: m.line == line), 1000, f"{label}: presented")

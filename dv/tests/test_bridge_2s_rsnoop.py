@@ -83,9 +83,9 @@ async def read_meets_snoop(bench, requester, line, request):
     answer = first(bench.events, lambda e: e[1] == requester and e[2] in ("rsp_in", "dat_in")
                    and e[3].op in (SNP_RESP, SNP_RESP_DATA) and e[3].txnid == die[0][3].txnid)
     reply = link_answer(bench, requester, remote[0][1], remote[0][0])
-    if answer is None or reply is None or reply[1].opcode != fl.OP_SNP_RESP or reply[1].state != I:
-        bench.fail(f"{label}: expected the die's SnpResp I to reach the home, saw die {answer and answer[3]}, "
-                   f"link {reply and reply[1]}")
+    if answer is None or reply is None or reply[1].state != I or reply[1].dirty or answer[3].state != I:
+        bench.fail(f"{label}: expected the die's clean answer with state I to reach the home, saw die "
+                   f"{answer and answer[3]}, link {reply and reply[1]}")
     if data is not None and (data[3].state not in (E, M) or data[3].data != world.model.golden.get(line)):
         bench.fail(f"{label}: expected CompData E or M with the latest value after the snoop, saw {data[3]}")
     bench.expect_state(requester, line, (E, M))

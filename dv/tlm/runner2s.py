@@ -64,8 +64,9 @@ def build(build_dir):
                 break
     if fresh(Path(build_dir)):
         print(f"bridge 2s: {binary} is newer than every source, so it is not rebuilt")
-        return sim
-    print(f"bridge 2s: building {len(sources)} sources into {build_dir}")
+        sim._build_command = lambda: []
+    else:
+        print(f"bridge 2s: building {len(sources)} sources into {build_dir}")
     sim.build(
         sources=sources,
         includes=includes,
