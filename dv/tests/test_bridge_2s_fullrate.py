@@ -111,14 +111,33 @@ class WaitMeter:
         return found, unmatched
 
 
-def miss_latencies(bench, home, lines):
-    """Edges from each local snoop transfer of lines to its SnpResp valid."""
+def miss_latencies(bench, home, lines, blocked=None):
+    """Edges from each local snoop transfer of lines to its SnpResp valid.
+
+    When blocked is a list, each late answer adds the edges in which die_rsp_out
+    was valid with another message between the transfer and the answer.
+    """
+    transfers = {}
+    answers = {}
+    others = {}
+    for stamp, socket, channel, msg in bench.events:
+        if socket != home:
+            continue
+        if channel == "snp_in" and msg.line not in transfers:
+            transfers[msg.line] = (stamp, msg.txnid)
+        elif channel == "rsp_out_valid":
+            others[stamp] = (msg["opcode"], msg["txnid"])
+            if msg["opcode"] == SNP_RESP:
+                answers.setdefault(msg["txnid"], []).append(stamp)
     figures = []
     for line in lines:
-        transfer = first(bench.events, lambda e: e[1] == home and e[2] == "snp_in" and e[3].line == line)
-        valid = transfer and first(bench.events, lambda e: e[1] == home and e[2] == "rsp_out_valid"
-                                   and e[3]["opcode"] == SNP_RESP and e[3]["txnid"] == transfer[3].txnid, after=transfer[0])
-        figures.append((line, valid[0] - transfer[0] if valid else None))
+        transfer = transfers.get(line)
+        valid = transfer and next((stamp for stamp in answers.get(transfer[1], []) if stamp >= transfer[0]), None)
+        latency = valid - transfer[0] if valid is not None else None
+        figures.append((line, latency))
+        if blocked is not None and latency is not None and latency > SNOOP_MISS_BOUND:
+            blocked.append(sum(1 for stamp in range(transfer[0], valid) if stamp in others
+                               and others[stamp] != (SNP_RESP, transfer[1])))
     return figures
 
 
@@ -228,11 +247,14 @@ async def test_full_rate(dut):
             bench.fail(f"full rate: no {kind} message was measured under load")
     bench.info(f"{unmatched} SNP and RSP messages not matched to a die handshake (Comp, and answers after a link retry)")
     for home in SOCKETS:
-        figures = miss_latencies(bench, home, misses[home])
+        blocked = []
+        figures = miss_latencies(bench, home, misses[home], blocked)
         late = [(hex(line), latency) for line, latency in figures if latency is None or latency > SNOOP_MISS_BOUND]
         measured = [latency for _, latency in figures if latency is not None]
         bench.info(f"home {home}: {len(figures)} filter-miss snoops into sets under allocation, worst "
-                   f"{max(measured) if measured else None} edges (bound {SNOOP_MISS_BOUND})")
+                   f"{max(measured) if measured else None} edges (bound {SNOOP_MISS_BOUND}); {len(late)} late, "
+                   f"{sum(1 for count in blocked if count)} of them with die_rsp_out valid for another message "
+                   f"before the answer")
         if not figures:
             bench.fail(f"home {home}: no filter-miss snoop was sent under load")
         if late:
@@ -248,7 +270,8 @@ async def test_full_rate(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_snoop_miss_during_update(dut):
     half_delay = 8
-    bench = await new_bench(dut, half_delay=half_delay, stall=0.0, gap=0.0)
+    lines = {home: [home_line(home, 0x600 + trial) for trial in range(3)] for home in SOCKETS}
+    bench = await new_bench(dut, half_delay=half_delay, stall=0.0, gap=0.0, lines=lines)
     world = bench.world
     await bench.wait_filter_cleared()
     bench.probing = True

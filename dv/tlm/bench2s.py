@@ -213,7 +213,8 @@ class LinkWatch:
         self.history[flit.seq] = payload
         self.next_new += 1
         self.total["new"] += 1
-        if not any(flit.slots) and not any(flit.credits):
+        # Data slots of a line that started in the previous flit may all be zero
+        if not any(flit.slots) and not any(flit.credits) and not self.tx_unpacker.data_left:
             self.fail(f"sequenced flit seq {flit.seq} at edge {stamp} carries no slot and no credit")
         headers = header_slots(flit.slots, self.tx_unpacker.data_left)
         self.total["slots"] += min(fl.SLOTS, min(self.tx_unpacker.data_left, fl.SLOTS)
