@@ -366,6 +366,10 @@ Corner cases of the requirements
        present and is answered from its line buffer. The WriteBack gets Comp
        with no home phase.
      - wb_answered_from_proxy
+   * - ``test_bridge_2s_holds.py::test_writeback_answered_behind_grant``
+     - As above, with the WriteBack waiting behind its sender's
+       unacknowledged grant of the line (RSP credits held).
+     - wb_answered_from_proxy
    * - ``test_bridge_2s_holds.py::test_snoop_stale_writeback``
      - A local snoop meets an unpresented WriteBack whose sender already
        answered a crossing snoop, and gets SnpResp I, not the old data.

@@ -15,6 +15,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from test_bridge_2s import finish, first, new_bench, peer  # noqa: E402
+from tlm import flit as fl  # noqa: E402
 from tlm import runner2s  # noqa: E402
 from tlm.bench2s import SOCKETS  # noqa: E402
 from tlm.refmodel import COMP_ACK, EVICT, READ_SHARED, S  # noqa: E402
@@ -96,8 +97,10 @@ async def test_same_line_requests(dut):
         evict = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == EVICT)
         read = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == READ_SHARED
                      and e[3].line == other)
+        sent = first(bench.watches[requester].tx_headers, lambda h: h[1].opcode == fl.OP_EVICT)
         bench.info(f"{label}: CompAck released at edge {hold}, taken at edge {ack and ack[0]}, Evict taken at edge "
-                   f"{evict and evict[0]}, read of the other line taken at edge {read and read[0]}")
+                   f"{evict and evict[0]} and sent on the link at edge {sent and sent[0]}, read of the other line taken "
+                   f"at edge {read and read[0]}")
         if ack is None or evict is None or read is None:
             bench.fail(f"{label}: missing handshakes (CompAck {ack}, Evict {evict}, read {read})")
             continue

@@ -18,7 +18,7 @@ from tlm import flit as fl  # noqa: E402
 from tlm import runner2s  # noqa: E402
 from tlm.bench2s import CSR, SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, LINE_SHIFT, READ_UNIQUE, SNP_NAMES, SNP_RESP,  # noqa: E402
-                          SNP_RESP_DATA, SNP_UNIQUE, E, I, M, S)
+                          SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, E, I, M, S)
 
 MODULE = Path(__file__).stem
 BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_holds"
@@ -194,6 +194,68 @@ async def test_writeback_answered_from_proxy(dut):
         await bench.operate(requester, "evict", blocker)
     bench.probing = False
     await finish(bench, "test_writeback_answered_from_proxy")
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_writeback_answered_behind_grant(dut):
+    half_delay = 8
+    requester, home = 1, 0
+    line = home_line(home, 0x21)
+    lines = {home: [line], requester: [home_line(requester, 0x420 + k) for k in range(40)]}
+    bench = Bench(dut, half_delay)
+    await bench.start()
+    bench.hold_credits(home, fl.RSP)
+    bench.info(f"bring-up with every RSP credit of socket {requester} held in the PHY model")
+    await bench.bring_up(world_options={"stall": 0.0, "gap": 0.0, "lines": lines}, seed=5)
+    world = bench.world
+    bench.probing = True
+    spare = iter(lines[requester])
+
+    async def kick():
+        spare_line = next(spare)
+        world.agent(home, spare_line).operate("read_shared", spare_line)
+
+    core = world.agent(home, line)
+    label = f"WriteBack of line {line:#x} from socket {requester} behind its own unacknowledged grant"
+    bench.info(f"{label}: ReadUnique and store while the CompAck cannot leave, then WriteBack")
+    agent, value = await modify(bench, requester, line)
+    agent.operate("write_back", line)
+    await bench.wait_until(lambda: first(bench.watches[requester].rx_headers, lambda h: h[1].opcode == fl.OP_WRITE_BACK),
+                           500, f"{label}: WriteBack at the home")
+    await bench.cycles(12)
+    before = home_snoops_total(bench, home)
+    core.operate("read_unique", line)
+    await home_snoop_started(bench, home, before, f"{label}: home snoop")
+    answered = await soft_wait(bench, lambda: home_snoop_answer(bench, home, line)[1], 300)
+    released = bench.edge_now()
+    bench.info(f"{label}: returning the RSP credits")
+    await bench.give_credits(home, fl.RSP, None, kick)
+    await bench.wait_until(lambda: world.idle(), 3000, f"{label}: all to complete")
+    await bench.cycles(4 * half_delay + 20)
+    snoop, answer = home_snoop_answer(bench, home, line)
+    seen = answer[3] if answer else None
+    offered = event(bench, home, "req_out_valid", lambda fields: fields["addr"] == line << LINE_SHIFT
+                    and fields["opcode"] == WRITE_BACK)
+    comp = event(bench, requester, "rsp_out", lambda msg: msg.op == COMP)
+    bench.info(f"{label}: snoop edge {snoop and snoop[0]}, answer {seen and (seen.op, seen.state, seen.dirty)} at edge "
+               f"{answer and answer[0]}, credits returned from edge {released}, WriteBack offered to the local home at "
+               f"edge {offered and offered[0]}, Comp at edge {comp and comp[0]}")
+    if offered is not None and snoop is not None and offered[0] <= snoop[0]:
+        bench.fail(f"{label}: setup failed, the WriteBack was offered to the local home before the snoop")
+    if not answered:
+        bench.fail(f"{label}: the local snoop was not answered within 300 edges while the WriteBack waited unpresented")
+    if seen is None or seen.op != SNP_RESP_DATA or seen.state != I or not seen.dirty or seen.data != value:
+        bench.fail(f"{label}: expected SnpRespData I dirty with the WriteBack's data from the proxy, saw {seen}")
+    if link_headers(bench, home, SNOOP_OPCODES, line << LINE_SHIFT):
+        bench.fail(f"{label}: the home bridge snooped socket {requester} instead of answering from the WriteBack")
+    if cab_writebacks_of(bench, home, line):
+        bench.fail(f"{label}: the WriteBack was presented to the local home after its data answered the snoop")
+    if comp is None or comp[3].err:
+        bench.fail(f"{label}: expected Comp without err for the WriteBack, saw {comp and comp[3]}")
+    if core.data.get(line) != value:
+        bench.fail(f"{label}: the home core did not read the written-back value")
+    bench.probing = False
+    await finish(bench, "test_writeback_answered_behind_grant")
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
@@ -395,6 +457,7 @@ async def test_dirty_shared(dut):
 
 
 TESTS = ["test_remote_request_during_snoop", "test_home_phase_snoop", "test_writeback_answered_from_proxy",
+         "test_writeback_answered_behind_grant",
          "test_snoop_stale_writeback", "test_writeback_home_phase_snoop", "test_dirty_shared"]
 
 
