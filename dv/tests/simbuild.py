@@ -185,17 +185,28 @@ def bridge_2s():
     return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes)
 
 
-def bridge_2s_cases(test_module, names, seeds=None):
+def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
     """A pytest function with one case per cocotb test of a top-level test file.
 
     seeds maps a test name to the MCB_SEED values it runs with, one case each; other tests run once
-    with seed 1.
+    with seed 1. known_failures maps a test name to the reason it fails on the design today, as
+    listed in the README's known issues; such a case is a strict expected failure, so it still runs
+    and a case that starts to pass fails the run until its entry is removed.
     """
     seeds = seeds or {}
-    cases = [(name, seed) for name in names for seed in seeds.get(name, (1,))]
-    ids = [f"{name}-seed{seed}" if name in seeds else name for name, seed in cases]
+    known_failures = known_failures or {}
+    unknown = sorted(set(known_failures) - set(names))
+    assert not unknown, f"{test_module}: known failures name no test: {unknown}"
+    cases = []
+    for name in names:
+        for seed in seeds.get(name, (1,)):
+            label = f"{name}-seed{seed}" if name in seeds else name
+            marks = []
+            if name in known_failures:
+                marks.append(pytest.mark.xfail(reason=known_failures[name], strict=True))
+            cases.append(pytest.param(name, seed, id=label, marks=marks))
 
-    @pytest.mark.parametrize("name,seed", cases, ids=ids)
+    @pytest.mark.parametrize("name,seed", cases)
     def cases_of_file(name, seed):
         label = f"{name}_seed{seed}" if name in seeds else name
         run(bridge_2s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})

@@ -4,23 +4,20 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 DV_DIR = Path(__file__).resolve().parents[1]
 for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, home_snoop_answer,  # noqa: E402
                             link_headers, modify, new_bench, peer, start_probe)
 from tlm import flit as fl  # noqa: E402
-from tlm import runner2s  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import (COMP_DATA, LINE_SHIFT, READ_UNIQUE, SNP_BACK_INV, SNP_RESP,  # noqa: E402
                           SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M)
 
-MODULE = Path(__file__).stem
-BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_backinv"
 SNOOP_MISS_BOUND = 4
 
 
@@ -340,11 +337,8 @@ TESTS = ["test_backinv_grant_unacked", "test_backinv_races_owner", "test_backinv
          "test_backinv_holds_filter_miss", "test_backinv_waits_for_local_snoop"]
 
 
-@pytest.fixture(scope="module")
-def backinv_build():
-    return runner2s.build(BUILD_DIR)
-
-
-@pytest.mark.parametrize("name", TESTS)
-def test_bridge_2s_backinv(backinv_build, name):
-    runner2s.run(backinv_build, BUILD_DIR, MODULE, name)
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_backinv = bridge_2s_cases(
+    __name__,
+    TESTS,
+)

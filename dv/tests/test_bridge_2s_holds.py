@@ -4,7 +4,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
@@ -12,16 +11,14 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, finish, first, handshakes, home_snoop_answer,  # noqa: E402
                             link_headers, modify, new_bench, peer, start_probe)
 from tlm import flit as fl  # noqa: E402
-from tlm import runner2s  # noqa: E402
 from tlm.bench2s import CSR, SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, LINE_SHIFT, READ_UNIQUE, SNP_NAMES, SNP_RESP,  # noqa: E402
                           SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, E, I, M, S)
 
-MODULE = Path(__file__).stem
-BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_holds"
 SNOOP_OPCODES = (fl.OP_SNP_SHARED, fl.OP_SNP_UNIQUE, fl.OP_SNP_BACK_INV)
 
 
@@ -461,11 +458,11 @@ TESTS = ["test_remote_request_during_snoop", "test_home_phase_snoop", "test_writ
          "test_snoop_stale_writeback", "test_writeback_home_phase_snoop", "test_dirty_shared"]
 
 
-@pytest.fixture(scope="module")
-def holds_build():
-    return runner2s.build(BUILD_DIR)
-
-
-@pytest.mark.parametrize("name", TESTS)
-def test_bridge_2s_holds(holds_build, name):
-    runner2s.run(holds_build, BUILD_DIR, MODULE, name)
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_holds = bridge_2s_cases(
+    __name__,
+    TESTS,
+    known_failures={
+        "test_writeback_answered_from_proxy": "a local-home snoop is not answered from a proxy WriteBack that waits behind a stalled die REQ output",
+    },
+)

@@ -4,23 +4,20 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 DV_DIR = Path(__file__).resolve().parents[1]
 for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, handshakes, home_snoop_answer,  # noqa: E402
                             link_answer, link_headers, modify, new_bench, peer, start_probe)
 from tlm import flit as fl  # noqa: E402
-from tlm import runner2s  # noqa: E402
 from tlm.bench2s import SOCKETS  # noqa: E402
 from tlm.refmodel import (COMP, COMP_ACK, COMP_DATA, LINE_SHIFT, SNP_NAMES, SNP_RESP, SNP_RESP_DATA,  # noqa: E402
                           SNP_SHARED, SNP_UNIQUE, WRITE_DATA, E, I, M)
 
-MODULE = Path(__file__).stem
-BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_rsnoop"
 SNOOP_OPCODES = (fl.OP_SNP_SHARED, fl.OP_SNP_UNIQUE, fl.OP_SNP_BACK_INV)
 
 
@@ -283,11 +280,8 @@ TESTS = ["test_snoop_vs_read_no_response", "test_clean_unique_after_snoop", "tes
          "test_snoop_vs_writeback", "test_snoop_vs_evict"]
 
 
-@pytest.fixture(scope="module")
-def rsnoop_build():
-    return runner2s.build(BUILD_DIR)
-
-
-@pytest.mark.parametrize("name", TESTS)
-def test_bridge_2s_rsnoop(rsnoop_build, name):
-    runner2s.run(rsnoop_build, BUILD_DIR, MODULE, name)
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_rsnoop = bridge_2s_cases(
+    __name__,
+    TESTS,
+)
