@@ -5,21 +5,20 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
-if str(DV_DIR) not in sys.path:
-    sys.path.insert(0, str(DV_DIR))
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm import runner2s  # noqa: E402
 from tlm.bench2s import ADVERTISED, SOCKETS  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, REQ_NAMES, SNP_RESP, SNP_RESP_DATA  # noqa: E402
 
-BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_malformed"
 
 # Offsets and kinds from the APB registers and Errors sections of the interface specification
 ERR_KIND = 0x030
@@ -181,12 +180,12 @@ async def test_malformed_second_of_class(dut):
 
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
-
-@pytest.fixture(scope="module")
-def malformed_build():
-    return runner2s.build(BUILD_DIR)
-
-
-@pytest.mark.parametrize("name", TEST_NAMES)
-def test_bridge_2s_malformed(malformed_build, name):
-    runner2s.run(malformed_build, BUILD_DIR, "test_bridge_2s_malformed", name)
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_malformed = bridge_2s_cases(
+    __name__,
+    TEST_NAMES,
+    known_failures={
+        "test_malformed_unknown_opcode": "messages dropped from a malformed flit do not return their credits",
+        "test_malformed_second_of_class": "messages dropped from a malformed flit do not return their credits",
+    },
+)

@@ -5,15 +5,15 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 
 DV_DIR = Path(__file__).resolve().parents[1]
-if str(DV_DIR) not in sys.path:
-    sys.path.insert(0, str(DV_DIR))
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
 
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import crossing_snoop_first, handshakes, new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm import runner2s  # noqa: E402
 from tlm.inject import starts  # noqa: E402
 from tlm.bench2s import SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import COMP, COMP_DATA, EVICT, LINE_SHIFT, REQ_NAMES, SNP_UNIQUE, WRITE_BACK, E, M, S  # noqa: E402
@@ -40,7 +40,6 @@ COUNTER_REPLAY = 2
 COUNTER_REPLAY_TIMEOUT = 3
 REPLAY_TIMER_RESET = 1024
 
-BUILD_DIR = runner2s.ROOT / "build" / "bridge_2s_registers"
 
 
 def counter(index, link=0):
@@ -341,12 +340,5 @@ async def test_completion_error_flag(dut):
 
 TEST_NAMES = ["test_range_table_registers", "test_link_error_log", "test_completion_error_flag"]
 
-
-@pytest.fixture(scope="module")
-def registers_build():
-    return runner2s.build(BUILD_DIR)
-
-
-@pytest.mark.parametrize("name", TEST_NAMES)
-def test_bridge_2s_registers(registers_build, name):
-    runner2s.run(registers_build, BUILD_DIR, "test_bridge_2s_registers", name)
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_registers = bridge_2s_cases(__name__, TEST_NAMES)

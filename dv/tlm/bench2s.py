@@ -226,7 +226,8 @@ class LinkWatch:
         self.history[flit.seq] = payload
         self.next_new += 1
         self.total["new"] += 1
-        if not any(flit.slots) and not any(flit.credits):
+        # Data slots of a line that started in the previous flit may all be zero
+        if not any(flit.slots) and not any(flit.credits) and not self.tx_unpacker.data_left:
             self.fail(f"sequenced flit seq {flit.seq} at edge {stamp} carries no slot and no credit")
         headers = header_slots(flit.slots, self.tx_unpacker.data_left)
         self.total["slots"] += min(fl.SLOTS, min(self.tx_unpacker.data_left, fl.SLOTS)
@@ -724,6 +725,30 @@ class Bench:
             await self.cycles(stagger)
         self.release(1 - first)
         await self.cycles(2)
+
+    # Credit holds at the PHY
+    def hold_credits(self, sender, cls):
+        """Keep in the PHY model every credit of one class that socket sender returns to its peer."""
+        self.watches[sender].channel.hold_credits(cls)
+
+    async def give_credits(self, sender, cls, count=None, kick=None, limit=2000):
+        """Pass count banked credits on (all of them, ending the hold, when None).
+
+        Credits ride only on sequenced flits, so kick() is called to make the sender transmit
+        whenever none has gone by for a loop time.
+        """
+        channel = self.watches[sender].channel
+        channel.release_credits(cls, count)
+        owed = lambda: channel.allowance[cls] if count is not None else channel.bank[cls]  # noqa: E731
+        start = last = self.edge_now()
+        while owed():
+            await self.cycles(1)
+            if self.edge_now() - start > limit:
+                self.fail(f"banked {fl.CLASS_NAMES[cls]} credits of socket {sender} not passed on after {limit} edges")
+                self.check("credit release")
+            if owed() and self.edge_now() - last > 2 * self.half_delay + 10 and kick is not None:
+                await kick()
+                last = self.edge_now()
 
     async def wait_filter_cleared(self):
         """Wait until both filters have cleared their sets, FILTER_SETS / 4 edges after the internal reset ends."""
