@@ -22,6 +22,7 @@ HEADER = """\
 # time to a copy of the tree under the build folder, never to the RTL itself.
 # Rows keep their ids, and later draws only add rows. Status is ci once the unit's own tests pass
 # and pending before. An extra column may hold "waived: <reason>" for at most two survivors.
+# The test column names a test file, or one case of it as file::case (a test name or parameter id).
 """
 TESTS = {"common": "dv/tests/common/test_common.py", "link": "dv/tests/test_link_pair.py",
          "filter": "dv/tests/test_filter.py"}

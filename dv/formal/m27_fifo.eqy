@@ -1,31 +1,29 @@
-# M27 against the original FIFO
+# FIFO against a mutated copy
 
-# Every mcb_fifo register resets to zero, so zero initial values are the reset state. The write
-# buffer, output queue and RAM rows start at zero in both designs. Out-of-range selects are tied to
-# zero in both after mapping to gates, so each out_data bit is proved on its own.
+# Every mcb_fifo register resets to zero, so zero initial values are the reset state, and the write
+# buffer and output queue start at zero in both designs. The RAM is replaced by its port contract
+# (mcb_ram_sp_contract.v), whose bus and read data become ports of both designs.
 [gold]
-read_verilog -sv @ROOT@/rtl/common/mcb_fifo.v @ROOT@/rtl/common/mcb_ram_sp.v
+read_verilog -sv @ROOT@/rtl/common/mcb_fifo.v @ROOT@/dv/formal/mcb_ram_sp_contract.v
 chparam -set WIDTH @WIDTH@ -set DEPTH @DEPTH@ mcb_fifo
 prep -flatten -top mcb_fifo
-memory_map
+expose -input w:g_ram.ram_rdata
+expose w:g_ram.u_ram.core_bus
+delete c:g_ram.u_ram.u_core
 opt_clean
 setundef -zero -init
-techmap
-opt -fast
-setundef -zero
 
 [gate]
-read_verilog -sv @MUTANT@ @ROOT@/rtl/common/mcb_ram_sp.v
+read_verilog -sv @MUTANT@ @ROOT@/dv/formal/mcb_ram_sp_contract.v
 chparam -set WIDTH @WIDTH@ -set DEPTH @DEPTH@ mcb_fifo
 prep -flatten -top mcb_fifo
-memory_map
+expose -input w:g_ram.ram_rdata
+expose w:g_ram.u_ram.core_bus
+delete c:g_ram.u_ram.u_core
 opt_clean
 setundef -zero -init
-techmap
-opt -fast
-setundef -zero
 
-# Compare the ports only, so the buffers and their control are proved as one sequential partition
+# Match the ports only, so the buffers and their control are proved as one sequential partition
 [match *]
 nodefault
 gold-match clk
@@ -37,9 +35,10 @@ gold-match out_valid
 gold-match out_ready
 gold-match out_data
 gold-match count
+gold-match g_ram.ram_rdata
+gold-match g_ram.u_ram.core_bus
 
 [strategy pdr]
 use sby
 depth 4
-xprop off
 engine abc pdr
