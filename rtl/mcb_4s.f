@@ -25,12 +25,15 @@ rtl/tracker/mcb_out_tracker_merge.v
 rtl/tracker/mcb_out_tracker_pick.v
 rtl/tracker/mcb_out_tracker_rsnp.v
 rtl/tracker/mcb_out_tracker.v
+rtl/proxy/mcb_in_proxy_accept.v
 rtl/proxy/mcb_in_proxy_cam.v
 rtl/proxy/mcb_in_proxy_data.v
+rtl/proxy/mcb_in_proxy_fields.v
 rtl/proxy/mcb_in_proxy_free.v
 rtl/proxy/mcb_in_proxy_grant.v
 rtl/proxy/mcb_in_proxy_issue.v
-rtl/proxy/mcb_in_proxy_pick.v
+rtl/proxy/mcb_in_proxy_report.v
+rtl/proxy/mcb_in_proxy_state.v
 rtl/proxy/mcb_in_proxy.v
 rtl/filter/mcb_filter_marks.v
 rtl/filter/mcb_filter_plru.v

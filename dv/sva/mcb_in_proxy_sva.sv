@@ -74,7 +74,8 @@ module mcb_in_proxy_sva #(
     // Grant table
     input logic [GRANT_ENTRIES-1:0] grant_valid,
     input logic                     grant_reserve,
-    input logic                     grant_available
+    input logic                     grant_available,
+    input logic [$clog2(GRANT_ENTRIES)-1:0] grant_reserve_index
 );
 
   // Start checking after the first reset
@@ -187,6 +188,11 @@ module mcb_in_proxy_sva #(
   )-1:0]]);
   a_grant_reserve :
   assert property (@(posedge clk) disable iff (!checking) grant_reserve |-> grant_available);
+
+  // The grant line is written at reservation, so the index must not hold a live grant
+  a_grant_reserve_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      grant_reserve |-> !grant_valid[grant_reserve_index]);
 
   // A busy mark is freed once, after the grant of a read whose filter word needs no RELEASE
   wire [$clog2(ENTRIES)-1:0] free_entry = flt_free_tag[$clog2(ENTRIES)-1:0];
@@ -310,7 +316,7 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .ent_granted       (ent_granted_q),
     .ent_reserved      (ent_reserved_q),
     .ent_released      (ent_released_q),
-    .ent_line          (ent_line_flat),
+    .ent_line          (ent_line),
     .entry_pop         (s0_new),
     .entry_available   (entry_available),
     .entry_index       (entry_index),
@@ -321,5 +327,6 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .ack_load_index    (ack_load_index),
     .grant_valid       (grant_valid),
     .grant_reserve     (s1_activate && s1_read),
-    .grant_available   (grant_available)
+    .grant_available   (grant_available),
+    .grant_reserve_index(grant_index)
 );

@@ -7,12 +7,12 @@ module mcb_in_proxy_grant #(
     input  wire                                    clk,
     input  wire                                    rst_n,
     input  wire                                    reserve,
+    input  wire [                            41:0] reserve_line,
+    input  wire [                             1:0] reserve_link,
     output wire                                    available,
     output wire [       $clog2(GRANT_ENTRIES)-1:0] reserve_index,
     input  wire [                      WRITES-1:0] write_valid,
     input  wire [WRITES*$clog2(GRANT_ENTRIES)-1:0] write_index,
-    input  wire [                   WRITES*42-1:0] write_line,
-    input  wire [                    WRITES*2-1:0] write_link,
     input  wire                                    ack_valid,
     input  wire [                             9:0] ack_txnid,
     output wire                                    ack_unknown,
@@ -20,8 +20,8 @@ module mcb_in_proxy_grant #(
     input  wire [                             1:0] check_link,
     output reg                                     check_hold,
     output reg  [               GRANT_ENTRIES-1:0] grant_valid,
-    output wire [            GRANT_ENTRIES*42-1:0] grant_line,
-    output wire [             GRANT_ENTRIES*2-1:0] grant_link,
+    output reg  [            GRANT_ENTRIES*42-1:0] grant_line,
+    output reg  [             GRANT_ENTRIES*2-1:0] grant_link,
     output reg                                     free_valid,
     output reg  [                            47:0] free_addr,
     output reg  [                             1:0] free_link
@@ -30,8 +30,6 @@ module mcb_in_proxy_grant #(
   localparam integer IndexW = $clog2(GRANT_ENTRIES);
   localparam integer CountW = IndexW + 1;
 
-  reg     [             41:0] line_q       [0:GRANT_ENTRIES-1];
-  reg     [              1:0] link_q       [0:GRANT_ENTRIES-1];
   wire    [       IndexW-1:0] ack_index;
   wire                        ack_in_range;
   wire                        retire;
@@ -53,7 +51,7 @@ module mcb_in_proxy_grant #(
   assign retire = ack_valid && ack_in_range && grant_valid[ack_index];
   assign ack_unknown = ack_valid && !retire;
 
-  // Grant fields
+  // Grant valid bits
   always @(*) begin
     grant_set   = {GRANT_ENTRIES{1'b0}};
     grant_clear = {GRANT_ENTRIES{1'b0}};
@@ -75,19 +73,16 @@ module mcb_in_proxy_grant #(
     end
   end
 
-  always @(posedge clk) begin
-    for (w = 0; w < WRITES; w = w + 1) begin
-      if (write_valid[w]) begin
-        line_q[write_index[IndexW*w+:IndexW]] <= write_line[42*w+:42];
-        link_q[write_index[IndexW*w+:IndexW]] <= write_link[2*w+:2];
-      end
-    end
-  end
-
+  // Record the line at reservation. The index stays reserved until its CompAck, and the grant
+  // only becomes visible when its valid bit is set, so the early write is safe.
   generate
-    for (g = 0; g < GRANT_ENTRIES; g = g + 1) begin : g_flat
-      assign grant_line[42*g+:42] = line_q[g];
-      assign grant_link[2*g+:2]   = link_q[g];
+    for (g = 0; g < GRANT_ENTRIES; g = g + 1) begin : g_entry
+      always @(posedge clk) begin
+        if (reserve && (reserve_index == g)) begin
+          grant_line[42*g+:42] <= reserve_line;
+          grant_link[2*g+:2]   <= reserve_link;
+        end
+      end
     end
   endgenerate
 
@@ -95,7 +90,8 @@ module mcb_in_proxy_grant #(
   always @(*) begin
     check_hold = 1'b0;
     for (i = 0; i < GRANT_ENTRIES; i = i + 1) begin
-      if (grant_valid[i] && (line_q[i] == check_line) && (link_q[i] == check_link)) begin
+      if (grant_valid[i] && (grant_line[42*i+:42] == check_line) &&
+          (grant_link[2*i+:2] == check_link)) begin
         check_hold = 1'b1;
       end
     end
@@ -110,8 +106,8 @@ module mcb_in_proxy_grant #(
     end else begin
       free_valid <= retire;
       if (retire) begin
-        free_addr <= {line_q[ack_index], 6'd0};
-        free_link <= link_q[ack_index];
+        free_addr <= {grant_line[42*ack_index+:42], 6'd0};
+        free_link <= grant_link[2*ack_index+:2];
       end
     end
   end

@@ -149,13 +149,13 @@ module mcb_in_proxy_issue #(
   assign req_fire_index = req_out_index_q;
 
   // Requests to the local home
-  mcb_in_proxy_pick #(
+  mcb_rr_pick #(
       .N(2 * ENTRIES)
   ) u_req_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (req_request),
-      .advance   (req_advance),
+      .take      (req_valid && req_advance),
       .load      (req_load),
       .load_index(req_load_index),
       .pick_valid(req_valid),
@@ -204,13 +204,13 @@ module mcb_in_proxy_issue #(
   end
 
   // Filter requests
-  mcb_in_proxy_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_flt_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (flt_request),
-      .advance   (flt_advance),
+      .take      (flt_valid && flt_advance),
       .load      (flt_load),
       .load_index(flt_load_index),
       .pick_valid(flt_valid),
@@ -249,13 +249,13 @@ module mcb_in_proxy_issue #(
   end
 
   // Back-invalidation requests
-  mcb_in_proxy_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_se_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (se_request),
-      .advance   (se_advance),
+      .take      (se_valid && se_advance),
       .load      (se_load),
       .load_index(se_load_index),
       .pick_valid(se_valid),
@@ -287,13 +287,13 @@ module mcb_in_proxy_issue #(
   assign se_req_fwd_txnid = 10'd0;
 
   // Comp to requesters
-  mcb_in_proxy_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_rsp_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (rsp_request),
-      .advance   (rsp_advance),
+      .take      (rsp_valid && rsp_advance),
       .load      (rsp_load),
       .load_index(rsp_load_index),
       .pick_valid(rsp_valid),
@@ -317,13 +317,13 @@ module mcb_in_proxy_issue #(
   end
 
   // CompAck to the local home
-  mcb_in_proxy_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_ack_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (ack_request),
-      .advance   (ack_advance),
+      .take      (ack_valid && ack_advance),
       .load      (ack_load),
       .load_index(ack_load_index),
       .pick_valid(ack_valid),

@@ -1,0 +1,188 @@
+// Inbound proxy request intake and activation
+
+module mcb_in_proxy_accept #(
+    parameter integer ENTRIES = 128,
+    parameter integer RETRY_PASS = 3
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // Remote requests
+    input  wire                         lrx_req_valid,
+    output wire                         lrx_req_ready,
+    input  wire [                127:0] lrx_req_hdr,
+    input  wire [                  1:0] lrx_req_link,
+    input  wire                         link_write_ready,
+    output wire                         s0_new,
+    output wire                         s0_candidate,
+    output wire [                  4:0] s0_op,
+    output wire                         s0_op_good,
+    output wire [                 41:0] s0_line,
+    output wire [                  9:0] s0_txnid,
+    output wire                         entry_available,
+    output wire [  $clog2(ENTRIES)-1:0] entry_index,
+    output wire [    $clog2(ENTRIES):0] entry_free_count,
+    input  wire                         entry_push,
+    input  wire [  $clog2(ENTRIES)-1:0] entry_push_index,
+    output wire [                 47:0] prx_sq_addr,
+    // Waiting entries
+    input  wire [          ENTRIES-1:0] retry_request,
+    output wire                         retry_load,
+    output wire [  $clog2(ENTRIES)-1:0] retry_load_index,
+    output wire                         retry_valid,
+    // Entry table
+    input  wire [       ENTRIES*42-1:0] ent_line,
+    input  wire [        ENTRIES*2-1:0] ent_link,
+    input  wire [        ENTRIES*3-1:0] ent_op,
+    input  wire [       ENTRIES*42-1:0] ent_victim_line,
+    input  wire [          ENTRIES-1:0] ent_valid,
+    input  wire [          ENTRIES-1:0] ent_active,
+    input  wire [          ENTRIES-1:0] ent_taken,
+    input  wire [          ENTRIES-1:0] ent_victim_busy,
+    // Holds on the line
+    input  wire                         flt_victim_valid,
+    input  wire [                 41:0] flt_victim_line,
+    input  wire                         grant_hold,
+    input  wire                         grant_available,
+    input  wire                         se_sq_hit,
+    input  wire                         take_valid,
+    input  wire [  $clog2(ENTRIES)-1:0] take_index,
+    input  wire                         req_out_free,
+    // Activation stage
+    output reg  [  $clog2(ENTRIES)-1:0] s1_index_q,
+    output reg  [                 41:0] s1_line_q,
+    output reg  [                  1:0] s1_link_q,
+    output reg  [                  2:0] s1_op_q,
+    output wire                         s1_read,
+    output wire                         s1_activate,
+    output wire                         s1_direct
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IndexW = $clog2(ENTRIES);
+  localparam integer LineW = MCB_LINE_ADDR_W;
+  localparam integer PassW = $clog2(RETRY_PASS + 1);
+
+  reg [PassW-1:0]  retry_count_q;
+  wire             retry_turn;
+  wire [IndexW-1:0] retry_index;
+  reg              s1_valid_q;
+  reg              s1_active_hit;
+  reg              s1_victim_hit;
+  wire             s1_live;
+
+  integer          i;
+
+  // Take a remote request into a free entry
+  assign s0_op = lrx_req_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W];
+  assign s0_op_good = (s0_op >= MCB_LOP_READ_SHARED) && (s0_op <= MCB_LOP_EVICT);
+  assign s0_line = lrx_req_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:LineW];
+  assign s0_txnid = lrx_req_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W];
+  assign lrx_req_ready = link_write_ready && !retry_turn;
+  assign s0_new = lrx_req_valid && lrx_req_ready;
+  assign s0_candidate = !s0_new && retry_valid;
+
+  // Give a waiting entry the activation stage after RETRY_PASS new requests went ahead of it.
+  // The link input stalls for that cycle, so continuous input cannot starve a retry.
+  assign retry_turn = retry_valid && (retry_count_q == RETRY_PASS[PassW-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_count_q <= {PassW{1'b0}};
+    end else if (s0_candidate) begin
+      retry_count_q <= {PassW{1'b0}};
+    end else if (retry_valid && s0_new) begin
+      retry_count_q <= retry_count_q + 1'b1;
+    end
+  end
+
+  assign prx_sq_addr = s0_new ? {s0_line, 6'd0} : {ent_line[LineW*retry_index+:LineW], 6'd0};
+
+  mcb_in_proxy_free #(
+      .N(ENTRIES)
+  ) u_entry_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop       (s0_new),
+      .available (entry_available),
+      .pop_index (entry_index),
+      .push      (entry_push),
+      .push_index(entry_push_index),
+      .count     (entry_free_count)
+  );
+
+  // Candidates for another activation attempt
+  mcb_rr_pick #(
+      .N(ENTRIES)
+  ) u_retry_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (retry_request),
+      .take      (s0_candidate),
+      .load      (retry_load),
+      .load_index(retry_load_index),
+      .pick_valid(retry_valid),
+      .pick_index(retry_index)
+  );
+
+  // Activation stage register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_index_q <= {IndexW{1'b0}};
+      s1_line_q  <= {LineW{1'b0}};
+      s1_link_q  <= 2'd0;
+      s1_op_q    <= 3'd0;
+    end else begin
+      s1_valid_q <= (s0_new && s0_op_good) || s0_candidate;
+      if (s0_new) begin
+        s1_index_q <= entry_index;
+        s1_line_q  <= s0_line;
+        s1_link_q  <= lrx_req_link;
+        s1_op_q    <= s0_op[2:0];
+      end else if (s0_candidate) begin
+        s1_index_q <= retry_index;
+        s1_line_q  <= ent_line[LineW*retry_index+:LineW];
+        s1_link_q  <= ent_link[2*retry_index+:2];
+        s1_op_q    <= ent_op[3*retry_index+:3];
+      end
+    end
+  end
+
+  // Compare the line with every active transaction and back-invalidation
+  always @(*) begin
+    s1_active_hit = 1'b0;
+    s1_victim_hit = flt_victim_valid && (flt_victim_line == s1_line_q);
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (ent_valid[i] && ent_active[i] && (ent_line[LineW*i+:LineW] == s1_line_q)) begin
+        s1_active_hit = 1'b1;
+      end
+      if (ent_victim_busy[i] && (ent_victim_line[LineW*i+:LineW] == s1_line_q)) begin
+        s1_victim_hit = 1'b1;
+      end
+    end
+  end
+
+  // Activate when nothing holds the line and a grant entry is free for a read
+  assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
+      (s1_op_q == MCB_LOP_READ_UNIQUE[2:0]) || (s1_op_q == MCB_LOP_CLEAN_UNIQUE[2:0]);
+  assign s1_live = s1_valid_q && ent_valid[s1_index_q] && !ent_active[s1_index_q] &&
+      !ent_taken[s1_index_q] && !(take_valid && (take_index == s1_index_q));
+  assign s1_activate = s1_live && !s1_active_hit && !s1_victim_hit && !grant_hold &&
+      !se_sq_hit && (!s1_read || grant_available);
+  assign s1_direct = s1_activate && s1_read && req_out_free;
+
+  // Header fields the proxy does not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_hdr = &{
+    1'b0,
+    lrx_req_hdr[127:MCB_HDR_ADDR_LSB+MCB_ADDR_W],
+    lrx_req_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W-1:MCB_HDR_TXNID_LSB+MCB_TXNID_W],
+    lrx_req_hdr[MCB_HDR_TXNID_LSB-1:MCB_LOP_W]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

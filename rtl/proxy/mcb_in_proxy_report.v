@@ -1,0 +1,198 @@
+// Inbound proxy errors, credits and WriteBack completions
+
+module mcb_in_proxy_report #(
+    parameter integer NUM_LINKS = 1,
+    parameter integer PRESENCE_W = NUM_LINKS,
+    parameter integer ENTRIES = 128
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // Unknown CompAck
+    input  wire                       lrx_ack_valid,
+    input  wire                       ack_unknown,
+    input  wire [                9:0] ack_txnid,
+    input  wire [                1:0] lrx_ack_link,
+    // Bad request opcode
+    input  wire                       s0_new,
+    input  wire                       s0_op_good,
+    input  wire [               41:0] s0_line,
+    input  wire [                9:0] s0_txnid,
+    input  wire [                1:0] lrx_req_link,
+    // Local home responses
+    input  wire                       home_dat_take,
+    input  wire                       home_dat_ok,
+    input  wire                       home_dat_dirty_shared,
+    input  wire [$clog2(ENTRIES)-1:0] home_dat_entry,
+    input  wire [                9:0] prx_dat_in_txnid,
+    input  wire                       prx_rsp_in_valid,
+    input  wire [                9:0] prx_rsp_in_txnid,
+    input  wire                       home_rsp_own_ok,
+    input  wire                       home_rsp_victim_ok,
+    input  wire [$clog2(ENTRIES)-1:0] home_rsp_entry,
+    // Snoop engine
+    input  wire                       se_done_valid,
+    input  wire                       done_expected,
+    input  wire [                6:0] se_done_entry,
+    input  wire                       se_wb_take_valid,
+    input  wire                       take_ok,
+    input  wire [                6:0] se_wb_take_entry,
+    // Filter answer
+    input  wire                       flt_answer,
+    input  wire [$clog2(ENTRIES)-1:0] flt_entry,
+    input  wire [                1:0] flt_rsp_status,
+    input  wire [     PRESENCE_W-1:0] flt_rsp_presence,
+    // Entry free
+    input  wire                       free_done,
+    input  wire [$clog2(ENTRIES)-1:0] free_index,
+    // Entry fields
+    input  wire [     ENTRIES*42-1:0] ent_line,
+    input  wire [      ENTRIES*2-1:0] ent_link,
+    input  wire [      ENTRIES*2-1:0] ent_fop,
+    input  wire [     ENTRIES*42-1:0] ent_victim_line,
+    input  wire [        ENTRIES-1:0] ent_wb,
+    input  wire [        ENTRIES-1:0] ent_active,
+    // Outputs
+    output reg  [      NUM_LINKS-1:0] req_credit_free,
+    output reg                        prx_wb_done_valid,
+    output reg  [               47:0] prx_wb_done_addr,
+    output reg                        err_valid,
+    output reg  [                3:0] err_kind,
+    output reg  [               47:0] err_addr,
+    output reg  [                9:0] err_id,
+    output reg  [                1:0] err_link
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_csr_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LineW = MCB_LINE_ADDR_W;
+  localparam integer IndexW = $clog2(ENTRIES);
+
+  localparam [1:0] FltAlloc = 2'd0;
+  localparam [1:0] FltHit = 2'd0;
+
+  wire [     LineW-1:0] flt_line;
+  wire [           1:0] flt_link;
+  wire                  flt_other_holder;
+  wire [     LineW-1:0] home_line;
+  wire [           1:0] home_link;
+  wire [     LineW-1:0] free_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low seven bits reach the id
+  wire [  IndexW+6:0] flt_entry_wide = {7'd0, flt_entry};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign flt_line = ent_line[LineW*flt_entry+:LineW];
+  assign flt_link = ent_link[2*flt_entry+:2];
+  assign flt_other_holder = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
+      (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(flt_link)) !=
+      {PRESENCE_W{1'b0}});
+  assign home_line = ent_line[LineW*home_dat_entry+:LineW];
+  assign home_link = ent_link[2*home_dat_entry+:2];
+  assign free_line = ent_line[LineW*free_index+:LineW];
+
+  // Credits and WriteBack completions
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_credit_free   <= {NUM_LINKS{1'b0}};
+      prx_wb_done_valid <= 1'b0;
+      prx_wb_done_addr  <= 48'd0;
+    end else begin
+      req_credit_free <= free_done ? credit_bit(ent_link[2*free_index+:2]) : {NUM_LINKS{1'b0}};
+      prx_wb_done_valid <= 1'b0;
+      if (prx_rsp_in_valid && home_rsp_victim_ok) begin
+        prx_wb_done_valid <= 1'b1;
+        prx_wb_done_addr  <= {ent_victim_line[LineW*home_rsp_entry+:LineW], 6'd0};
+      end else if (free_done && ent_wb[free_index] && ent_active[free_index]) begin
+        prx_wb_done_valid <= 1'b1;
+        prx_wb_done_addr  <= {free_line, 6'd0};
+      end
+    end
+  end
+
+  // Error reports, one per cycle by fixed priority
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_kind  <= MCB_ERR_NONE;
+      err_addr  <= 48'd0;
+      err_id    <= 10'd0;
+      err_link  <= 2'd0;
+    end else begin
+      err_valid <= 1'b0;
+      if (lrx_ack_valid && ack_unknown) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= 48'd0;
+        err_id    <= ack_txnid;
+        err_link  <= lrx_ack_link;
+      end else if (s0_new && !s0_op_good) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= {s0_line, 6'd0};
+        err_id    <= s0_txnid;
+        err_link  <= lrx_req_link;
+      end else if (home_dat_take && !home_dat_ok) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= 48'd0;
+        err_id    <= prx_dat_in_txnid;
+        err_link  <= 2'd0;
+      end else if (prx_rsp_in_valid && !home_rsp_own_ok && !home_rsp_victim_ok) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= 48'd0;
+        err_id    <= prx_rsp_in_txnid;
+        err_link  <= 2'd0;
+      end else if (home_dat_take && home_dat_ok && home_dat_dirty_shared) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_DIRTY_SHARED;
+        err_addr  <= {home_line, 6'd0};
+        err_id    <= prx_dat_in_txnid;
+        err_link  <= home_link;
+      end else if ((se_done_valid && !done_expected) || (se_wb_take_valid && !take_ok)) begin
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= 48'd0;
+        err_id    <= se_done_valid ? {3'd0, se_done_entry} : {3'd0, se_wb_take_entry};
+        err_link  <= 2'd0;
+      end else if (flt_other_holder) begin
+        // The remote phase is not built, so a read meeting another remote holder is reported
+        err_valid <= 1'b1;
+        err_kind  <= MCB_ERR_PROTOCOL;
+        err_addr  <= {flt_line, 6'd0};
+        err_id    <= {3'd0, flt_entry_wide[6:0]};
+        err_link  <= flt_link;
+      end
+    end
+  end
+
+  // Presence bit of a link
+  function automatic [PRESENCE_W-1:0] link_bit(input [1:0] link);
+    integer k;
+    begin
+      link_bit = {PRESENCE_W{1'b0}};
+      for (k = 0; k < PRESENCE_W; k = k + 1) begin
+        if (link == k[1:0]) begin
+          link_bit[k] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Credit return bit of a link
+  function automatic [NUM_LINKS-1:0] credit_bit(input [1:0] link);
+    integer k;
+    begin
+      credit_bit = {NUM_LINKS{1'b0}};
+      for (k = 0; k < NUM_LINKS; k = k + 1) begin
+        if (link == k[1:0]) begin
+          credit_bit[k] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+endmodule
