@@ -73,24 +73,27 @@ module mcb_in_proxy_report #(
   localparam [1:0] FltAlloc = 2'd0;
   localparam [1:0] FltHit = 2'd0;
 
-  wire [     LineW-1:0] flt_line;
   wire [           1:0] flt_link;
   wire                  flt_other_holder;
-  wire [     LineW-1:0] home_line;
-  wire [           1:0] home_link;
   wire [     LineW-1:0] free_line;
+
+  // First stage of the error report
+  reg                   err_pending_q;
+  reg  [           3:0] err_kind_q;
+  reg  [          47:0] err_addr_q;
+  reg  [           9:0] err_id_q;
+  reg  [           1:0] err_link_q;
+  reg                   err_use_line_q;
+  reg  [    IndexW-1:0] err_entry_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the low seven bits reach the id
   wire [  IndexW+6:0] flt_entry_wide = {7'd0, flt_entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flt_line = ent_line[LineW*flt_entry+:LineW];
   assign flt_link = ent_link[2*flt_entry+:2];
   assign flt_other_holder = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
       (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(flt_link)) !=
       {PRESENCE_W{1'b0}});
-  assign home_line = ent_line[LineW*home_dat_entry+:LineW];
-  assign home_link = ent_link[2*home_dat_entry+:2];
   assign free_line = ent_line[LineW*free_index+:LineW];
 
   // Credits and WriteBack completions
@@ -112,7 +115,70 @@ module mcb_in_proxy_report #(
     end
   end
 
-  // Error reports, one per cycle by fixed priority
+  // Error reports, one per cycle by fixed priority. The entry line of an error is read a cycle
+  // later through one shared port, so the two rare cases that need it cost one read mux.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pending_q   <= 1'b0;
+      err_kind_q      <= MCB_ERR_NONE;
+      err_addr_q      <= 48'd0;
+      err_id_q        <= 10'd0;
+      err_link_q      <= 2'd0;
+      err_use_line_q  <= 1'b0;
+      err_entry_q     <= {IndexW{1'b0}};
+    end else begin
+      err_pending_q  <= 1'b0;
+      err_use_line_q <= 1'b0;
+      if (lrx_ack_valid && ack_unknown) begin
+        err_pending_q <= 1'b1;
+        err_kind_q    <= MCB_ERR_PROTOCOL;
+        err_addr_q    <= 48'd0;
+        err_id_q      <= ack_txnid;
+        err_link_q    <= lrx_ack_link;
+      end else if (s0_new && !s0_op_good) begin
+        err_pending_q <= 1'b1;
+        err_kind_q    <= MCB_ERR_PROTOCOL;
+        err_addr_q    <= {s0_line, 6'd0};
+        err_id_q      <= s0_txnid;
+        err_link_q    <= lrx_req_link;
+      end else if (home_dat_take && !home_dat_ok) begin
+        err_pending_q <= 1'b1;
+        err_kind_q    <= MCB_ERR_PROTOCOL;
+        err_addr_q    <= 48'd0;
+        err_id_q      <= prx_dat_in_txnid;
+        err_link_q    <= 2'd0;
+      end else if (prx_rsp_in_valid && !home_rsp_own_ok && !home_rsp_victim_ok) begin
+        err_pending_q <= 1'b1;
+        err_kind_q    <= MCB_ERR_PROTOCOL;
+        err_addr_q    <= 48'd0;
+        err_id_q      <= prx_rsp_in_txnid;
+        err_link_q    <= 2'd0;
+      end else if (home_dat_take && home_dat_ok && home_dat_dirty_shared) begin
+        err_pending_q  <= 1'b1;
+        err_kind_q     <= MCB_ERR_DIRTY_SHARED;
+        err_id_q       <= prx_dat_in_txnid;
+        err_link_q     <= ent_link[2*home_dat_entry+:2];
+        err_use_line_q <= 1'b1;
+        err_entry_q    <= home_dat_entry;
+      end else if ((se_done_valid && !done_expected) || (se_wb_take_valid && !take_ok)) begin
+        err_pending_q <= 1'b1;
+        err_kind_q    <= MCB_ERR_PROTOCOL;
+        err_addr_q    <= 48'd0;
+        err_id_q      <= se_done_valid ? {3'd0, se_done_entry} : {3'd0, se_wb_take_entry};
+        err_link_q    <= 2'd0;
+      end else if (flt_other_holder) begin
+        // The remote phase is not built, so a read meeting another remote holder is reported
+        err_pending_q  <= 1'b1;
+        err_kind_q     <= MCB_ERR_PROTOCOL;
+        err_id_q       <= {3'd0, flt_entry_wide[6:0]};
+        err_link_q     <= flt_link;
+        err_use_line_q <= 1'b1;
+        err_entry_q    <= flt_entry;
+      end
+    end
+  end
+
+  // Fill in the entry line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
@@ -121,50 +187,12 @@ module mcb_in_proxy_report #(
       err_id    <= 10'd0;
       err_link  <= 2'd0;
     end else begin
-      err_valid <= 1'b0;
-      if (lrx_ack_valid && ack_unknown) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= 48'd0;
-        err_id    <= ack_txnid;
-        err_link  <= lrx_ack_link;
-      end else if (s0_new && !s0_op_good) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= {s0_line, 6'd0};
-        err_id    <= s0_txnid;
-        err_link  <= lrx_req_link;
-      end else if (home_dat_take && !home_dat_ok) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= 48'd0;
-        err_id    <= prx_dat_in_txnid;
-        err_link  <= 2'd0;
-      end else if (prx_rsp_in_valid && !home_rsp_own_ok && !home_rsp_victim_ok) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= 48'd0;
-        err_id    <= prx_rsp_in_txnid;
-        err_link  <= 2'd0;
-      end else if (home_dat_take && home_dat_ok && home_dat_dirty_shared) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_DIRTY_SHARED;
-        err_addr  <= {home_line, 6'd0};
-        err_id    <= prx_dat_in_txnid;
-        err_link  <= home_link;
-      end else if ((se_done_valid && !done_expected) || (se_wb_take_valid && !take_ok)) begin
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= 48'd0;
-        err_id    <= se_done_valid ? {3'd0, se_done_entry} : {3'd0, se_wb_take_entry};
-        err_link  <= 2'd0;
-      end else if (flt_other_holder) begin
-        // The remote phase is not built, so a read meeting another remote holder is reported
-        err_valid <= 1'b1;
-        err_kind  <= MCB_ERR_PROTOCOL;
-        err_addr  <= {flt_line, 6'd0};
-        err_id    <= {3'd0, flt_entry_wide[6:0]};
-        err_link  <= flt_link;
+      err_valid <= err_pending_q;
+      if (err_pending_q) begin
+        err_kind <= err_kind_q;
+        err_addr <= err_use_line_q ? {ent_line[LineW*err_entry_q+:LineW], 6'd0} : err_addr_q;
+        err_id   <= err_id_q;
+        err_link <= err_link_q;
       end
     end
   end
