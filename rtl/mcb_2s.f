@@ -37,7 +37,6 @@ rtl/filter/mcb_filter_plru.v
 rtl/filter/mcb_filter_rmw.v
 rtl/filter/mcb_filter_wbuf.v
 rtl/filter/mcb_filter.v
-rtl/snoop/mcb_snoop_engine_pick.v
 rtl/snoop/mcb_snoop_engine_table.v
 rtl/snoop/mcb_snoop_engine.v
 rtl/mcb_bridge_merge.v

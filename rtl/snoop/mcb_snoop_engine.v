@@ -960,70 +960,85 @@ module mcb_snoop_engine #(
       .ent_ordered     (ent_ordered)
   );
 
-  mcb_snoop_engine_pick #(
+  // Every pick is registered, so the load outputs are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_free_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (free_vec),
-      .drop      (alloc_fire ? entry_bit(free_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (free_vec),
+      .take      (alloc_fire),
+      .load      (),
+      .load_index(),
       .pick_valid(free_pick_valid),
-      .pick_idx  (free_pick_idx)
+      .pick_index(free_pick_idx)
   );
 
-  mcb_snoop_engine_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_retry_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (retry_vec),
-      .drop      (retry_fire ? entry_bit(retry_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (retry_vec),
+      .take      (retry_fire),
+      .load      (),
+      .load_index(),
       .pick_valid(retry_pick_valid),
-      .pick_idx  (retry_pick_idx)
+      .pick_index(retry_pick_idx)
   );
 
-  mcb_snoop_engine_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_send_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (send_vec),
-      .drop      ((snd_load && snd_last) ? entry_bit(send_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (send_vec),
+      .take      (snd_load && snd_last),
+      .load      (),
+      .load_index(),
       .pick_valid(send_pick_valid),
-      .pick_idx  (send_pick_idx)
+      .pick_index(send_pick_idx)
   );
 
-  mcb_snoop_engine_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_upd_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (upd_vec),
-      .drop      (upd_load ? entry_bit(upd_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (upd_vec),
+      .take      (upd_load),
+      .load      (),
+      .load_index(),
       .pick_valid(upd_pick_valid),
-      .pick_idx  (upd_pick_idx)
+      .pick_index(upd_pick_idx)
   );
 
-  mcb_snoop_engine_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_rsp_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (rsp_vec),
-      .drop      (rsp_load ? entry_bit(rsp_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (rsp_vec),
+      .take      (rsp_load),
+      .load      (),
+      .load_index(),
       .pick_valid(rsp_pick_valid),
-      .pick_idx  (rsp_pick_idx)
+      .pick_index(rsp_pick_idx)
   );
 
-  mcb_snoop_engine_pick #(
+  mcb_rr_pick #(
       .N(ENTRIES)
   ) u_fin_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cand      (fin_vec),
-      .drop      (fin_load ? entry_bit(fin_pick_idx) : {ENTRIES{1'b0}}),
+      .request   (fin_vec),
+      .take      (fin_load),
+      .load      (),
+      .load_index(),
       .pick_valid(fin_pick_valid),
-      .pick_idx  (fin_pick_idx)
+      .pick_index(fin_pick_idx)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
