@@ -4,8 +4,7 @@ module mcb_in_proxy #(
     parameter integer NUM_LINKS = 1,
     parameter integer PRESENCE_W = NUM_LINKS,
     parameter integer ENTRIES = 128,
-    parameter integer GRANT_ENTRIES = 128,
-    parameter integer RETRY_TICK_W = 4
+    parameter integer GRANT_ENTRIES = 128
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -126,6 +125,10 @@ module mcb_in_proxy #(
     output wire [           1:0] prx_grant_free_link,
     output reg                   prx_wb_done_valid,
     output reg  [          47:0] prx_wb_done_addr,
+    output reg                   prx_busy_end_valid,
+    output reg  [          47:0] prx_busy_end_addr,
+    input  wire                  se_local_done_valid,
+    input  wire [          47:0] se_local_done_addr,
     // Error report
     output reg                   err_valid,
     output reg  [           3:0] err_kind,
@@ -331,10 +334,12 @@ module mcb_in_proxy #(
   wire    [               IndexW:0] req_fire_index;
 
   // Wake and retry
-  reg     [       RETRY_TICK_W-1:0] tick_q;
-  wire                              tick;
   reg                               wake_valid_q;
   reg     [              LineW-1:0] wake_line_q;
+  reg                               victim_end_q;
+  reg     [            ENTRIES-1:0] alloc_late_q;
+  wire                              alloc_issue;
+  wire    [             IndexW-1:0] alloc_issue_index;
   wire                              release_answer;
 
   // Header of the CompData sent to a requester
@@ -381,9 +386,10 @@ module mcb_in_proxy #(
       flt_clear[flt_load_index] = 1'b1;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retry_wake[i] = ent_waiting[i] && (tick || prx_grant_free_valid ||
-          (wake_valid_q && (ent_line_q[i] == wake_line_q)));
-      alloc_wake[i] = ent_alloc_wait_q[i] && (tick || release_answer || mark_valid);
+      retry_wake[i] = ent_waiting[i] && (prx_grant_free_valid || victim_end_q ||
+          (wake_valid_q && (ent_line_q[i] == wake_line_q)) ||
+          (se_local_done_valid && (ent_line_q[i] == se_local_done_addr[47:6])));
+      alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
     end
   end
 
@@ -553,16 +559,21 @@ module mcb_in_proxy #(
   assign grant_write_line = {ent_line_q[decide_index], ent_line_q[home_dat_entry]};
   assign grant_write_link = {ent_link_q[decide_index], ent_link_q[home_dat_entry]};
 
-  // Retry tick for holds that have no release event
+  // Note busy marks freed while an ALLOC is in the filter. The filter compared the marks at
+  // issue, so an ALLOC answered RETRY after such a free retries at once instead of waiting.
+  assign alloc_issue = flt_req_valid && flt_req_ready;
+  assign alloc_issue_index = flt_req_tag[IndexW-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_q <= {RETRY_TICK_W{1'b0}};
+      alloc_late_q <= {ENTRIES{1'b0}};
     end else begin
-      tick_q <= tick_q + 1'b1;
+      alloc_late_q <= alloc_late_q | {ENTRIES{mark_valid}};
+      if (alloc_issue) begin
+        alloc_late_q[alloc_issue_index] <= 1'b0;
+      end
     end
   end
-
-  assign tick = (tick_q == {RETRY_TICK_W{1'b1}});
 
   // Entry fields
   always @(posedge clk) begin
@@ -715,7 +726,9 @@ module mcb_in_proxy #(
             if (flt_rsp_status == FltVictim) begin
               ent_reserved_q[flt_entry] <= 1'b1;
             end
-            if (flt_rsp_status == FltRetry) begin
+            if ((flt_rsp_status == FltRetry) && (alloc_late_q[flt_entry] || mark_valid)) begin
+              flt_flag_q[flt_entry] <= 1'b1;
+            end else if (flt_rsp_status == FltRetry) begin
               ent_alloc_wait_q[flt_entry] <= 1'b1;
             end else if ((flt_rsp_status == FltVictim) &&
                          (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})) begin
@@ -818,15 +831,32 @@ module mcb_in_proxy #(
     end
   end
 
-  // Wake the entries of a freed line
+  // Wake the entries of a freed line, and every waiting entry when a victim is done with
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
       wake_line_q  <= {LineW{1'b0}};
+      victim_end_q <= 1'b0;
     end else begin
       wake_valid_q <= free_valid && free_advance;
       if (free_valid && free_advance) begin
         wake_line_q <= ent_line_q[free_index];
+      end
+      victim_end_q <= (done_expected && !se_done_data_valid) ||
+          (prx_rsp_in_valid && home_rsp_victim_ok) ||
+          (victim_new_valid && (flt_rsp_victim_presence == {PRESENCE_W{1'b0}}));
+    end
+  end
+
+  // Announce the end of each back-invalidation, for the local snoops held on its line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_busy_end_valid <= 1'b0;
+      prx_busy_end_addr  <= 48'd0;
+    end else begin
+      prx_busy_end_valid <= done_expected;
+      if (done_expected) begin
+        prx_busy_end_addr <= {ent_victim_line_q[done_entry], 6'd0};
       end
     end
   end
@@ -1166,6 +1196,7 @@ module mcb_in_proxy #(
     end
   endgenerate
 
+  // A victim that no socket holds needs no back-invalidation, so local snoops do not wait on it
   mcb_in_proxy_cam #(
       .ENTRIES      (ENTRIES),
       .GRANT_ENTRIES(GRANT_ENTRIES),
@@ -1183,7 +1214,7 @@ module mcb_in_proxy #(
       .ent_wb_home     (ent_valid_q & ent_active_q & ent_wb),
       .ent_victim_busy (ent_backinv_q),
       .ent_victim_wb   (ent_victim_wb_q),
-      .victim_new_valid(victim_new_valid),
+      .victim_new_valid(victim_new_valid && (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})),
       .victim_new_line (flt_rsp_victim_addr[47:6]),
       .grant_valid     (grant_valid),
       .grant_line      (grant_line),
@@ -1282,7 +1313,8 @@ module mcb_in_proxy #(
     se_wb_take_entry,
     entry_available,
     entry_free_count,
-    retry_load_index
+    retry_load_index,
+    se_local_done_addr[5:0]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
