@@ -66,7 +66,7 @@ Units
      - 1 / 1
      - 4,096 sets of 16 ways in four RAM banks, write buffer, busy marks
    * - Snoop engine
-     - ``mcb_snoop_engine`` with ``_table``, ``_pick``
+     - ``mcb_snoop_engine`` with ``_table``, ``_answer``
      - 1 / 1
      - 64-entry snoop table with a line buffer, 8 entries reserved for the
        proxy
@@ -509,8 +509,13 @@ A snoop that must wait is held with its reason. One waiting behind another
 snoop-table entry wakes when that entry finishes, one waiting for an open grant
 wakes when the proxy broadcasts that grant's CompAck for its line, and one
 waiting for a WriteBack at the local home wakes on the proxy's WriteBack
-completion for its line. Every held entry also retries on a tick every 64
-cycles, which is the only wake-up for the other holds. A hit sends snoops to
+completion for its line. One waiting for a back-invalidation of its line
+wakes on the proxy's end-of-back-invalidation broadcast, and one waiting for a
+full take queue wakes when taken data frees a slot. A woken entry retries
+through a rotating pick, and takes the lookup stage in the cycle after it lost
+it to a new snoop or proxy request. A local-home snoop leaves the table
+through a retire pick, one a cycle, which broadcasts its line so that proxy
+entries waiting for it retry. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
 filter and sends one combined answer. An unpresented WriteBack in the proxy can
 be taken as the snoop's data.

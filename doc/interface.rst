@@ -1149,6 +1149,52 @@ every hold ends when RSP and DAT traffic drains.
    * - A transaction's own remote-phase and back-invalidation snoops
      - Exempt from the line holds above, but not from the grant-table hold.
 
+Every hold is released by the event that ends it, never by a timer. The event
+is broadcast with its line, and every entry held on that line for that reason
+is woken. An event that arrives while the snoop or request is still being
+looked up is remembered, so the lookup's hold decision cannot lose it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Hold
+     - Releasing event
+   * - Snoop waiting for a socket's CompAck
+     - The grant table retires that grant and broadcasts its line.
+   * - Local-home snoop waiting for a back-invalidation of its line
+     - The proxy's back-invalidation completes and the proxy broadcasts the
+       line (``prx_busy_end_valid``).
+   * - Local-home snoop waiting for a WriteBack at the local home
+     - The local home's Comp for that WriteBack, broadcast with its line.
+   * - Snoop waiting behind another snoop-table entry
+     - That entry leaves the table.
+   * - Local-home snoop whose WriteBack take finds the take queue full
+     - Taken data arrives for the oldest take, which frees a queue slot.
+   * - Remote request waiting for a local-home snoop of its line
+     - The snoop leaves the snoop table, and the snoop engine broadcasts its
+       line (``se_local_done_valid``, one line a cycle).
+   * - Remote request waiting for an active transaction, or for a victim
+       under back-invalidation or WriteBack
+     - The active entry is freed, or the victim's back-invalidation or
+       WriteBack completes.
+   * - Remote request waiting for a grant-table entry or a CompAck
+     - A grant retires.
+   * - Filter allocation answered RETRY
+     - A busy mark in the filter is cleared (a free or a RELEASE). If a mark
+       was cleared while the allocation was in the filter, the allocation is
+       sent again at once.
+
+A held snoop starts its next lookup at most 3 cycles after the releasing
+event reaches the snoop engine, when no other woken entry is ahead of it. Every other
+woken entry that the rotating retry pick serves first adds at most 2 cycles,
+because a retry that loses the lookup stage to a new snoop or proxy request
+takes the next cycle. A held remote request takes the
+proxy's input stage 2 cycles after the event when the link input is idle, and
+at most 5 cycles after it under steady link input, because at most three new
+requests go ahead of a retry. Every other woken entry ahead of it in the retry pick
+adds at most 4 cycles.
+
 Meetings on one line or one resource
 ------------------------------------
 

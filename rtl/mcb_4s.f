@@ -38,6 +38,7 @@ rtl/filter/mcb_filter_rmw.v
 rtl/filter/mcb_filter_wbuf.v
 rtl/filter/mcb_filter.v
 rtl/snoop/mcb_snoop_engine_table.v
+rtl/snoop/mcb_snoop_engine_answer.v
 rtl/snoop/mcb_snoop_engine.v
 rtl/mcb_bridge_merge.v
 rtl/mcb_bridge_rx_route.v

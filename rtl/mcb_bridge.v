@@ -864,6 +864,10 @@ module mcb_bridge #(
   wire [           1:0] prx_grant_free_link;
   wire                  prx_wb_done_valid;
   wire [          47:0] prx_wb_done_addr;
+  wire                  prx_busy_end_valid;
+  wire [          47:0] prx_busy_end_addr;
+  wire                  se_local_done_valid;
+  wire [          47:0] se_local_done_addr;
 
   // Unit error reports
   wire                  trk_err_valid;
@@ -1094,6 +1098,10 @@ module mcb_bridge #(
       .prx_grant_free_link    (prx_grant_free_link),
       .prx_wb_done_valid      (prx_wb_done_valid),
       .prx_wb_done_addr       (prx_wb_done_addr),
+      .prx_busy_end_valid     (prx_busy_end_valid),
+      .prx_busy_end_addr      (prx_busy_end_addr),
+      .se_local_done_valid    (se_local_done_valid),
+      .se_local_done_addr     (se_local_done_addr),
       .err_valid              (prx_err_valid),
       .err_kind               (prx_err_kind),
       .err_addr               (prx_err_addr),
@@ -1208,6 +1216,10 @@ module mcb_bridge #(
       .prx_grant_free_link (prx_grant_free_link),
       .prx_wb_done_valid   (prx_wb_done_valid),
       .prx_wb_done_addr    (prx_wb_done_addr),
+      .prx_busy_end_valid  (prx_busy_end_valid),
+      .prx_busy_end_addr   (prx_busy_end_addr),
+      .se_local_done_valid (se_local_done_valid),
+      .se_local_done_addr  (se_local_done_addr),
       .se_req_valid        (se_req_valid),
       .se_req_ready        (se_req_ready),
       .se_req_kind         (se_req_kind),

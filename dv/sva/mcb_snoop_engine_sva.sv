@@ -43,11 +43,30 @@ module mcb_snoop_engine_sva #(
     input logic [ $clog2(ENTRIES)-1:0] s3_idx_q,
     input logic [      ENTRIES*42-1:0] ent_line,
     input logic                        snp_back_inv,
-    input logic [                41:0] snp_line
+    input logic [                41:0] snp_line,
+    input logic                        se_lk_valid,
+    input logic                        retry_pick_valid,
+    input logic                        retry_fire,
+    input logic [         ENTRIES-1:0] ent_wake,
+    input logic [                 3:0] dec_state,
+    input logic [                 2:0] dec_hold_kind,
+    input logic                        prx_busy_end_valid,
+    input logic [                41:0] prx_busy_end_line,
+    input logic                        se_local_done_valid,
+    input logic [                41:0] se_local_done_line,
+    input logic                        retire_pick_valid,
+    input logic [ $clog2(ENTRIES)-1:0] retire_pick_idx
 );
 
   localparam int LocalMax = ENTRIES - RESERVED;
   localparam logic [3:0] StFree = 4'd0;
+  localparam logic [3:0] StHold = 4'd2;
+  localparam logic [2:0] HoldBusy = 3'd0;
+  localparam logic [2:0] HoldTake = 3'd4;
+
+  // A woken snoop reaches the pipeline within this many cycles:
+  // one to load the retry pick, then two for each woken entry ahead of it
+  localparam int RetryBound = 2 * ENTRIES + 1;
 
   // Start checking after the first reset
   logic seen;
@@ -88,6 +107,38 @@ module mcb_snoop_engine_sva #(
     local_live = 0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (ent_local[e] && ent_state[e*4+:4] != StFree) local_live++;
+    end
+  end
+
+  // Follow the hold reason of every entry, and how long a woken entry waits for its retry
+  logic [ENTRIES-1:0][2:0] kind_q;
+  int waited_q[ENTRIES];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q <= '0;
+      for (int e = 0; e < ENTRIES; e++) waited_q[e] <= 0;
+    end else begin
+      if (s3_valid_q && dec_state == StHold) kind_q[s3_idx_q] <= dec_hold_kind;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!(ent_state[e*4+:4] == StHold && ent_wake[e])) waited_q[e] <= 0;
+        else waited_q[e] <= waited_q[e] + 1;
+      end
+    end
+  end
+
+  // Held entries that an event or decision in this cycle must wake
+  logic [ENTRIES-1:0] busy_wake_due;
+  logic [ENTRIES-1:0] take_wake_due;
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic deciding;
+      logic held;
+      deciding = s3_valid_q && int'(s3_idx_q) == e && dec_state == StHold;
+      held = ent_state[e*4+:4] == StHold && !deciding;
+      busy_wake_due[e] = prx_busy_end_valid && ent_line[e*42+:42] == prx_busy_end_line &&
+          ((held && kind_q[e] == HoldBusy) || (deciding && dec_hold_kind == HoldBusy));
+      take_wake_due[e] = take_pop &&
+          ((held && kind_q[e] == HoldTake) || (deciding && dec_hold_kind == HoldTake));
     end
   end
 
@@ -138,6 +189,32 @@ module mcb_snoop_engine_sva #(
   a_take_room :
   assert property (@(posedge clk)
       seen && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
+
+  // A retry waiting behind an allocation takes the next cycle
+  a_retry_turn :
+  assert property (@(posedge clk)
+      seen && retry_pick_valid && !retry_fire |=> retry_fire);
+
+  // Releasing events wake their held snoops within two cycles, also in the decision cycle
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_wake
+    a_busy_end_wake :
+    assert property (@(posedge clk)
+        seen && busy_wake_due[e] |-> ##2 (ent_wake[e] || ent_state[e*4+:4] != StHold));
+    a_take_wake :
+    assert property (@(posedge clk)
+        seen && take_wake_due[e] |=> ent_wake[e] || ent_state[e*4+:4] != StHold);
+    a_retry_bound :
+    assert property (@(posedge clk) seen |-> waited_q[e] <= RetryBound);
+  end
+
+  // Each local snoop is announced as it leaves the table
+  logic [41:0] retire_line;
+  assign retire_line = ent_line[retire_pick_idx*42+:42];
+  a_local_done :
+  assert property (@(posedge clk)
+      seen && retire_pick_valid |=> se_local_done_valid &&
+      se_local_done_line == $past(retire_line) &&
+      ent_state[$past(retire_pick_idx)*4+:4] == StFree);
 
   // Completions are for proxy requests only
   a_done_proxy :
@@ -190,7 +267,7 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .take_push(take_push),
     .take_pop(take_pop),
     .se_done_valid(se_done_valid),
-    .fb_local(fb_local),
+    .fb_local(ent_local[fb_idx_q]),
     .local_fire(local_fire),
     .free_pick_idx(free_pick_idx),
     .s3_valid_q(s3_valid_q),
@@ -198,5 +275,17 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .s3_idx_q(s3_idx_q),
     .ent_line(ent_line),
     .snp_back_inv(ltx_snp_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] == MCB_LOP_SNP_BACK_INV),
-    .snp_line(ltx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W])
+    .snp_line(ltx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W]),
+    .se_lk_valid(se_lk_valid),
+    .retry_pick_valid(retry_pick_valid),
+    .retry_fire(retry_fire),
+    .ent_wake(ent_wake),
+    .dec_state(dec_state),
+    .dec_hold_kind(dec_hold_kind),
+    .prx_busy_end_valid(prx_busy_end_valid),
+    .prx_busy_end_line(prx_busy_end_addr[47:6]),
+    .se_local_done_valid(se_local_done_valid),
+    .se_local_done_line(se_local_done_addr[47:6]),
+    .retire_pick_valid(retire_pick_valid),
+    .retire_pick_idx(retire_pick_idx)
 );

@@ -5,8 +5,7 @@ module mcb_snoop_engine #(
     parameter integer PRESENCE_W = NUM_LINKS,
     parameter integer ENTRIES    = 64,
     parameter integer RESERVED   = 8,
-    parameter integer TAKE_DEPTH = 4,
-    parameter integer RETRY_W    = 6
+    parameter integer TAKE_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -122,6 +121,17 @@ module mcb_snoop_engine #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        prx_wb_done_valid,
 
+    // End of a back-invalidation on a line
+    input wire        prx_busy_end_valid,
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [47:0] prx_busy_end_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Local-home snoop leaving the table
+    output reg        se_local_done_valid,
+    output reg [47:0] se_local_done_addr,
+
     // Snoops to the links
     output wire         ltx_snp_valid,
     input  wire         ltx_snp_ready,
@@ -143,11 +153,11 @@ module mcb_snoop_engine #(
     input  wire [  1:0] lrx_dat_link,
 
     // Error report
-    output reg        err_valid,
-    output reg [ 3:0] err_kind,
-    output reg [47:0] err_addr,
-    output reg [ 9:0] err_id,
-    output reg [ 1:0] err_link
+    output wire        err_valid,
+    output wire [ 3:0] err_kind,
+    output wire [47:0] err_addr,
+    output wire [ 9:0] err_id,
+    output wire [ 1:0] err_link
 );
 
   // Shared include files define more names than one unit uses
@@ -175,21 +185,19 @@ module mcb_snoop_engine #(
   localparam [3:0] StHold = 4'd2;
   localparam [3:0] StTake = 4'd3;
   localparam [3:0] StOut = 4'd4;
-  localparam [3:0] StUpdate = 4'd5;
   localparam [3:0] StAnsRsp = 4'd7;
-  localparam [3:0] StAnsDat = 4'd8;
   localparam [3:0] StDone = 4'd9;
+  localparam [3:0] StRetire = 4'd11;
 
   // Hold reasons
-  localparam [1:0] HoldTick = 2'd0;
-  localparam [1:0] HoldEntry = 2'd1;
-  localparam [1:0] HoldGrant = 2'd2;
-  localparam [1:0] HoldWb = 2'd3;
+  localparam [2:0] HoldBusy = 3'd0;
+  localparam [2:0] HoldEntry = 3'd1;
+  localparam [2:0] HoldGrant = 3'd2;
+  localparam [2:0] HoldWb = 3'd3;
+  localparam [2:0] HoldTake = 3'd4;
 
   // Proxy request kinds
   localparam [1:0] KindBackInv = 2'd0;
-  localparam [1:0] KindSharedFwd = 2'd1;
-  localparam [1:0] KindUniqueFwd = 2'd3;
 
   function [ENTRIES-1:0] entry_bit;
     input [IdxW-1:0] idx;
@@ -202,26 +210,6 @@ module mcb_snoop_engine #(
     input [LinkW-1:0] link;
     begin
       link_bit = {{(PW - 1) {1'b0}}, 1'b1} << link;
-    end
-  endfunction
-
-  function [PW-1:0] lowest_bit;
-    input [PW-1:0] mask;
-    begin
-      lowest_bit = mask & ~(mask -{{(PW - 1) {1'b0}}, 1'b1});
-    end
-  endfunction
-
-  function [LinkW-1:0] bit_link;
-    input [PW-1:0] onehot;
-    integer k;
-    begin
-      bit_link = {LinkW{1'b0}};
-      for (k = 0; k < PW; k = k + 1) begin
-        if (onehot[k]) begin
-          bit_link = bit_link | k[LinkW-1:0];
-        end
-      end
     end
   endfunction
 
@@ -248,10 +236,7 @@ module mcb_snoop_engine #(
   // Candidate vectors of the engines
   reg     [      ENTRIES-1:0] free_vec;
   reg     [      ENTRIES-1:0] retry_vec;
-  reg     [      ENTRIES-1:0] send_vec;
-  reg     [      ENTRIES-1:0] upd_vec;
-  reg     [      ENTRIES-1:0] rsp_vec;
-  reg     [      ENTRIES-1:0] fin_vec;
+  reg     [      ENTRIES-1:0] retire_vec;
   reg     [      ENTRIES-1:0] proxy_live_vec;
   reg     [      ENTRIES-1:0] local_live_vec;
   reg     [      ENTRIES-1:0] local_block_vec;
@@ -261,10 +246,7 @@ module mcb_snoop_engine #(
     for (i = 0; i < ENTRIES; i = i + 1) begin
       free_vec[i] = (ent_state[i*4+:4] == StFree);
       retry_vec[i] = (ent_state[i*4+:4] == StHold) && ent_wake[i];
-      send_vec[i] = (ent_state[i*4+:4] == StOut) && (ent_send_left[i*PW+:PW] != {PW{1'b0}});
-      upd_vec[i] = (ent_state[i*4+:4] == StUpdate);
-      rsp_vec[i] = (ent_state[i*4+:4] == StAnsRsp);
-      fin_vec[i] = (ent_state[i*4+:4] == StAnsDat) || (ent_state[i*4+:4] == StDone);
+      retire_vec[i] = (ent_state[i*4+:4] == StRetire);
       proxy_live_vec[i] = !ent_local[i] && (ent_state[i*4+:4] != StFree);
       local_live_vec[i] = ent_local[i] && (ent_state[i*4+:4] != StFree);
       local_block_vec[i] = local_live_vec[i] && ((ent_state[i*4+:4] != StHold) || ent_ordered[i]);
@@ -272,39 +254,35 @@ module mcb_snoop_engine #(
   end
 
   // Engine picks
-  wire              free_pick_valid;
-  wire [  IdxW-1:0] free_pick_idx;
-  wire              retry_pick_valid;
-  wire [  IdxW-1:0] retry_pick_idx;
-  wire              send_pick_valid;
-  wire [  IdxW-1:0] send_pick_idx;
-  wire              upd_pick_valid;
-  wire [  IdxW-1:0] upd_pick_idx;
-  wire              rsp_pick_valid;
-  wire [  IdxW-1:0] rsp_pick_idx;
-  wire              fin_pick_valid;
-  wire [  IdxW-1:0] fin_pick_idx;
+  wire free_pick_valid;
+  wire [IdxW-1:0] free_pick_idx;
+  wire retry_pick_valid;
+  wire [IdxW-1:0] retry_pick_idx;
+  wire retire_pick_valid;
+  wire [IdxW-1:0] retire_pick_idx;
 
   // Stage 1: new snoop, proxy request or retry
-  reg               snp_ready_q;
-  reg  [CountW-1:0] local_count_q;
+  reg snp_ready_q;
+  reg retry_turn_q;
+  reg [CountW-1:0] local_count_q;
 
-  wire              local_fire = se_snp_in_valid && se_snp_in_ready;
-  wire              proxy_fire = se_req_valid && se_req_ready;
-  wire              retry_fire = retry_pick_valid && !local_fire && !proxy_fire;
-  wire              alloc_fire = local_fire || proxy_fire;
+  wire local_fire = se_snp_in_valid && se_snp_in_ready;
+  wire proxy_fire = se_req_valid && se_req_ready;
+  // A retry waiting behind an allocation has the next cycle to itself
+  wire retry_local = ent_local[retry_pick_idx];
+  wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire;
+  wire alloc_fire = local_fire || proxy_fire;
 
   assign se_snp_in_ready = snp_ready_q && free_pick_valid;
-  assign se_req_ready = free_pick_valid && !local_fire;
+  assign se_req_ready = free_pick_valid && !local_fire && !retry_turn_q;
 
   wire [IdxW-1:0] s1_idx = alloc_fire ? free_pick_idx : retry_pick_idx;
   wire s1_valid = alloc_fire || retry_fire;
-  wire retry_local_s1 = ent_local[retry_pick_idx];
-  wire s1_local = local_fire || (retry_fire && retry_local_s1);
+  wire s1_local = local_fire || (retry_fire && retry_local);
   wire [LineW-1:0] s1_line = local_fire ? se_snp_in_addr[MCB_ADDR_W-1:OffsetW] :
       proxy_fire ? se_req_addr[MCB_ADDR_W-1:OffsetW] : ent_line[retry_pick_idx*LineW+:LineW];
   wire s1_bi = proxy_fire ? (se_req_kind == KindBackInv) :
-      (!retry_local_s1 && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
+      (!retry_local && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
 
   // Lookups start in the cycle of the handshake
   assign se_lk_valid  = s1_valid && s1_local;
@@ -317,14 +295,15 @@ module mcb_snoop_engine #(
   reg [LineW-1:0] grant_free_line_q;
   reg wb_done_valid_q;
   reg [LineW-1:0] wb_done_line_q;
-  reg [RETRY_W-1:0] retry_count_q;
-  wire tick = &retry_count_q;
+  reg busy_end_valid_q;
+  reg [LineW-1:0] busy_end_line_q;
 
   function event_match;
     input [LineW-1:0] line;
     begin
       event_match = (grant_free_valid_q && (grant_free_line_q == line)) ||
-          (wb_done_valid_q && (wb_done_line_q == line));
+          (wb_done_valid_q && (wb_done_line_q == line)) ||
+          (busy_end_valid_q && (busy_end_line_q == line));
     end
   endfunction
 
@@ -334,13 +313,15 @@ module mcb_snoop_engine #(
       grant_free_line_q <= {LineW{1'b0}};
       wb_done_valid_q <= 1'b0;
       wb_done_line_q <= {LineW{1'b0}};
-      retry_count_q <= {RETRY_W{1'b0}};
+      busy_end_valid_q <= 1'b0;
+      busy_end_line_q <= {LineW{1'b0}};
     end else begin
       grant_free_valid_q <= prx_grant_free_valid;
       grant_free_line_q <= prx_grant_free_addr[MCB_ADDR_W-1:OffsetW];
       wb_done_valid_q <= prx_wb_done_valid;
       wb_done_line_q <= prx_wb_done_addr[MCB_ADDR_W-1:OffsetW];
-      retry_count_q <= retry_count_q + 1'b1;
+      busy_end_valid_q <= prx_busy_end_valid;
+      busy_end_line_q <= prx_busy_end_addr[MCB_ADDR_W-1:OffsetW];
     end
   end
 
@@ -426,7 +407,7 @@ module mcb_snoop_engine #(
     end
   end
 
-  reg r_valid_q;
+  wire r_valid_q;
   reg [TakeCountW-1:0] take_count_q;
 
   wire [PW-1:0] targets_s3 = ent_targets[s3_idx_q*PW+:PW];
@@ -460,28 +441,29 @@ module mcb_snoop_engine #(
   wire grant_proxy_s3 = !bi_wait_s3 && ((prx_cam_grant & targets_s3) != {PW{1'b0}});
 
   reg [3:0] dec_state;
-  reg [1:0] dec_hold_kind;
+  reg [2:0] dec_hold_kind;
   reg [PW-1:0] dec_targets;
   reg dec_set_targets;
   always @* begin
     dec_state = StOut;
-    dec_hold_kind = HoldTick;
+    dec_hold_kind = HoldBusy;
     dec_targets = presence_s3;
     dec_set_targets = s3_local_q;
     if (s3_local_q) begin
       if (hold_busy_s3) begin
         dec_state = StHold;
-        dec_hold_kind = s3_own_hit_q ? HoldEntry : HoldTick;
+        dec_hold_kind = s3_own_hit_q ? HoldEntry : HoldBusy;
       end else if (hold_wb_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldWb;
       end else if (miss_s3) begin
-        dec_state = r_valid_q ? StAnsRsp : StFree;
+        dec_state = r_valid_q ? StAnsRsp : StRetire;
       end else if (take_s3) begin
         dec_state   = StTake;
         dec_targets = wb_bit_s3;
       end else if (take_full_s3) begin
         dec_state = StHold;
+        dec_hold_kind = HoldTake;
       end else if (grant_local_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldGrant;
@@ -500,8 +482,12 @@ module mcb_snoop_engine #(
   end
 
   wire dec_hold = (dec_state == StHold);
-  wire dec_wake = dec_hold && (s3_late_q || event_match(s3_line_q));
-  wire dec_fast_free = fast_s3;
+  // Catch the events that came while the lookup was in flight. A take queue slot that frees
+  // in the decision cycle is missed by the count, so it wakes the held snoop too.
+  wire take_pop;
+  wire late_s3 = s3_late_q || event_match(s3_line_q);
+  wire take_free_s3 = (dec_hold_kind == HoldTake) && take_pop;
+  wire dec_wake = dec_hold && (late_s3 || take_free_s3);
 
   // WriteBack take towards the proxy
   reg take_out_valid_q;
@@ -525,7 +511,7 @@ module mcb_snoop_engine #(
   reg [TakePtrW-1:0] take_head_q;
   reg [TakePtrW-1:0] take_tail_q;
   wire take_push = local_s3 && take_s3;
-  wire take_pop = prx_wb_data_valid && (take_count_q != {TakeCountW{1'b0}});
+  assign take_pop = prx_wb_data_valid && (take_count_q != {TakeCountW{1'b0}});
   wire [IdxW-1:0] take_head_idx = take_fifo_q[take_head_q*IdxW+:IdxW];
 
   always @(posedge clk or negedge rst_n) begin
@@ -551,273 +537,10 @@ module mcb_snoop_engine #(
     end
   end
 
-  // Snoops to the links
-  reg snd_valid_q;
-  reg [127:0] snd_hdr_q;
-  reg [LinkW-1:0] snd_link_q;
-
-  wire snd_load = send_pick_valid && (!snd_valid_q || ltx_snp_ready);
-  wire [PW-1:0] snd_left = ent_send_left[send_pick_idx*PW+:PW];
-  wire [PW-1:0] snd_bit = lowest_bit(snd_left);
-  wire snd_last = ((snd_left & ~snd_bit) == {PW{1'b0}});
-  wire snd_local = ent_local[send_pick_idx];
-  wire [1:0] snd_op = ent_op[send_pick_idx*2+:2];
-  wire [1:0] snd_fwd_link = ent_fwd_link[send_pick_idx*2+:2];
-  wire snd_fwd_kind = !snd_local && ((snd_op == KindSharedFwd) || (snd_op == KindUniqueFwd));
-  wire snd_fwd = snd_fwd_kind && (snd_bit == lowest_bit(ent_targets[send_pick_idx*PW+:PW]));
-  wire [1:0] snd_fwd_socket = (snd_fwd_link < cfg_socket_id) ? snd_fwd_link : snd_fwd_link + 2'd1;
-
-  reg [4:0] snd_lop;
-  always @* begin
-    if (snd_local) begin
-      snd_lop = (snd_op == MCB_DSNP_SNP_SHARED) ? MCB_LOP_SNP_SHARED : MCB_LOP_SNP_UNIQUE;
-    end else if (snd_op == KindBackInv) begin
-      snd_lop = MCB_LOP_SNP_BACK_INV;
-    end else if (snd_op == KindSharedFwd) begin
-      snd_lop = MCB_LOP_SNP_SHARED;
-    end else begin
-      snd_lop = MCB_LOP_SNP_UNIQUE;
-    end
-  end
-
-  // Build the header slot
-  reg [127:0] snd_hdr;
-  always @* begin
-    snd_hdr = 128'd0;
-    snd_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] = snd_lop;
-    snd_hdr[MCB_HDR_FWD_BIT] = snd_fwd;
-    snd_hdr[MCB_HDR_SRC_LSB+:MCB_SOCKET_W] = cfg_socket_id;
-    snd_hdr[MCB_HDR_FWD_SOCKET_LSB+:MCB_SOCKET_W] = snd_fwd ? snd_fwd_socket : 2'd0;
-    snd_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W] = {{(MCB_TXNID_W - IdxW) {1'b0}}, send_pick_idx};
-    snd_hdr[MCB_HDR_DBID_LSB+:MCB_TXNID_W] = snd_fwd ? ent_fwd_txnid[send_pick_idx*10+:10] : 10'd0;
-    snd_hdr[MCB_HDR_ADDR_LSB+:MCB_ADDR_W] = {ent_line[send_pick_idx*LineW+:LineW], {OffsetW{1'b0}}};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snd_valid_q <= 1'b0;
-      snd_hdr_q   <= 128'd0;
-      snd_link_q  <= {LinkW{1'b0}};
-    end else begin
-      if (snd_load) begin
-        snd_valid_q <= 1'b1;
-        snd_hdr_q   <= snd_hdr;
-        snd_link_q  <= bit_link(snd_bit);
-      end else if (ltx_snp_ready) begin
-        snd_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign ltx_snp_valid = snd_valid_q;
-  assign ltx_snp_hdr   = snd_hdr_q;
-  assign ltx_snp_link  = snd_link_q;
-
-  // Snoop answers from the links
-  wire [MCB_TXNID_W-1:0] rsp_txnid = lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W];
-  wire [IdxW-1:0] rsp_idx = rsp_txnid[IdxW-1:0];
-  wire [PW-1:0] rsp_bit = link_bit(lrx_rsp_link);
-  wire rsp_ok = (rsp_txnid[MCB_TXNID_W-1:IdxW] == 0) &&
-      ({1'b0, lrx_rsp_link} < LinkLimit) &&
-      (ent_state[rsp_idx*4+:4] == StOut) &&
-      ((ent_pending[rsp_idx*PW+:PW] & ~ent_send_left[rsp_idx*PW+:PW] & rsp_bit) != {PW{1'b0}});
-  wire ans_rsp_valid = lrx_rsp_valid && rsp_ok;
-
-  wire [MCB_TXNID_W-1:0] dat_txnid = lrx_dat_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W];
-  wire [IdxW-1:0] dat_idx = dat_txnid[IdxW-1:0];
-  wire [PW-1:0] dat_bit = link_bit(lrx_dat_link);
-  wire dat_ok = (dat_txnid[MCB_TXNID_W-1:IdxW] == 0) &&
-      ({1'b0, lrx_dat_link} < LinkLimit) &&
-      (ent_state[dat_idx*4+:4] == StOut) &&
-      ((ent_pending[dat_idx*PW+:PW] & ~ent_send_left[dat_idx*PW+:PW] & dat_bit) != {PW{1'b0}});
-  wire dat_dirty = lrx_dat_hdr[MCB_HDR_DIRTY_BIT];
-
-  // Keep the first data, and dirty data over clean
-  wire dat_write_need = !ent_data[dat_idx] || (dat_dirty && !ent_dirty[dat_idx]);
-
-  // Taken WriteBack data has no ready, so it owns the line buffer port in its cycle
-  assign lrx_rsp_ready = 1'b1;
-  assign lrx_dat_ready = !prx_wb_data_valid;
-  wire dat_fire = lrx_dat_valid && lrx_dat_ready;
-  wire ans_dat_valid = dat_fire && dat_ok;
-  wire dat_write = ans_dat_valid && dat_write_need;
-
-  // Filter update
-  reg up_valid_q;
-  reg [IdxW-1:0] up_idx_q;
-  reg [LineW-1:0] up_line_q;
-  reg [PW-1:0] up_clear_q;
-
-  wire upd_load = upd_pick_valid && (!up_valid_q || se_up_ready);
-  wire upd_done = up_valid_q && se_up_ready;
-
-  // Sockets that answered I lose presence unless a home-phase transaction is on the line
-  wire [PW-1:0] upd_clear = ent_home[upd_pick_idx] ? {PW{1'b0}} :
-      (ent_targets[upd_pick_idx*PW+:PW] & ~ent_kept[upd_pick_idx*PW+:PW]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      up_valid_q <= 1'b0;
-      up_idx_q   <= {IdxW{1'b0}};
-      up_line_q  <= {LineW{1'b0}};
-      up_clear_q <= {PW{1'b0}};
-    end else begin
-      if (upd_load) begin
-        up_valid_q <= 1'b1;
-        up_idx_q   <= upd_pick_idx;
-        up_line_q  <= ent_line[upd_pick_idx*LineW+:LineW];
-        up_clear_q <= upd_clear;
-      end else if (se_up_ready) begin
-        up_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // A local-home snoop downgrades CA-B, so U is cleared
-  assign se_up_valid = up_valid_q;
-  assign se_up_addr = {up_line_q, {OffsetW{1'b0}}};
-  assign se_up_clear_mask = up_clear_q;
-  assign se_up_set_mask = {PW{1'b0}};
-  assign se_up_u_write = 1'b1;
-  assign se_up_u_value = 1'b0;
-
-  // SnpResp to the local home
-  reg r_entry_q;
-  reg [IdxW-1:0] r_idx_q;
-  reg [9:0] r_txnid_q;
-  reg [1:0] r_state_q;
-
-  wire [9:0] s3_txnid = ent_txnid[s3_idx_q*10+:10];
-  wire rsp_fire = se_rsp_out_valid && se_rsp_out_ready;
-  wire r_free_next = !r_valid_q ? !(fast_s3 && !se_rsp_out_ready) : se_rsp_out_ready;
-  wire rsp_load = rsp_pick_valid && r_free_next;
-  wire [1:0] rsp_pick_state = (ent_kept[rsp_pick_idx*PW+:PW] != {PW{1'b0}}) ?
-      MCB_STATE_S : MCB_STATE_I;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_entry_q <= 1'b0;
-      r_idx_q   <= {IdxW{1'b0}};
-      r_txnid_q <= 10'd0;
-      r_state_q <= MCB_STATE_I;
-    end else begin
-      if (!r_valid_q && fast_s3 && !se_rsp_out_ready) begin
-        r_valid_q <= 1'b1;
-        r_entry_q <= 1'b0;
-        r_txnid_q <= s3_txnid;
-        r_state_q <= MCB_STATE_I;
-      end else if (rsp_load) begin
-        r_valid_q <= 1'b1;
-        r_entry_q <= 1'b1;
-        r_idx_q   <= rsp_pick_idx;
-        r_txnid_q <= ent_txnid[rsp_pick_idx*10+:10];
-        r_state_q <= rsp_pick_state;
-      end else if (rsp_fire) begin
-        r_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign se_rsp_out_valid = r_valid_q || fast_s3;
-  assign se_rsp_out_opcode = MCB_DRSP_SNP_RESP;
-  assign se_rsp_out_txnid = r_valid_q ? r_txnid_q : s3_txnid;
-  assign se_rsp_out_dbid = 10'd0;
-  assign se_rsp_out_state = r_valid_q ? r_state_q : MCB_STATE_I;
-  assign se_rsp_out_err = 1'b0;
-
-  wire free_rsp_valid = r_valid_q && r_entry_q && se_rsp_out_ready;
-
-  // Line buffer reads: SnpRespData to the local home and completions to the proxy
-  reg fb_valid_q;
-  reg [IdxW-1:0] fb_idx_q;
-  reg d_valid_q;
-  reg [IdxW-1:0] d_idx_q;
-  reg [9:0] d_txnid_q;
-  reg [1:0] d_state_q;
-  reg d_dirty_q;
-  reg [MCB_LINE_W-1:0] d_data_q;
-  wire [MCB_LINE_W-1:0] ram_rdata;
-
-  wire fb_local = ent_local[fb_idx_q];
-  wire fb_consume = fb_valid_q && (!fb_local || !d_valid_q || se_dat_out_ready);
-  wire port_free = !prx_wb_data_valid && !lrx_dat_valid;
-  wire fin_load = fin_pick_valid && port_free && (!fb_valid_q || fb_consume);
-  wire d_load = fb_consume && fb_local;
-  wire dat_out_fire = d_valid_q && se_dat_out_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fb_valid_q <= 1'b0;
-      fb_idx_q   <= {IdxW{1'b0}};
-      d_valid_q  <= 1'b0;
-      d_idx_q    <= {IdxW{1'b0}};
-      d_txnid_q  <= 10'd0;
-      d_state_q  <= MCB_STATE_I;
-      d_dirty_q  <= 1'b0;
-    end else begin
-      if (fin_load) begin
-        fb_valid_q <= 1'b1;
-        fb_idx_q   <= fin_pick_idx;
-      end else if (fb_consume) begin
-        fb_valid_q <= 1'b0;
-      end
-      if (d_load) begin
-        d_valid_q <= 1'b1;
-        d_idx_q   <= fb_idx_q;
-        d_txnid_q <= ent_txnid[fb_idx_q*10+:10];
-        d_state_q <= (ent_kept[fb_idx_q*PW+:PW] != {PW{1'b0}}) ? MCB_STATE_S : MCB_STATE_I;
-        d_dirty_q <= ent_dirty[fb_idx_q];
-      end else if (dat_out_fire) begin
-        d_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (d_load) begin
-      d_data_q <= ram_rdata;
-    end
-  end
-
-  assign se_dat_out_valid = d_valid_q;
-  assign se_dat_out_opcode = MCB_DDAT_SNP_RESP_DATA;
-  assign se_dat_out_txnid = d_txnid_q;
-  assign se_dat_out_dbid = 10'd0;
-  assign se_dat_out_state = d_state_q;
-  assign se_dat_out_dirty = d_dirty_q;
-  assign se_dat_out_err = 1'b0;
-  assign se_dat_out_data = d_data_q;
-
-  // Completion pulse with the line buffer read
-  assign se_done_valid = fb_valid_q && !fb_local;
-  assign se_done_entry = ent_txnid[fb_idx_q*10+:7];
-  assign se_done_fwd_sent = ent_fwd_sent[fb_idx_q];
-  assign se_done_dirty = ent_any_dirty[fb_idx_q];
-  assign se_done_data_valid = ent_data[fb_idx_q] && ent_dirty[fb_idx_q];
-  assign se_done_data = ram_rdata;
-
-  // Line buffers
-  wire ram_write = take_pop || dat_write;
-  wire [IdxW-1:0] ram_addr = take_pop ? take_head_idx : dat_write ? dat_idx : fin_pick_idx;
-
-  mcb_ram_sp #(
-      .DEPTH(ENTRIES),
-      .WIDTH(MCB_LINE_W)
-  ) u_line_buf (
-      .clk  (clk),
-      .ce   (ram_write || fin_load),
-      .we   (ram_write),
-      .addr (ram_addr),
-      .wdata(take_pop ? prx_wb_data : lrx_dat_data),
-      .rdata(ram_rdata)
-  );
-
   // Admission and the snoop-table check
   wire block_local_next = (se_req_valid && local_fire) || (retry_pick_valid && alloc_fire);
   wire [CountW-1:0] local_count_next = local_count_q + {{(CountW - 1) {1'b0}}, local_fire} -
-      {{(CountW - 1) {1'b0}}, local_s3 && dec_fast_free} -
-      {{(CountW - 1) {1'b0}}, free_rsp_valid} - {{(CountW - 1) {1'b0}}, dat_out_fire};
+      {{(CountW - 1) {1'b0}}, retire_pick_valid};
 
   reg sq_hit_q;
   reg [ENTRIES-1:0] sq_vec;
@@ -831,10 +554,12 @@ module mcb_snoop_engine #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_ready_q   <= 1'b0;
+      retry_turn_q  <= 1'b0;
       local_count_q <= {CountW{1'b0}};
       sq_hit_q      <= 1'b0;
     end else begin
       snp_ready_q <= (local_count_next < LocalMax) && !block_local_next;
+      retry_turn_q <= retry_pick_valid && alloc_fire;
       local_count_q <= local_count_next;
       sq_hit_q <= (|sq_vec) ||
           (local_fire && (se_snp_in_addr[MCB_ADDR_W-1:OffsetW] == prx_sq_addr[MCB_ADDR_W-1:OffsetW]));
@@ -843,40 +568,153 @@ module mcb_snoop_engine #(
 
   assign se_sq_hit = sq_hit_q;
 
-  // Error report
-  wire rsp_bad = lrx_rsp_valid && !rsp_ok;
-  wire dat_bad = dat_fire && !dat_ok;
-  wire take_bad = prx_wb_data_valid && (take_count_q == {TakeCountW{1'b0}});
-
+  // Retire local snoops one a cycle, announcing each line as it leaves the table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_kind  <= MCB_ERR_NONE;
-      err_addr  <= 48'd0;
-      err_id    <= 10'd0;
-      err_link  <= 2'd0;
+      se_local_done_valid <= 1'b0;
+      se_local_done_addr  <= 48'd0;
     end else begin
-      err_valid <= rsp_bad || dat_bad || take_bad;
-      if (rsp_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= rsp_txnid;
-        err_link <= lrx_rsp_link;
-      end else if (dat_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= dat_txnid;
-        err_link <= lrx_dat_link;
-      end else if (take_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= 10'd0;
-        err_link <= 2'd0;
+      se_local_done_valid <= retire_pick_valid;
+      if (retire_pick_valid) begin
+        se_local_done_addr <= {ent_line[retire_pick_idx*LineW+:LineW], {OffsetW{1'b0}}};
       end
     end
   end
 
-  // Table and picks
+  // Answer path
+  wire            snd_load;
+  wire [IdxW-1:0] send_pick_idx;
+  wire [  PW-1:0] snd_bit;
+  wire            ans_rsp_valid;
+  wire [IdxW-1:0] rsp_idx;
+  wire [  PW-1:0] rsp_bit;
+  wire            ans_dat_valid;
+  wire [IdxW-1:0] dat_idx;
+  wire [  PW-1:0] dat_bit;
+  wire            dat_dirty;
+  wire            dat_write;
+  wire            upd_load;
+  wire [IdxW-1:0] upd_pick_idx;
+  wire            upd_done;
+  wire [IdxW-1:0] up_idx_q;
+  wire            rsp_load;
+  wire [IdxW-1:0] rsp_pick_idx;
+  wire            fin_load;
+  wire [IdxW-1:0] fin_pick_idx;
+  wire            free_rsp_valid;
+  wire [IdxW-1:0] r_idx_q;
+  wire            dat_out_fire;
+  wire [IdxW-1:0] d_idx_q;
+  wire [IdxW-1:0] fb_idx_q;
+
+  // Taken data with no take waiting is a protocol error
+  wire            take_bad = prx_wb_data_valid && (take_count_q == {TakeCountW{1'b0}});
+
+  mcb_snoop_engine_answer #(
+      .NUM_LINKS(PW),
+      .ENTRIES  (ENTRIES)
+  ) u_answer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_socket_id     (cfg_socket_id),
+      .ent_state         (ent_state),
+      .ent_local         (ent_local),
+      .ent_line          (ent_line),
+      .ent_txnid         (ent_txnid),
+      .ent_op            (ent_op),
+      .ent_targets       (ent_targets),
+      .ent_send_left     (ent_send_left),
+      .ent_pending       (ent_pending),
+      .ent_kept          (ent_kept),
+      .ent_data          (ent_data),
+      .ent_dirty         (ent_dirty),
+      .ent_any_dirty     (ent_any_dirty),
+      .ent_fwd_sent      (ent_fwd_sent),
+      .ent_home          (ent_home),
+      .ent_fwd_link      (ent_fwd_link),
+      .ent_fwd_txnid     (ent_fwd_txnid),
+      .fast_valid        (fast_s3),
+      .fast_idx          (s3_idx_q),
+      .r_valid_q         (r_valid_q),
+      .take_pop          (take_pop),
+      .take_head_idx     (take_head_idx),
+      .take_bad          (take_bad),
+      .prx_wb_data_valid (prx_wb_data_valid),
+      .prx_wb_data       (prx_wb_data),
+      .snd_load          (snd_load),
+      .send_pick_idx     (send_pick_idx),
+      .snd_bit           (snd_bit),
+      .ans_rsp_valid     (ans_rsp_valid),
+      .rsp_idx           (rsp_idx),
+      .rsp_bit           (rsp_bit),
+      .ans_dat_valid     (ans_dat_valid),
+      .dat_idx           (dat_idx),
+      .dat_bit           (dat_bit),
+      .dat_dirty         (dat_dirty),
+      .dat_write         (dat_write),
+      .upd_load          (upd_load),
+      .upd_pick_idx      (upd_pick_idx),
+      .upd_done          (upd_done),
+      .up_idx_q          (up_idx_q),
+      .rsp_load          (rsp_load),
+      .rsp_pick_idx      (rsp_pick_idx),
+      .fin_load          (fin_load),
+      .fin_pick_idx      (fin_pick_idx),
+      .free_rsp_valid    (free_rsp_valid),
+      .r_idx_q           (r_idx_q),
+      .dat_out_fire      (dat_out_fire),
+      .d_idx_q           (d_idx_q),
+      .fb_idx_q          (fb_idx_q),
+      .ltx_snp_valid     (ltx_snp_valid),
+      .ltx_snp_ready     (ltx_snp_ready),
+      .ltx_snp_hdr       (ltx_snp_hdr),
+      .ltx_snp_link      (ltx_snp_link),
+      .lrx_rsp_valid     (lrx_rsp_valid),
+      .lrx_rsp_ready     (lrx_rsp_ready),
+      .lrx_rsp_hdr       (lrx_rsp_hdr),
+      .lrx_dat_hdr       (lrx_dat_hdr),
+      .lrx_rsp_link      (lrx_rsp_link),
+      .lrx_dat_valid     (lrx_dat_valid),
+      .lrx_dat_ready     (lrx_dat_ready),
+      .lrx_dat_data      (lrx_dat_data),
+      .lrx_dat_link      (lrx_dat_link),
+      .se_up_valid       (se_up_valid),
+      .se_up_ready       (se_up_ready),
+      .se_up_addr        (se_up_addr),
+      .se_up_clear_mask  (se_up_clear_mask),
+      .se_up_set_mask    (se_up_set_mask),
+      .se_up_u_write     (se_up_u_write),
+      .se_up_u_value     (se_up_u_value),
+      .se_rsp_out_valid  (se_rsp_out_valid),
+      .se_rsp_out_ready  (se_rsp_out_ready),
+      .se_rsp_out_opcode (se_rsp_out_opcode),
+      .se_rsp_out_txnid  (se_rsp_out_txnid),
+      .se_rsp_out_dbid   (se_rsp_out_dbid),
+      .se_rsp_out_state  (se_rsp_out_state),
+      .se_rsp_out_err    (se_rsp_out_err),
+      .se_dat_out_valid  (se_dat_out_valid),
+      .se_dat_out_ready  (se_dat_out_ready),
+      .se_dat_out_opcode (se_dat_out_opcode),
+      .se_dat_out_txnid  (se_dat_out_txnid),
+      .se_dat_out_dbid   (se_dat_out_dbid),
+      .se_dat_out_state  (se_dat_out_state),
+      .se_dat_out_dirty  (se_dat_out_dirty),
+      .se_dat_out_err    (se_dat_out_err),
+      .se_dat_out_data   (se_dat_out_data),
+      .se_done_valid     (se_done_valid),
+      .se_done_entry     (se_done_entry),
+      .se_done_fwd_sent  (se_done_fwd_sent),
+      .se_done_dirty     (se_done_dirty),
+      .se_done_data_valid(se_done_data_valid),
+      .se_done_data      (se_done_data),
+      .err_valid         (err_valid),
+      .err_kind          (err_kind),
+      .err_addr          (err_addr),
+      .err_id            (err_id),
+      .err_link          (err_link)
+  );
+
+  // Table
   mcb_snoop_engine_table #(
       .NUM_LINKS(PW),
       .ENTRIES  (ENTRIES)
@@ -935,7 +773,11 @@ module mcb_snoop_engine #(
       .free_dat_idx    (d_idx_q),
       .free_done_valid (se_done_valid),
       .free_done_idx   (fb_idx_q),
-      .tick            (tick),
+      .retire_valid    (retire_pick_valid),
+      .retire_idx      (retire_pick_idx),
+      .busy_end_valid  (busy_end_valid_q),
+      .busy_end_line   (busy_end_line_q),
+      .take_free       (take_pop),
       .grant_free_valid(grant_free_valid_q),
       .grant_free_line (grant_free_line_q),
       .wb_done_valid   (wb_done_valid_q),
@@ -990,54 +832,15 @@ module mcb_snoop_engine #(
 
   mcb_rr_pick #(
       .N(ENTRIES)
-  ) u_send_pick (
+  ) u_retire_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (send_vec),
-      .take      (snd_load && snd_last),
+      .request   (retire_vec),
+      .take      (retire_pick_valid),
       .load      (),
       .load_index(),
-      .pick_valid(send_pick_valid),
-      .pick_index(send_pick_idx)
-  );
-
-  mcb_rr_pick #(
-      .N(ENTRIES)
-  ) u_upd_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (upd_vec),
-      .take      (upd_load),
-      .load      (),
-      .load_index(),
-      .pick_valid(upd_pick_valid),
-      .pick_index(upd_pick_idx)
-  );
-
-  mcb_rr_pick #(
-      .N(ENTRIES)
-  ) u_rsp_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (rsp_vec),
-      .take      (rsp_load),
-      .load      (),
-      .load_index(),
-      .pick_valid(rsp_pick_valid),
-      .pick_index(rsp_pick_idx)
-  );
-
-  mcb_rr_pick #(
-      .N(ENTRIES)
-  ) u_fin_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (fin_vec),
-      .take      (fin_load),
-      .load      (),
-      .load_index(),
-      .pick_valid(fin_pick_valid),
-      .pick_index(fin_pick_idx)
+      .pick_valid(retire_pick_valid),
+      .pick_index(retire_pick_idx)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -28,7 +28,7 @@ module mcb_snoop_engine_table #(
     input wire [                3:0] dec_state,
     input wire [      NUM_LINKS-1:0] dec_targets,
     input wire                       dec_set_targets,
-    input wire [                1:0] dec_hold_kind,
+    input wire [                2:0] dec_hold_kind,
     input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
     input wire                       dec_wake,
     input wire                       dec_home,
@@ -75,8 +75,14 @@ module mcb_snoop_engine_table #(
     input wire                       free_done_valid,
     input wire [$clog2(ENTRIES)-1:0] free_done_idx,
 
+    // Local snoop leaving the table
+    input wire                       retire_valid,
+    input wire [$clog2(ENTRIES)-1:0] retire_idx,
+
     // Wake-up events
-    input wire        tick,
+    input wire        busy_end_valid,
+    input wire [41:0] busy_end_line,
+    input wire        take_free,
     input wire        grant_free_valid,
     input wire [41:0] grant_free_line,
     input wire        wb_done_valid,
@@ -118,11 +124,14 @@ module mcb_snoop_engine_table #(
   localparam [3:0] StAnsDat = 4'd8;
   localparam [3:0] StDone = 4'd9;
   localparam [3:0] StSending = 4'd10;
+  localparam [3:0] StRetire = 4'd11;
 
   // Hold reasons
-  localparam [1:0] HoldEntry = 2'd1;
-  localparam [1:0] HoldGrant = 2'd2;
-  localparam [1:0] HoldWb = 2'd3;
+  localparam [2:0] HoldBusy = 3'd0;
+  localparam [2:0] HoldEntry = 3'd1;
+  localparam [2:0] HoldGrant = 3'd2;
+  localparam [2:0] HoldWb = 3'd3;
+  localparam [2:0] HoldTake = 3'd4;
 
   // Entries another held entry can wait for
   wire [ENTRIES-1:0] rel_free;
@@ -151,7 +160,7 @@ module mcb_snoop_engine_table #(
       reg [9:0] fwd_txnid_q;
       reg wake_q;
       reg ordered_q;
-      reg [1:0] hold_kind_q;
+      reg [2:0] hold_kind_q;
       reg [IdxW-1:0] wait_idx_q;
 
       wire hit_alloc = alloc_valid && (alloc_idx == Me);
@@ -165,15 +174,17 @@ module mcb_snoop_engine_table #(
       wire hit_upd_done = upd_done_valid && (upd_done_idx == Me);
       wire hit_rsp_load = rsp_load_valid && (rsp_load_idx == Me);
       wire hit_fin_load = fin_load_valid && (fin_load_idx == Me);
+      wire hit_retire = retire_valid && (retire_idx == Me);
       wire hit_free = (free_rsp_valid && (free_rsp_idx == Me)) ||
           (free_dat_valid && (free_dat_idx == Me)) || (free_done_valid && (free_done_idx == Me));
 
       // Wake-up of a held entry
       wire released = local_q ? rel_free[wait_idx_q] : rel_idle[wait_idx_q];
-      wire wake_event = tick ||
+      wire wake_event = ((hold_kind_q == HoldBusy) && busy_end_valid && (busy_end_line == line_q)) ||
           ((hold_kind_q == HoldEntry) && released) ||
           ((hold_kind_q == HoldGrant) && grant_free_valid && (grant_free_line == line_q)) ||
-          ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q));
+          ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q)) ||
+          ((hold_kind_q == HoldTake) && take_free);
 
       // Gathering ends when every snoop is out and answered
       wire gathered = (state_q == StOut) && (send_left_q == {PW{1'b0}}) &&
@@ -195,7 +206,7 @@ module mcb_snoop_engine_table #(
           home_q      <= 1'b0;
           wake_q      <= 1'b0;
           ordered_q   <= 1'b0;
-          hold_kind_q <= 2'd0;
+          hold_kind_q <= HoldBusy;
           wait_idx_q  <= {IdxW{1'b0}};
         end else begin
           if (hit_alloc) begin
@@ -276,7 +287,11 @@ module mcb_snoop_engine_table #(
           if (hit_rsp_load || hit_fin_load) begin
             state_q <= StSending;
           end
+          // A local snoop leaves through the retire pick, which announces its line
           if (hit_free) begin
+            state_q <= local_q ? StRetire : StFree;
+          end
+          if (hit_retire) begin
             state_q <= StFree;
           end
         end
