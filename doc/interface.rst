@@ -1189,7 +1189,8 @@ A held snoop starts its next lookup at most 3 cycles after the releasing
 event reaches the snoop engine, when no other woken entry is ahead of it. Every other
 woken entry that the rotating retry pick serves first adds at most 2 cycles,
 because a retry that loses the lookup stage to a new snoop or proxy request
-takes the next cycle. A held remote request takes the
+takes the next cycle. A filter pause (``flt_lk_pause``) holds back a local-home
+snoop's retry for one more cycle per pause. A held remote request takes the
 proxy's input stage 2 cycles after the event when the link input is idle, and
 at most 5 cycles after it under steady link input, because at most three new
 requests go ahead of a retry. Every other woken entry ahead of it in the retry pick

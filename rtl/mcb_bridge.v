@@ -821,6 +821,8 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
+  // The filter does not pause snoop lookups yet
+  wire                  flt_lk_pause = 1'b0;
   wire                  se_up_valid;
   wire                  se_up_ready;
   wire [          47:0] se_up_addr;
@@ -1186,6 +1188,7 @@ module mcb_bridge #(
       .se_dat_out_data     (se_dat_out_data),
       .se_lk_valid         (se_lk_valid),
       .se_lk_addr          (se_lk_addr),
+      .flt_lk_pause        (flt_lk_pause),
       .flt_lk_hit          (flt_lk_hit),
       .flt_lk_presence     (flt_lk_presence),
       .flt_lk_u            (flt_lk_u),

@@ -44,7 +44,9 @@ module mcb_snoop_engine_sva #(
     input logic [      ENTRIES*42-1:0] ent_line,
     input logic                        snp_back_inv,
     input logic [                41:0] snp_line,
+    input logic                        flt_lk_pause,
     input logic                        se_lk_valid,
+    input logic                        pause_q,
     input logic                        retry_pick_valid,
     input logic                        retry_fire,
     input logic [         ENTRIES-1:0] ent_wake,
@@ -64,7 +66,7 @@ module mcb_snoop_engine_sva #(
   localparam logic [2:0] HoldBusy = 3'd0;
   localparam logic [2:0] HoldTake = 3'd4;
 
-  // A woken snoop reaches the pipeline within this many cycles:
+  // A woken snoop reaches the pipeline within this many cycles that are not filter pauses:
   // one to load the retry pick, then two for each woken entry ahead of it
   localparam int RetryBound = 2 * ENTRIES + 1;
 
@@ -121,7 +123,7 @@ module mcb_snoop_engine_sva #(
       if (s3_valid_q && dec_state == StHold) kind_q[s3_idx_q] <= dec_hold_kind;
       for (int e = 0; e < ENTRIES; e++) begin
         if (!(ent_state[e*4+:4] == StHold && ent_wake[e])) waited_q[e] <= 0;
-        else waited_q[e] <= waited_q[e] + 1;
+        else if (!pause_q) waited_q[e] <= waited_q[e] + 1;
       end
     end
   end
@@ -190,10 +192,16 @@ module mcb_snoop_engine_sva #(
   assert property (@(posedge clk)
       seen && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
 
-  // A retry waiting behind an allocation takes the next cycle
+  // No filter lookup in the cycle after a pause, and no die snoop taken into one
+  a_lk_pause :
+  assert property (@(posedge clk) seen && flt_lk_pause |=> !se_lk_valid);
+  a_snp_ready_pause :
+  assert property (@(posedge clk) seen && flt_lk_pause |=> !se_snp_in_ready);
+
+  // A retry waiting behind an allocation takes the next cycle, unless the filter pauses
   a_retry_turn :
   assert property (@(posedge clk)
-      seen && retry_pick_valid && !retry_fire |=> retry_fire);
+      seen && retry_pick_valid && !retry_fire && !pause_q |=> retry_fire || pause_q);
 
   // Releasing events wake their held snoops within two cycles, also in the decision cycle
   for (genvar e = 0; e < ENTRIES; e++) begin : g_wake
@@ -276,7 +284,9 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .ent_line(ent_line),
     .snp_back_inv(ltx_snp_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] == MCB_LOP_SNP_BACK_INV),
     .snp_line(ltx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W]),
+    .flt_lk_pause(flt_lk_pause),
     .se_lk_valid(se_lk_valid),
+    .pause_q(pause_q),
     .retry_pick_valid(retry_pick_valid),
     .retry_fire(retry_fire),
     .ent_wake(ent_wake),

@@ -50,6 +50,7 @@ module mcb_snoop_engine #(
     // Filter lookup
     output wire                  se_lk_valid,
     output wire [          47:0] se_lk_addr,
+    input  wire                  flt_lk_pause,
     input  wire                  flt_lk_hit,
     input  wire [PRESENCE_W-1:0] flt_lk_presence,
     // The unique bit is only ever cleared by this unit
@@ -263,14 +264,16 @@ module mcb_snoop_engine #(
 
   // Stage 1: new snoop, proxy request or retry
   reg snp_ready_q;
+  reg pause_q;
   reg retry_turn_q;
   reg [CountW-1:0] local_count_q;
 
   wire local_fire = se_snp_in_valid && se_snp_in_ready;
   wire proxy_fire = se_req_valid && se_req_ready;
-  // A retry waiting behind an allocation has the next cycle to itself
+  // A retry waiting behind an allocation has the next cycle to itself. A local retry is held
+  // back in the cycle after a filter pause, when no lookup may start.
   wire retry_local = ent_local[retry_pick_idx];
-  wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire;
+  wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire && !(pause_q && retry_local);
   wire alloc_fire = local_fire || proxy_fire;
 
   assign se_snp_in_ready = snp_ready_q && free_pick_valid;
@@ -554,11 +557,13 @@ module mcb_snoop_engine #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_ready_q   <= 1'b0;
+      pause_q       <= 1'b0;
       retry_turn_q  <= 1'b0;
       local_count_q <= {CountW{1'b0}};
       sq_hit_q      <= 1'b0;
     end else begin
-      snp_ready_q <= (local_count_next < LocalMax) && !block_local_next;
+      snp_ready_q <= (local_count_next < LocalMax) && !block_local_next && !flt_lk_pause;
+      pause_q <= flt_lk_pause;
       retry_turn_q <= retry_pick_valid && alloc_fire;
       local_count_q <= local_count_next;
       sq_hit_q <= (|sq_vec) ||
