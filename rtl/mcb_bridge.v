@@ -821,6 +821,8 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
+  // The filter does not pause snoop lookups yet
+  wire                  flt_lk_pause = 1'b0;
   wire                  se_up_valid;
   wire                  se_up_ready;
   wire [          47:0] se_up_addr;
@@ -864,6 +866,10 @@ module mcb_bridge #(
   wire [           1:0] prx_grant_free_link;
   wire                  prx_wb_done_valid;
   wire [          47:0] prx_wb_done_addr;
+  wire                  prx_busy_end_valid;
+  wire [          47:0] prx_busy_end_addr;
+  wire                  se_local_done_valid;
+  wire [          47:0] se_local_done_addr;
 
   // Unit error reports
   wire                  trk_err_valid;
@@ -1094,6 +1100,10 @@ module mcb_bridge #(
       .prx_grant_free_link    (prx_grant_free_link),
       .prx_wb_done_valid      (prx_wb_done_valid),
       .prx_wb_done_addr       (prx_wb_done_addr),
+      .prx_busy_end_valid     (prx_busy_end_valid),
+      .prx_busy_end_addr      (prx_busy_end_addr),
+      .se_local_done_valid    (se_local_done_valid),
+      .se_local_done_addr     (se_local_done_addr),
       .err_valid              (prx_err_valid),
       .err_kind               (prx_err_kind),
       .err_addr               (prx_err_addr),
@@ -1178,6 +1188,7 @@ module mcb_bridge #(
       .se_dat_out_data     (se_dat_out_data),
       .se_lk_valid         (se_lk_valid),
       .se_lk_addr          (se_lk_addr),
+      .flt_lk_pause        (flt_lk_pause),
       .flt_lk_hit          (flt_lk_hit),
       .flt_lk_presence     (flt_lk_presence),
       .flt_lk_u            (flt_lk_u),
@@ -1208,6 +1219,10 @@ module mcb_bridge #(
       .prx_grant_free_link (prx_grant_free_link),
       .prx_wb_done_valid   (prx_wb_done_valid),
       .prx_wb_done_addr    (prx_wb_done_addr),
+      .prx_busy_end_valid  (prx_busy_end_valid),
+      .prx_busy_end_addr   (prx_busy_end_addr),
+      .se_local_done_valid (se_local_done_valid),
+      .se_local_done_addr  (se_local_done_addr),
       .se_req_valid        (se_req_valid),
       .se_req_ready        (se_req_ready),
       .se_req_kind         (se_req_kind),

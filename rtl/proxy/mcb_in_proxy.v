@@ -4,8 +4,7 @@ module mcb_in_proxy #(
     parameter integer NUM_LINKS = 1,
     parameter integer PRESENCE_W = NUM_LINKS,
     parameter integer ENTRIES = 128,
-    parameter integer GRANT_ENTRIES = 128,
-    parameter integer RETRY_TICK_W = 4
+    parameter integer GRANT_ENTRIES = 128
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -31,7 +30,7 @@ module mcb_in_proxy #(
     output wire [         127:0] ltx_dat_hdr,
     output wire [         511:0] ltx_dat_data,
     output wire [           1:0] ltx_dat_link,
-    output reg  [ NUM_LINKS-1:0] req_credit_free,
+    output wire [ NUM_LINKS-1:0] req_credit_free,
     // CA-B towards the local home
     output wire                  prx_req_out_valid,
     input  wire                  prx_req_out_ready,
@@ -124,14 +123,18 @@ module mcb_in_proxy #(
     output wire                  prx_grant_free_valid,
     output wire [          47:0] prx_grant_free_addr,
     output wire [           1:0] prx_grant_free_link,
-    output reg                   prx_wb_done_valid,
-    output reg  [          47:0] prx_wb_done_addr,
+    output wire                  prx_wb_done_valid,
+    output wire [          47:0] prx_wb_done_addr,
+    output wire                  prx_busy_end_valid,
+    output wire [          47:0] prx_busy_end_addr,
+    input  wire                  se_local_done_valid,
+    input  wire [          47:0] se_local_done_addr,
     // Error report
-    output reg                   err_valid,
-    output reg  [           3:0] err_kind,
-    output reg  [          47:0] err_addr,
-    output reg  [           9:0] err_id,
-    output reg  [           1:0] err_link
+    output wire                  err_valid,
+    output wire [           3:0] err_kind,
+    output wire [          47:0] err_addr,
+    output wire [           9:0] err_id,
+    output wire [           1:0] err_link
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -371,9 +374,8 @@ module mcb_in_proxy #(
 
   // Entry state
   mcb_in_proxy_state #(
-      .ENTRIES     (ENTRIES),
-      .PRESENCE_W  (PRESENCE_W),
-      .RETRY_TICK_W(RETRY_TICK_W)
+      .ENTRIES   (ENTRIES),
+      .PRESENCE_W(PRESENCE_W)
   ) u_state (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -423,6 +425,10 @@ module mcb_in_proxy #(
       .direct_ready           (direct_ready),
       .held_write_ready       (held_write_ready),
       .grant_free_valid       (prx_grant_free_valid),
+      .se_local_done_valid    (se_local_done_valid),
+      .se_local_done_addr     (se_local_done_addr),
+      .alloc_issue            (flt_req_valid && flt_req_ready),
+      .alloc_issue_index      (flt_req_tag[IndexW-1:0]),
       .ent_line               (ent_line),
       .ent_link               (ent_link),
       .ent_op                 (ent_op),
@@ -690,7 +696,8 @@ module mcb_in_proxy #(
       .prx_dat_out_data  (prx_dat_out_data)
   );
 
-  // Snoop lookup
+  // Snoop lookup. A victim that no socket holds needs no back-invalidation, so local snoops do
+  // not wait on it.
   mcb_in_proxy_cam #(
       .ENTRIES      (ENTRIES),
       .GRANT_ENTRIES(GRANT_ENTRIES),
@@ -708,7 +715,7 @@ module mcb_in_proxy #(
       .ent_wb_home     (ent_valid_q & ent_active_q & ent_wb),
       .ent_victim_busy (ent_backinv_q),
       .ent_victim_wb   (ent_victim_wb_q),
-      .victim_new_valid(victim_new_valid),
+      .victim_new_valid(victim_new_valid && (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})),
       .victim_new_line (flt_rsp_victim_addr[47:6]),
       .grant_valid     (grant_valid),
       .grant_line      (grant_line),
@@ -759,6 +766,7 @@ module mcb_in_proxy #(
       .flt_entry            (flt_entry),
       .flt_rsp_status       (flt_rsp_status),
       .flt_rsp_presence     (flt_rsp_presence),
+      .done_entry           (done_entry),
       .free_done            (free_valid && free_advance),
       .free_index           (free_index),
       .ent_line             (ent_line),
@@ -770,6 +778,8 @@ module mcb_in_proxy #(
       .req_credit_free      (req_credit_free),
       .prx_wb_done_valid    (prx_wb_done_valid),
       .prx_wb_done_addr     (prx_wb_done_addr),
+      .prx_busy_end_valid   (prx_busy_end_valid),
+      .prx_busy_end_addr    (prx_busy_end_addr),
       .err_valid            (err_valid),
       .err_kind             (err_kind),
       .err_addr             (err_addr),

@@ -41,6 +41,7 @@ module mcb_in_proxy_report #(
     input  wire [$clog2(ENTRIES)-1:0] flt_entry,
     input  wire [                1:0] flt_rsp_status,
     input  wire [     PRESENCE_W-1:0] flt_rsp_presence,
+    input  wire [$clog2(ENTRIES)-1:0] done_entry,
     // Entry free
     input  wire                       free_done,
     input  wire [$clog2(ENTRIES)-1:0] free_index,
@@ -55,6 +56,8 @@ module mcb_in_proxy_report #(
     output reg  [      NUM_LINKS-1:0] req_credit_free,
     output reg                        prx_wb_done_valid,
     output reg  [               47:0] prx_wb_done_addr,
+    output reg                        prx_busy_end_valid,
+    output reg  [               47:0] prx_busy_end_addr,
     output reg                        err_valid,
     output reg  [                3:0] err_kind,
     output reg  [               47:0] err_addr,
@@ -111,6 +114,19 @@ module mcb_in_proxy_report #(
       end else if (free_done && ent_wb[free_index] && ent_active[free_index]) begin
         prx_wb_done_valid <= 1'b1;
         prx_wb_done_addr  <= {free_line, 6'd0};
+      end
+    end
+  end
+
+  // Announce the end of each back-invalidation, for the local snoops held on its line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_busy_end_valid <= 1'b0;
+      prx_busy_end_addr  <= 48'd0;
+    end else begin
+      prx_busy_end_valid <= done_expected;
+      if (done_expected) begin
+        prx_busy_end_addr <= {ent_victim_line[LineW*done_entry+:LineW], 6'd0};
       end
     end
   end

@@ -2,8 +2,7 @@
 
 module mcb_in_proxy_state #(
     parameter integer ENTRIES = 128,
-    parameter integer PRESENCE_W = 1,
-    parameter integer RETRY_TICK_W = 4
+    parameter integer PRESENCE_W = 1
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -58,6 +57,10 @@ module mcb_in_proxy_state #(
     input  wire                        direct_ready,
     input  wire                        held_write_ready,
     input  wire                        grant_free_valid,
+    input  wire                        se_local_done_valid,
+    input  wire [               47:0]  se_local_done_addr,
+    input  wire                        alloc_issue,
+    input  wire [$clog2(ENTRIES)-1:0]  alloc_issue_index,
     // Entry fields
     input  wire [     ENTRIES*42-1:0]  ent_line,
     input  wire [      ENTRIES*2-1:0]  ent_link,
@@ -176,11 +179,11 @@ module mcb_in_proxy_state #(
   wire [          2:0] home_dat_op;
   wire                 free_done;
 
-  // Wake and retry
-  reg  [RETRY_TICK_W-1:0] tick_q;
-  wire                    tick;
+  // Wakes
   reg                     wake_valid_q;
   reg  [       LineW-1:0] wake_line_q;
+  reg                     victim_end_q;
+  reg  [     ENTRIES-1:0] alloc_late_q;
 
   integer i;
 
@@ -215,9 +218,10 @@ module mcb_in_proxy_state #(
       flt_clear[flt_load_index] = 1'b1;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retry_wake[i] = ent_waiting[i] && (tick || grant_free_valid ||
-          (wake_valid_q && (ent_line[LineW*i+:LineW] == wake_line_q)));
-      alloc_wake[i] = ent_alloc_wait_q[i] && (tick || release_answer || mark_valid);
+      retry_wake[i] = ent_waiting[i] && (grant_free_valid || victim_end_q ||
+          (wake_valid_q && (ent_line[LineW*i+:LineW] == wake_line_q)) ||
+          (se_local_done_valid && (ent_line[LineW*i+:LineW] == se_local_done_addr[47:6])));
+      alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
     end
   end
 
@@ -265,16 +269,18 @@ module mcb_in_proxy_state #(
   assign take_entry = se_wb_take_entry[IndexW-1:0];
   assign take_ok = se_wb_take_valid && ent_waiting[take_entry] && ent_wb[take_entry];
 
-  // Retry tick for holds that have no release event
+  // Note busy marks freed while an ALLOC is in the filter. The filter compared the marks at
+  // issue, so an ALLOC answered RETRY after such a free retries at once instead of waiting.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_q <= {RETRY_TICK_W{1'b0}};
+      alloc_late_q <= {ENTRIES{1'b0}};
     end else begin
-      tick_q <= tick_q + 1'b1;
+      alloc_late_q <= alloc_late_q | {ENTRIES{mark_valid}};
+      if (alloc_issue) begin
+        alloc_late_q[alloc_issue_index] <= 1'b0;
+      end
     end
   end
-
-  assign tick = (tick_q == {RETRY_TICK_W{1'b1}});
 
   assign free_done = free_valid && free_advance;
 
@@ -399,7 +405,9 @@ module mcb_in_proxy_state #(
             if (flt_rsp_status == FltVictim) begin
               ent_reserved_q[flt_entry] <= 1'b1;
             end
-            if (flt_rsp_status == FltRetry) begin
+            if ((flt_rsp_status == FltRetry) && (alloc_late_q[flt_entry] || mark_valid)) begin
+              flt_flag_q[flt_entry] <= 1'b1;
+            end else if (flt_rsp_status == FltRetry) begin
               ent_alloc_wait_q[flt_entry] <= 1'b1;
             end else if ((flt_rsp_status == FltVictim) &&
                          (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})) begin
@@ -502,16 +510,20 @@ module mcb_in_proxy_state #(
     end
   end
 
-  // Wake the entries of a freed line
+  // Wake the entries of a freed line, and every waiting entry when a victim is done with
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
       wake_line_q  <= {LineW{1'b0}};
+      victim_end_q <= 1'b0;
     end else begin
       wake_valid_q <= free_done;
       if (free_done) begin
         wake_line_q <= ent_line[LineW*free_index+:LineW];
       end
+      victim_end_q <= (done_expected && !se_done_data_valid) ||
+          (prx_rsp_in_valid && home_rsp_victim_ok) ||
+          (victim_new_valid && (flt_rsp_victim_presence == {PRESENCE_W{1'b0}}));
     end
   end
 
@@ -615,7 +627,7 @@ module mcb_in_proxy_state #(
 
   // Inputs only part of which this module reads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, flt_rsp_tag, se_done_entry, se_wb_take_entry};
+  wire unused_inputs = &{1'b0, flt_rsp_tag, se_done_entry, se_wb_take_entry, se_local_done_addr[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
