@@ -4,57 +4,57 @@ module mcb_in_proxy_accept #(
     parameter integer ENTRIES = 128,
     parameter integer RETRY_PASS = 3
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Remote requests
-    input  wire                         lrx_req_valid,
-    output wire                         lrx_req_ready,
-    input  wire [                127:0] lrx_req_hdr,
-    input  wire [                  1:0] lrx_req_link,
-    input  wire                         link_write_ready,
-    output wire                         s0_new,
-    output wire                         s0_candidate,
-    output wire [                  4:0] s0_op,
-    output wire                         s0_op_good,
-    output wire [                 41:0] s0_line,
-    output wire [                  9:0] s0_txnid,
-    output wire                         entry_available,
-    output wire [  $clog2(ENTRIES)-1:0] entry_index,
-    output wire [    $clog2(ENTRIES):0] entry_free_count,
-    input  wire                         entry_push,
-    input  wire [  $clog2(ENTRIES)-1:0] entry_push_index,
-    output wire [                 47:0] prx_sq_addr,
+    input  wire                       lrx_req_valid,
+    output wire                       lrx_req_ready,
+    input  wire [              127:0] lrx_req_hdr,
+    input  wire [                1:0] lrx_req_link,
+    input  wire                       link_write_ready,
+    output wire                       s0_new,
+    output wire                       s0_candidate,
+    output wire [                4:0] s0_op,
+    output wire                       s0_op_good,
+    output wire [               41:0] s0_line,
+    output wire [                9:0] s0_txnid,
+    output wire                       entry_available,
+    output wire [$clog2(ENTRIES)-1:0] entry_index,
+    output wire [  $clog2(ENTRIES):0] entry_free_count,
+    input  wire                       entry_push,
+    input  wire [$clog2(ENTRIES)-1:0] entry_push_index,
+    output wire [               47:0] prx_sq_addr,
     // Waiting entries
-    input  wire [          ENTRIES-1:0] retry_request,
-    output wire                         retry_load,
-    output wire [  $clog2(ENTRIES)-1:0] retry_load_index,
-    output wire                         retry_valid,
+    input  wire [        ENTRIES-1:0] retry_request,
+    output wire                       retry_load,
+    output wire [$clog2(ENTRIES)-1:0] retry_load_index,
+    output wire                       retry_valid,
     // Entry table
-    input  wire [       ENTRIES*42-1:0] ent_line,
-    input  wire [        ENTRIES*2-1:0] ent_link,
-    input  wire [        ENTRIES*3-1:0] ent_op,
-    input  wire [       ENTRIES*42-1:0] ent_victim_line,
-    input  wire [          ENTRIES-1:0] ent_valid,
-    input  wire [          ENTRIES-1:0] ent_active,
-    input  wire [          ENTRIES-1:0] ent_taken,
-    input  wire [          ENTRIES-1:0] ent_victim_busy,
+    input  wire [     ENTRIES*42-1:0] ent_line,
+    input  wire [      ENTRIES*2-1:0] ent_link,
+    input  wire [      ENTRIES*3-1:0] ent_op,
+    input  wire [     ENTRIES*42-1:0] ent_victim_line,
+    input  wire [        ENTRIES-1:0] ent_valid,
+    input  wire [        ENTRIES-1:0] ent_active,
+    input  wire [        ENTRIES-1:0] ent_taken,
+    input  wire [        ENTRIES-1:0] ent_victim_busy,
     // Holds on the line
-    input  wire                         flt_victim_valid,
-    input  wire [                 41:0] flt_victim_line,
-    input  wire                         grant_hold,
-    input  wire                         grant_available,
-    input  wire                         se_sq_hit,
-    input  wire                         take_valid,
-    input  wire [  $clog2(ENTRIES)-1:0] take_index,
-    input  wire                         req_out_free,
+    input  wire                       flt_victim_valid,
+    input  wire [               41:0] flt_victim_line,
+    input  wire                       grant_hold,
+    input  wire                       grant_available,
+    input  wire                       se_sq_hit,
+    input  wire                       take_valid,
+    input  wire [$clog2(ENTRIES)-1:0] take_index,
+    input  wire                       req_out_free,
     // Activation stage
-    output reg  [  $clog2(ENTRIES)-1:0] s1_index_q,
-    output reg  [                 41:0] s1_line_q,
-    output reg  [                  1:0] s1_link_q,
-    output reg  [                  2:0] s1_op_q,
-    output wire                         s1_read,
-    output wire                         s1_activate,
-    output wire                         s1_direct
+    output reg  [$clog2(ENTRIES)-1:0] s1_index_q,
+    output reg  [               41:0] s1_line_q,
+    output reg  [                1:0] s1_link_q,
+    output reg  [                2:0] s1_op_q,
+    output wire                       s1_read,
+    output wire                       s1_activate,
+    output wire                       s1_direct
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,15 +66,15 @@ module mcb_in_proxy_accept #(
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer PassW = $clog2(RETRY_PASS + 1);
 
-  reg [PassW-1:0]  retry_count_q;
-  wire             retry_turn;
-  wire [IndexW-1:0] retry_index;
-  reg              s1_valid_q;
-  reg              s1_active_hit;
-  reg              s1_victim_hit;
-  wire             s1_live;
+  reg     [ PassW-1:0] retry_count_q;
+  wire                 retry_turn;
+  wire    [IndexW-1:0] retry_index;
+  reg                  s1_valid_q;
+  reg                  s1_active_hit;
+  reg                  s1_victim_hit;
+  wire                 s1_live;
 
-  integer          i;
+  integer              i;
 
   // Take a remote request into a free entry
   assign s0_op = lrx_req_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W];

@@ -5,43 +5,43 @@ module mcb_in_proxy_fields #(
     parameter integer GRANT_ENTRIES = 128,
     parameter integer PRESENCE_W = 1
 ) (
-    input  wire                                  clk,
+    input  wire                                     clk,
     // New request
-    input  wire                                  new_valid,
-    input  wire [           $clog2(ENTRIES)-1:0] new_index,
-    input  wire [                          41:0] new_line,
-    input  wire [                           1:0] new_link,
-    input  wire [                           2:0] new_op,
-    input  wire [                           9:0] new_txnid,
+    input  wire                                     new_valid,
+    input  wire [              $clog2(ENTRIES)-1:0] new_index,
+    input  wire [                             41:0] new_line,
+    input  wire [                              1:0] new_link,
+    input  wire [                              2:0] new_op,
+    input  wire [                              9:0] new_txnid,
     // Activation
-    input  wire                                  activate_valid,
-    input  wire [           $clog2(ENTRIES)-1:0] activate_index,
-    input  wire                                  activate_read,
-    input  wire [     $clog2(GRANT_ENTRIES)-1:0] activate_grant,
+    input  wire                                     activate_valid,
+    input  wire [              $clog2(ENTRIES)-1:0] activate_index,
+    input  wire                                     activate_read,
+    input  wire [        $clog2(GRANT_ENTRIES)-1:0] activate_grant,
     // Filter victim
-    input  wire                                  victim_valid,
-    input  wire [           $clog2(ENTRIES)-1:0] victim_index,
-    input  wire [                          41:0] victim_line,
-    input  wire [                PRESENCE_W-1:0] victim_pres,
+    input  wire                                     victim_valid,
+    input  wire [              $clog2(ENTRIES)-1:0] victim_index,
+    input  wire [                             41:0] victim_line,
+    input  wire [                   PRESENCE_W-1:0] victim_pres,
     // Home CompData, and the grant decisions that end with RELEASE
-    input  wire                                  home_valid,
-    input  wire                                  home_direct,
-    input  wire [           $clog2(ENTRIES)-1:0] home_index,
-    input  wire [                           9:0] home_dbid,
-    input  wire [                           1:0] home_state,
-    input  wire                                  decide_valid,
-    input  wire [           $clog2(ENTRIES)-1:0] decide_index,
+    input  wire                                     home_valid,
+    input  wire                                     home_direct,
+    input  wire [              $clog2(ENTRIES)-1:0] home_index,
+    input  wire [                              9:0] home_dbid,
+    input  wire [                              1:0] home_state,
+    input  wire                                     decide_valid,
+    input  wire [              $clog2(ENTRIES)-1:0] decide_index,
     // Fields by entry
-    output reg  [                ENTRIES*42-1:0] ent_line,
-    output reg  [                 ENTRIES*2-1:0] ent_link,
-    output reg  [                 ENTRIES*3-1:0] ent_op,
-    output reg  [                ENTRIES*10-1:0] ent_txnid,
+    output reg  [                   ENTRIES*42-1:0] ent_line,
+    output reg  [                    ENTRIES*2-1:0] ent_link,
+    output reg  [                    ENTRIES*3-1:0] ent_op,
+    output reg  [                   ENTRIES*10-1:0] ent_txnid,
     output reg  [ENTRIES*$clog2(GRANT_ENTRIES)-1:0] ent_grant,
-    output reg  [                ENTRIES*10-1:0] ent_dbid,
-    output reg  [                 ENTRIES*2-1:0] ent_state,
-    output reg  [                ENTRIES*42-1:0] ent_victim_line,
-    output reg  [        ENTRIES*PRESENCE_W-1:0] ent_victim_pres,
-    output reg  [                 ENTRIES*2-1:0] ent_fop
+    output reg  [                   ENTRIES*10-1:0] ent_dbid,
+    output reg  [                    ENTRIES*2-1:0] ent_state,
+    output reg  [                   ENTRIES*42-1:0] ent_victim_line,
+    output reg  [           ENTRIES*PRESENCE_W-1:0] ent_victim_pres,
+    output reg  [                    ENTRIES*2-1:0] ent_fop
 );
 
   localparam integer GrantW = $clog2(GRANT_ENTRIES);
@@ -63,9 +63,9 @@ module mcb_in_proxy_fields #(
 
       always @(posedge clk) begin
         if (new_here) begin
-          ent_line[42*g+:42] <= new_line;
-          ent_link[2*g+:2]   <= new_link;
-          ent_op[3*g+:3]     <= new_op;
+          ent_line[42*g+:42]  <= new_line;
+          ent_link[2*g+:2]    <= new_link;
+          ent_op[3*g+:3]      <= new_op;
           ent_txnid[10*g+:10] <= new_txnid;
         end
         if (activate_here && activate_read) begin

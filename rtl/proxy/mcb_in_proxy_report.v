@@ -76,27 +76,28 @@ module mcb_in_proxy_report #(
   localparam [1:0] FltAlloc = 2'd0;
   localparam [1:0] FltHit = 2'd0;
 
-  wire [           1:0] flt_link;
-  wire                  flt_other_holder;
-  wire [     LineW-1:0] free_line;
+  wire [       1:0] flt_link;
+  wire              flt_other_holder;
+  wire [ LineW-1:0] free_line;
 
   // First stage of the error report
-  reg                   err_pending_q;
-  reg  [           3:0] err_kind_q;
-  reg  [          47:0] err_addr_q;
-  reg  [           9:0] err_id_q;
-  reg  [           1:0] err_link_q;
-  reg                   err_use_line_q;
-  reg  [    IndexW-1:0] err_entry_q;
+  reg               err_pending_q;
+  reg  [       3:0] err_kind_q;
+  reg  [      47:0] err_addr_q;
+  reg  [       9:0] err_id_q;
+  reg  [       1:0] err_link_q;
+  reg               err_use_line_q;
+  reg  [IndexW-1:0] err_entry_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the low seven bits reach the id
-  wire [  IndexW+6:0] flt_entry_wide = {7'd0, flt_entry};
+  wire [IndexW+6:0] flt_entry_wide = {7'd0, flt_entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign flt_link = ent_link[2*flt_entry+:2];
   assign flt_other_holder = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
-      (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(flt_link)) !=
-      {PRESENCE_W{1'b0}});
+      (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(
+      flt_link
+  )) != {PRESENCE_W{1'b0}});
   assign free_line = ent_line[LineW*free_index+:LineW];
 
   // Credits and WriteBack completions
@@ -106,7 +107,7 @@ module mcb_in_proxy_report #(
       prx_wb_done_valid <= 1'b0;
       prx_wb_done_addr  <= 48'd0;
     end else begin
-      req_credit_free <= free_done ? credit_bit(ent_link[2*free_index+:2]) : {NUM_LINKS{1'b0}};
+      req_credit_free   <= free_done ? credit_bit(ent_link[2*free_index+:2]) : {NUM_LINKS{1'b0}};
       prx_wb_done_valid <= 1'b0;
       if (prx_rsp_in_valid && home_rsp_victim_ok) begin
         prx_wb_done_valid <= 1'b1;
@@ -135,13 +136,13 @@ module mcb_in_proxy_report #(
   // later through one shared port, so the two rare cases that need it cost one read mux.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_pending_q   <= 1'b0;
-      err_kind_q      <= MCB_ERR_NONE;
-      err_addr_q      <= 48'd0;
-      err_id_q        <= 10'd0;
-      err_link_q      <= 2'd0;
-      err_use_line_q  <= 1'b0;
-      err_entry_q     <= {IndexW{1'b0}};
+      err_pending_q  <= 1'b0;
+      err_kind_q     <= MCB_ERR_NONE;
+      err_addr_q     <= 48'd0;
+      err_id_q       <= 10'd0;
+      err_link_q     <= 2'd0;
+      err_use_line_q <= 1'b0;
+      err_entry_q    <= {IndexW{1'b0}};
     end else begin
       err_pending_q  <= 1'b0;
       err_use_line_q <= 1'b0;

@@ -4,121 +4,121 @@ module mcb_in_proxy_state #(
     parameter integer ENTRIES = 128,
     parameter integer PRESENCE_W = 1
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Intake and activation
-    input  wire                        s0_new,
-    input  wire [$clog2(ENTRIES)-1:0]  entry_index,
-    input  wire                        s0_op_good,
-    input  wire                        s1_activate,
-    input  wire                        s1_direct,
-    input  wire                        s1_read,
-    input  wire [$clog2(ENTRIES)-1:0]  s1_index,
-    input  wire                        retry_load,
-    input  wire [$clog2(ENTRIES)-1:0]  retry_load_index,
+    input  wire                       s0_new,
+    input  wire [$clog2(ENTRIES)-1:0] entry_index,
+    input  wire                       s0_op_good,
+    input  wire                       s1_activate,
+    input  wire                       s1_direct,
+    input  wire                       s1_read,
+    input  wire [$clog2(ENTRIES)-1:0] s1_index,
+    input  wire                       retry_load,
+    input  wire [$clog2(ENTRIES)-1:0] retry_load_index,
     // Work taken by the output stages
-    input  wire                        req_load,
-    input  wire [  $clog2(ENTRIES):0]  req_load_index,
-    input  wire                        req_fire_wd,
-    input  wire [  $clog2(ENTRIES):0]  req_fire_index,
-    input  wire                        flt_load,
-    input  wire [$clog2(ENTRIES)-1:0]  flt_load_index,
-    input  wire                        se_load,
-    input  wire [$clog2(ENTRIES)-1:0]  se_load_index,
-    input  wire                        rsp_load,
-    input  wire [$clog2(ENTRIES)-1:0]  rsp_load_index,
-    input  wire                        ack_load,
-    input  wire [$clog2(ENTRIES)-1:0]  ack_load_index,
-    input  wire                        wd_take,
-    input  wire                        held_take,
+    input  wire                       req_load,
+    input  wire [  $clog2(ENTRIES):0] req_load_index,
+    input  wire                       req_fire_wd,
+    input  wire [  $clog2(ENTRIES):0] req_fire_index,
+    input  wire                       flt_load,
+    input  wire [$clog2(ENTRIES)-1:0] flt_load_index,
+    input  wire                       se_load,
+    input  wire [$clog2(ENTRIES)-1:0] se_load_index,
+    input  wire                       rsp_load,
+    input  wire [$clog2(ENTRIES)-1:0] rsp_load_index,
+    input  wire                       ack_load,
+    input  wire [$clog2(ENTRIES)-1:0] ack_load_index,
+    input  wire                       wd_take,
+    input  wire                       held_take,
     // Filter answers
-    input  wire                        flt_rsp_valid,
-    input  wire [                7:0]  flt_rsp_tag,
-    input  wire [                1:0]  flt_rsp_status,
-    input  wire [     PRESENCE_W-1:0]  flt_rsp_presence,
-    input  wire [     PRESENCE_W-1:0]  flt_rsp_victim_presence,
+    input  wire                       flt_rsp_valid,
+    input  wire [                7:0] flt_rsp_tag,
+    input  wire [                1:0] flt_rsp_status,
+    input  wire [     PRESENCE_W-1:0] flt_rsp_presence,
+    input  wire [     PRESENCE_W-1:0] flt_rsp_victim_presence,
     // Snoop engine completions and takes
-    input  wire                        se_done_valid,
-    input  wire [                6:0]  se_done_entry,
-    input  wire                        se_done_data_valid,
-    input  wire                        se_wb_take_valid,
-    input  wire [                6:0]  se_wb_take_entry,
+    input  wire                       se_done_valid,
+    input  wire [                6:0] se_done_entry,
+    input  wire                       se_done_data_valid,
+    input  wire                       se_wb_take_valid,
+    input  wire [                6:0] se_wb_take_entry,
     // Local home responses
-    input  wire                        prx_rsp_in_valid,
-    input  wire [                1:0]  prx_rsp_in_opcode,
-    input  wire [                9:0]  prx_rsp_in_txnid,
-    input  wire                        prx_dat_in_valid,
-    output wire                        prx_dat_in_ready,
-    input  wire [                1:0]  prx_dat_in_opcode,
-    input  wire [                9:0]  prx_dat_in_txnid,
-    input  wire [                1:0]  prx_dat_in_state,
-    input  wire                        prx_dat_in_dirty,
-    input  wire                        prx_dat_in_err,
-    input  wire                        direct_ready,
-    input  wire                        held_write_ready,
-    input  wire                        grant_free_valid,
-    input  wire                        se_local_done_valid,
-    input  wire [               47:0]  se_local_done_addr,
-    input  wire                        alloc_issue,
-    input  wire [$clog2(ENTRIES)-1:0]  alloc_issue_index,
+    input  wire                       prx_rsp_in_valid,
+    input  wire [                1:0] prx_rsp_in_opcode,
+    input  wire [                9:0] prx_rsp_in_txnid,
+    input  wire                       prx_dat_in_valid,
+    output wire                       prx_dat_in_ready,
+    input  wire [                1:0] prx_dat_in_opcode,
+    input  wire [                9:0] prx_dat_in_txnid,
+    input  wire [                1:0] prx_dat_in_state,
+    input  wire                       prx_dat_in_dirty,
+    input  wire                       prx_dat_in_err,
+    input  wire                       direct_ready,
+    input  wire                       held_write_ready,
+    input  wire                       grant_free_valid,
+    input  wire                       se_local_done_valid,
+    input  wire [               47:0] se_local_done_addr,
+    input  wire                       alloc_issue,
+    input  wire [$clog2(ENTRIES)-1:0] alloc_issue_index,
     // Entry fields
-    input  wire [     ENTRIES*42-1:0]  ent_line,
-    input  wire [      ENTRIES*2-1:0]  ent_link,
-    input  wire [      ENTRIES*3-1:0]  ent_op,
-    input  wire [      ENTRIES*2-1:0]  ent_fop,
+    input  wire [     ENTRIES*42-1:0] ent_line,
+    input  wire [      ENTRIES*2-1:0] ent_link,
+    input  wire [      ENTRIES*3-1:0] ent_op,
+    input  wire [      ENTRIES*2-1:0] ent_fop,
     // Entry state
-    output reg  [        ENTRIES-1:0]  ent_valid_q,
-    output reg  [        ENTRIES-1:0]  ent_active_q,
-    output reg  [        ENTRIES-1:0]  ent_taken_q,
-    output reg  [        ENTRIES-1:0]  ent_backinv_q,
-    output reg  [        ENTRIES-1:0]  ent_victim_wb_q,
-    output reg  [        ENTRIES-1:0]  ent_decided_q,
-    output reg  [        ENTRIES-1:0]  ent_alloc_done_q,
-    output reg  [        ENTRIES-1:0]  ent_granted_q,
-    output reg  [        ENTRIES-1:0]  ent_reserved_q,
-    output reg  [        ENTRIES-1:0]  ent_released_q,
-    output reg  [        ENTRIES-1:0]  ent_err_q,
-    output reg  [        ENTRIES-1:0]  ent_read,
-    output reg  [        ENTRIES-1:0]  ent_wb,
-    output reg  [        ENTRIES-1:0]  ent_waiting,
-    output wire [        ENTRIES-1:0]  retry_request,
+    output reg  [        ENTRIES-1:0] ent_valid_q,
+    output reg  [        ENTRIES-1:0] ent_active_q,
+    output reg  [        ENTRIES-1:0] ent_taken_q,
+    output reg  [        ENTRIES-1:0] ent_backinv_q,
+    output reg  [        ENTRIES-1:0] ent_victim_wb_q,
+    output reg  [        ENTRIES-1:0] ent_decided_q,
+    output reg  [        ENTRIES-1:0] ent_alloc_done_q,
+    output reg  [        ENTRIES-1:0] ent_granted_q,
+    output reg  [        ENTRIES-1:0] ent_reserved_q,
+    output reg  [        ENTRIES-1:0] ent_released_q,
+    output reg  [        ENTRIES-1:0] ent_err_q,
+    output reg  [        ENTRIES-1:0] ent_read,
+    output reg  [        ENTRIES-1:0] ent_wb,
+    output reg  [        ENTRIES-1:0] ent_waiting,
+    output wire [        ENTRIES-1:0] retry_request,
     // Work waiting for a shared output
-    output reg  [      2*ENTRIES-1:0]  req_flag_q,
-    output reg  [        ENTRIES-1:0]  flt_flag_q,
-    output reg  [        ENTRIES-1:0]  se_flag_q,
-    output reg  [        ENTRIES-1:0]  rsp_flag_q,
-    output reg  [        ENTRIES-1:0]  ack_flag_q,
+    output reg  [      2*ENTRIES-1:0] req_flag_q,
+    output reg  [        ENTRIES-1:0] flt_flag_q,
+    output reg  [        ENTRIES-1:0] se_flag_q,
+    output reg  [        ENTRIES-1:0] rsp_flag_q,
+    output reg  [        ENTRIES-1:0] ack_flag_q,
     // Decoded answers
-    output wire [$clog2(ENTRIES)-1:0]  flt_entry,
-    output wire                        flt_answer,
-    output wire                        victim_new_valid,
-    output wire [$clog2(ENTRIES)-1:0]  done_entry,
-    output wire                        done_expected,
-    output wire                        victim_write,
-    output wire [$clog2(ENTRIES)-1:0]  home_rsp_entry,
-    output wire                        home_rsp_own_ok,
-    output wire                        home_rsp_victim_ok,
-    output wire [$clog2(ENTRIES)-1:0]  home_dat_entry,
-    output wire                        home_dat_ok,
-    output wire                        home_dat_direct,
-    output wire                        home_dat_held,
-    output wire                        home_dat_take,
-    output wire                        home_dat_dirty_shared,
-    output wire [                1:0]  home_dat_state,
-    output wire [$clog2(ENTRIES)-1:0]  take_entry,
-    output wire                        take_ok,
+    output wire [$clog2(ENTRIES)-1:0] flt_entry,
+    output wire                       flt_answer,
+    output wire                       victim_new_valid,
+    output wire [$clog2(ENTRIES)-1:0] done_entry,
+    output wire                       done_expected,
+    output wire                       victim_write,
+    output wire [$clog2(ENTRIES)-1:0] home_rsp_entry,
+    output wire                       home_rsp_own_ok,
+    output wire                       home_rsp_victim_ok,
+    output wire [$clog2(ENTRIES)-1:0] home_dat_entry,
+    output wire                       home_dat_ok,
+    output wire                       home_dat_direct,
+    output wire                       home_dat_held,
+    output wire                       home_dat_take,
+    output wire                       home_dat_dirty_shared,
+    output wire [                1:0] home_dat_state,
+    output wire [$clog2(ENTRIES)-1:0] take_entry,
+    output wire                       take_ok,
     // Picks
-    output wire                        decide_valid,
-    output wire [$clog2(ENTRIES)-1:0]  decide_index,
-    output wire                        mark_valid,
-    output wire [$clog2(ENTRIES)-1:0]  mark_index,
-    output wire                        held_valid,
-    output wire [$clog2(ENTRIES)-1:0]  held_index,
-    output wire                        free_valid,
-    output wire [$clog2(ENTRIES)-1:0]  free_index,
-    output wire                        free_advance,
-    output wire                        wd_valid,
-    output wire [  $clog2(ENTRIES):0]  wd_index
+    output wire                       decide_valid,
+    output wire [$clog2(ENTRIES)-1:0] decide_index,
+    output wire                       mark_valid,
+    output wire [$clog2(ENTRIES)-1:0] mark_index,
+    output wire                       held_valid,
+    output wire [$clog2(ENTRIES)-1:0] held_index,
+    output wire                       free_valid,
+    output wire [$clog2(ENTRIES)-1:0] free_index,
+    output wire                       free_advance,
+    output wire                       wd_valid,
+    output wire [  $clog2(ENTRIES):0] wd_index
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -138,55 +138,55 @@ module mcb_in_proxy_state #(
   localparam [1:0] FltRetry = 2'd3;
 
   // Entry state held here only
-  reg  [  ENTRIES-1:0] ent_bad_q;
-  reg  [  ENTRIES-1:0] ent_retry_q;
-  reg  [  ENTRIES-1:0] ent_alloc_wait_q;
-  reg  [  ENTRIES-1:0] ent_victim_sent_q;
-  reg  [  ENTRIES-1:0] ent_ack_sent_q;
-  reg  [  ENTRIES-1:0] ent_data_sent_q;
-  reg  [  ENTRIES-1:0] ent_presented_q;
-  reg  [  ENTRIES-1:0] ent_rsp_sent_q;
-  reg  [  ENTRIES-1:0] ent_freeing_q;
-  reg  [  ENTRIES-1:0] ent_deciding_q;
-  reg  [2*ENTRIES-1:0] wd_flag_q;
-  reg  [  ENTRIES-1:0] mark_flag_q;
-  reg  [  ENTRIES-1:0] held_flag_q;
-  reg  [  ENTRIES-1:0] ent_evict;
-  reg  [  ENTRIES-1:0] ent_finished;
-  reg  [  ENTRIES-1:0] ent_decide;
+  reg     [  ENTRIES-1:0] ent_bad_q;
+  reg     [  ENTRIES-1:0] ent_retry_q;
+  reg     [  ENTRIES-1:0] ent_alloc_wait_q;
+  reg     [  ENTRIES-1:0] ent_victim_sent_q;
+  reg     [  ENTRIES-1:0] ent_ack_sent_q;
+  reg     [  ENTRIES-1:0] ent_data_sent_q;
+  reg     [  ENTRIES-1:0] ent_presented_q;
+  reg     [  ENTRIES-1:0] ent_rsp_sent_q;
+  reg     [  ENTRIES-1:0] ent_freeing_q;
+  reg     [  ENTRIES-1:0] ent_deciding_q;
+  reg     [2*ENTRIES-1:0] wd_flag_q;
+  reg     [  ENTRIES-1:0] mark_flag_q;
+  reg     [  ENTRIES-1:0] held_flag_q;
+  reg     [  ENTRIES-1:0] ent_evict;
+  reg     [  ENTRIES-1:0] ent_finished;
+  reg     [  ENTRIES-1:0] ent_decide;
 
   // Wake and pick-clear vectors
-  reg  [  ENTRIES-1:0] retry_clear;
-  reg  [  ENTRIES-1:0] retry_wake;
-  reg  [  ENTRIES-1:0] flt_clear;
-  reg  [  ENTRIES-1:0] alloc_wake;
+  reg     [  ENTRIES-1:0] retry_clear;
+  reg     [  ENTRIES-1:0] retry_wake;
+  reg     [  ENTRIES-1:0] flt_clear;
+  reg     [  ENTRIES-1:0] alloc_wake;
 
   // Pick loads
-  wire                 wd_load;
-  wire [     IndexW:0] wd_load_index;
-  wire                 held_load;
-  wire [   IndexW-1:0] held_load_index;
-  wire                 decide_load;
-  wire [   IndexW-1:0] decide_load_index;
-  wire                 free_load;
-  wire [   IndexW-1:0] free_load_index;
-  wire                 mark_load;
-  wire [   IndexW-1:0] mark_load_index;
+  wire                    wd_load;
+  wire    [     IndexW:0] wd_load_index;
+  wire                    held_load;
+  wire    [   IndexW-1:0] held_load_index;
+  wire                    decide_load;
+  wire    [   IndexW-1:0] decide_load_index;
+  wire                    free_load;
+  wire    [   IndexW-1:0] free_load_index;
+  wire                    mark_load;
+  wire    [   IndexW-1:0] mark_load_index;
 
-  wire                 home_dat_release;
-  wire                 decide_release;
-  wire                 release_answer;
-  wire [          2:0] home_dat_op;
-  wire                 free_done;
+  wire                    home_dat_release;
+  wire                    decide_release;
+  wire                    release_answer;
+  wire    [          2:0] home_dat_op;
+  wire                    free_done;
 
   // Wakes
   reg                     wake_valid_q;
-  reg  [       LineW-1:0] wake_line_q;
+  reg     [    LineW-1:0] wake_line_q;
   reg                     wake_all_q;
   reg                     victim_end_q;
-  reg  [     ENTRIES-1:0] alloc_late_q;
+  reg     [  ENTRIES-1:0] alloc_late_q;
 
-  integer i;
+  integer                 i;
 
   // Entry classes
   always @(*) begin
@@ -237,21 +237,22 @@ module mcb_in_proxy_state #(
   assign victim_write = done_expected && se_done_data_valid;
 
   assign home_rsp_entry = prx_rsp_in_txnid[IndexW-1:0];
-  assign home_rsp_own_ok = (prx_rsp_in_opcode == MCB_DRSP_COMP) &&
-      (prx_rsp_in_txnid == entry_txnid(1'b0, home_rsp_entry)) &&
-      ent_valid_q[home_rsp_entry] && ent_wb[home_rsp_entry] &&
-      ent_presented_q[home_rsp_entry] && !rsp_flag_q[home_rsp_entry] &&
-      !ent_rsp_sent_q[home_rsp_entry];
+  assign home_rsp_own_ok = (prx_rsp_in_opcode == MCB_DRSP_COMP) && (prx_rsp_in_txnid == entry_txnid(
+      1'b0, home_rsp_entry
+  )) && ent_valid_q[home_rsp_entry] && ent_wb[home_rsp_entry] && ent_presented_q[home_rsp_entry] &&
+      !rsp_flag_q[home_rsp_entry] && !ent_rsp_sent_q[home_rsp_entry];
   assign home_rsp_victim_ok = (prx_rsp_in_opcode == MCB_DRSP_COMP) &&
-      (prx_rsp_in_txnid == entry_txnid(1'b1, home_rsp_entry)) &&
-      ent_victim_wb_q[home_rsp_entry] && ent_victim_sent_q[home_rsp_entry];
+      (prx_rsp_in_txnid == entry_txnid(
+      1'b1, home_rsp_entry
+  )) && ent_victim_wb_q[home_rsp_entry] && ent_victim_sent_q[home_rsp_entry];
 
   assign home_dat_entry = prx_dat_in_txnid[IndexW-1:0];
   assign home_dat_op = ent_op[3*home_dat_entry+:3];
   assign home_dat_ok = (prx_dat_in_opcode == MCB_DDAT_COMP_DATA) &&
-      (prx_dat_in_txnid == entry_txnid(1'b0, home_dat_entry)) &&
-      ent_valid_q[home_dat_entry] && ent_active_q[home_dat_entry] &&
-      ent_read[home_dat_entry] && !ent_granted_q[home_dat_entry];
+      (prx_dat_in_txnid == entry_txnid(
+      1'b0, home_dat_entry
+  )) && ent_valid_q[home_dat_entry] && ent_active_q[home_dat_entry] && ent_read[home_dat_entry] &&
+      !ent_granted_q[home_dat_entry];
   assign home_dat_direct = home_dat_ok && ent_alloc_done_q[home_dat_entry] && direct_ready;
   assign home_dat_held = home_dat_ok && !home_dat_direct && held_write_ready;
   assign prx_dat_in_ready = !home_dat_ok || home_dat_direct || held_write_ready;
