@@ -182,7 +182,9 @@ module mcb_in_proxy_state #(
   // Wakes
   reg                     wake_valid_q;
   reg     [    LineW-1:0] wake_line_q;
-  reg                     wake_all_q;
+  wire                    wake_any;
+  wire                    wake_all;
+  wire    [    LineW-1:0] wake_key;
   reg                     victim_end_q;
   reg     [  ENTRIES-1:0] alloc_late_q;
 
@@ -208,6 +210,12 @@ module mcb_in_proxy_state #(
 
   assign retry_request = ent_retry_q & ent_waiting;
 
+  // A freed line and a line whose local-home snoop left the snoop table share one comparator.
+  // When both come in one cycle every waiting entry retries instead, which costs only retries.
+  assign wake_any = wake_valid_q || se_local_done_valid;
+  assign wake_all = wake_valid_q && se_local_done_valid;
+  assign wake_key = wake_valid_q ? wake_line_q : se_local_done_addr[47:6];
+
   // Wake vectors
   always @(*) begin
     retry_clear = {ENTRIES{1'b0}};
@@ -219,8 +227,8 @@ module mcb_in_proxy_state #(
       flt_clear[flt_load_index] = 1'b1;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retry_wake[i] = ent_waiting[i] && (grant_free_valid || victim_end_q || wake_all_q ||
-          (wake_valid_q && (ent_line[LineW*i+:LineW] == wake_line_q)));
+      retry_wake[i] = ent_waiting[i] && (grant_free_valid || victim_end_q || wake_all ||
+          (wake_any && (ent_line[LineW*i+:LineW] == wake_key)));
       alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
     end
   end
@@ -511,22 +519,16 @@ module mcb_in_proxy_state #(
     end
   end
 
-  // Wake the entries of a freed line or of a line whose local-home snoop left the snoop table,
-  // and every waiting entry when a victim is done with. Both lines share one comparator, so
-  // when they come together every waiting entry retries instead.
+  // Wake the entries of a freed line, and every waiting entry when a victim is done with
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
       wake_line_q  <= {LineW{1'b0}};
-      wake_all_q   <= 1'b0;
       victim_end_q <= 1'b0;
     end else begin
-      wake_valid_q <= free_done || se_local_done_valid;
-      wake_all_q   <= free_done && se_local_done_valid;
+      wake_valid_q <= free_done;
       if (free_done) begin
         wake_line_q <= ent_line[LineW*free_index+:LineW];
-      end else if (se_local_done_valid) begin
-        wake_line_q <= se_local_done_addr[47:6];
       end
       victim_end_q <= (done_expected && !se_done_data_valid) ||
           (prx_rsp_in_valid && home_rsp_victim_ok) ||
