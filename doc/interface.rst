@@ -1151,8 +1151,10 @@ every hold ends when RSP and DAT traffic drains.
 
 Every hold is released by the event that ends it, never by a timer. The event
 is broadcast with its line, and every entry held on that line for that reason
-is woken. An event that arrives while the snoop or request is still being
-looked up is remembered, so the lookup's hold decision cannot lose it.
+is woken. The proxy wakes all its waiting requests when a grant retires or a
+victim is done with, which costs only extra retries. An event that arrives
+while the snoop or request is still being looked up is remembered, so the
+lookup's hold decision cannot lose it.
 
 .. list-table::
    :header-rows: 1
@@ -1186,15 +1188,15 @@ looked up is remembered, so the lookup's hold decision cannot lose it.
        sent again at once.
 
 A held snoop starts its next lookup at most 3 cycles after the releasing
-event reaches the snoop engine, when no other woken entry is ahead of it. Every other
-woken entry that the rotating retry pick serves first adds at most 2 cycles,
-because a retry that loses the lookup stage to a new snoop or proxy request
-takes the next cycle. A filter pause (``flt_lk_pause``) holds back a local-home
-snoop's retry for one more cycle per pause. A held remote request takes the
-proxy's input stage 2 cycles after the event when the link input is idle, and
-at most 5 cycles after it under steady link input, because at most three new
-requests go ahead of a retry. Every other woken entry ahead of it in the retry pick
-adds at most 4 cycles.
+event reaches the snoop engine, when no other woken entry is ahead of it. Every
+other woken entry that the rotating retry pick serves first adds at most 2
+cycles, because a retry that loses the lookup stage to a new snoop or proxy
+request takes the next cycle. A filter pause (``flt_lk_pause``) holds back a
+local-home snoop's retry for one more cycle per pause. A held remote request
+takes the proxy's input stage 2 cycles after the event when the link input is
+idle, and at most 5 cycles after it under steady link input, because at most
+three new requests go ahead of a retry. Every other woken entry ahead of it in
+the retry pick adds at most 4 cycles.
 
 Meetings on one line or one resource
 ------------------------------------
