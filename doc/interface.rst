@@ -1151,8 +1151,9 @@ every hold ends when RSP and DAT traffic drains.
 
 Every hold is released by the event that ends it, never by a timer. The event
 is broadcast with its line, and every entry held on that line for that reason
-is woken. The proxy wakes all its waiting requests when a grant retires or a
-victim is done with, which costs only extra retries. An event that arrives
+is woken. The proxy wakes all its waiting requests when a grant retires, when a
+victim is done with, or when a freed line and a finished local-home snoop
+arrive in the same cycle, which costs only extra retries. An event that arrives
 while the snoop or request is still being looked up is remembered, so the
 lookup's hold decision cannot lose it.
 
