@@ -51,7 +51,7 @@ Units
      - 1 / 1
      - APB registers, range table, link control, counters, error log, interrupt
    * - Outbound tracker
-     - ``mcb_out_tracker`` with ``_rsnp``, ``_pick``, ``_merge``
+     - ``mcb_out_tracker`` with ``_comp``, ``_wb``, ``_rsnp``, ``_rsnp_state``
      - 1 / 1
      - 128 entries with a same-line CAM, 128-line buffer, 64-entry
        remote-snoop table per link
@@ -360,11 +360,15 @@ Outbound tracker
 A die request takes an entry in the ``_s1`` cycle of the fabric port if no
 live entry holds its line, an entry is free and the issue queue has room.
 Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
-``mcb_out_tracker_pick``. Requests without data go through a four-entry issue
-queue to the link. A WriteBack waits for its WriteData, which is written to the
-128 × 512-bit line buffer in the cycle it arrives, so the die DAT channel never
-waits on REQ credits. The entry index then queues for a line buffer read, and
-the header and line leave together as one REQ message.
+``mcb_rr_pick``, in rotating order. Requests without data go through a
+four-entry issue queue to the link. A WriteBack waits for its WriteData, which
+is written to the 128 × 512-bit line buffer in the cycle it arrives, so the die
+DAT channel never waits on REQ credits. ``mcb_out_tracker_wb`` builds the
+WriteBack with its line in a two-entry send queue. When the queue has room,
+the beat goes to it in the same cycle as its buffer write. Otherwise a
+rotating pick over the entries that hold data reads the buffer in a free port
+cycle, one read a cycle, and the header and line leave together as one REQ
+message.
 
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.

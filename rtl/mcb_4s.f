@@ -21,9 +21,10 @@ rtl/fabric/mcb_fabric_decode.v
 rtl/fabric/mcb_fabric_error.v
 rtl/fabric/mcb_fabric_port.v
 rtl/fabric/mcb_csr.v
-rtl/tracker/mcb_out_tracker_merge.v
-rtl/tracker/mcb_out_tracker_pick.v
+rtl/tracker/mcb_out_tracker_rsnp_state.v
 rtl/tracker/mcb_out_tracker_rsnp.v
+rtl/tracker/mcb_out_tracker_wb.v
+rtl/tracker/mcb_out_tracker_comp.v
 rtl/tracker/mcb_out_tracker.v
 rtl/proxy/mcb_in_proxy_cam.v
 rtl/proxy/mcb_in_proxy_data.v

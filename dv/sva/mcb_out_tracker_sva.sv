@@ -42,7 +42,12 @@ module mcb_out_tracker_sva #(
     input logic [$clog2(ENTRIES)-1:0] free_idx,
     input logic                       alloc_fire,
     input logic                       wd_fire,
-    input logic                       wbq_in_ready,
+    input logic [$clog2(ENTRIES)-1:0] wd_idx,
+    input logic [        ENTRIES-1:0] ent_sent,
+    input logic                       sent_valid,
+    input logic [$clog2(ENTRIES)-1:0] sent_idx,
+    input logic                       send_push,
+    input logic                       send_room,
     input logic                       ram_ce,
     input logic                       ram_we,
     input logic                       wb_rd_grant,
@@ -152,9 +157,15 @@ module mcb_out_tracker_sva #(
   a_wd_only_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_wd & ~ent_wb) == '0);
 
-  // Never lose a queued WriteBack
-  a_wb_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wd_fire |-> wbq_in_ready);
+  // Send each WriteBack once, into a queue with room
+  a_wb_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> ent_valid[sent_idx] && ent_wb[sent_idx] && !ent_sent[sent_idx]);
+  a_wb_sent_with_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> ent_wd[sent_idx] || (wd_fire && (sent_idx == wd_idx)));
+  a_wb_send_room :
+  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> send_room);
 
   // Share the line buffer port one access at a time
   a_ram_one_access :
@@ -229,13 +240,18 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .free_idx(free_idx),
     .alloc_fire(alloc_fire),
     .wd_fire(wd_fire),
-    .wbq_in_ready(wbq_in_ready),
-    .ram_ce(u_line_ram.ce),
-    .ram_we(u_line_ram.we),
-    .wb_rd_grant(wb_rd_grant),
+    .wd_idx(wd_idx),
+    .ent_sent(ent_sent_q),
+    .sent_valid(sent_valid),
+    .sent_idx(sent_idx),
+    .send_push(u_wb.send_in_valid),
+    .send_room(u_wb.send_in_ready),
+    .ram_ce(u_wb.u_line_ram.ce),
+    .ram_we(u_wb.u_line_ram.we),
+    .wb_rd_grant(u_wb.rd_grant),
     .lb_rd_grant(lb_rd_grant),
     .lb_rd_idx(lb_rd_idx),
-    .lb_pick_waiting(u_rsnp.rs_ans_lb[u_rsnp.lb_pick_idx]),
+    .lb_pick_waiting(u_rsnp.u_state.rs_ans_lb[u_rsnp.lb_pick_idx]),
     .ent_answered(ent_answered_q),
     .lrx_snp_valid(lrx_snp_valid),
     .lrx_snp_ready(lrx_snp_ready),

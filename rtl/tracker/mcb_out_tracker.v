@@ -132,13 +132,9 @@ module mcb_out_tracker #(
   localparam integer HDR_W = MCB_SLOT_W;
   localparam integer TXNID_W = MCB_TXNID_W;
   localparam integer EW = $clog2(ENTRIES);
-  localparam [10:0] ENTRIES_ID = ENTRIES[10:0];
   localparam integer RETIRES = 3;
   localparam integer ISSUE_W = 3 + LINE_W + EW + 2;
-  localparam integer ACK_W = TXNID_W + 2;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
-  localparam integer CMP_W = 2 + 2 * TXNID_W + 2 + 1;
-  localparam integer CDAT_W = 2 + 2 * TXNID_W + 2 + 2 + DATA_W;
 
   // Header fields
   function automatic [HDR_W-1:0] make_hdr;
@@ -170,24 +166,23 @@ module mcb_out_tracker #(
   endfunction
 
   // Entry table
-  reg [       ENTRIES-1:0] ent_valid_q;
-  reg [       ENTRIES-1:0] ent_wd_q;
-  reg [       ENTRIES-1:0] ent_sent_q;
-  reg [       ENTRIES-1:0] ent_data_q;
-  reg [       ENTRIES-1:0] ent_comp_q;
-  reg [       ENTRIES-1:0] ent_fwd_q;
-  reg [       ENTRIES-1:0] ent_ack_q;
-  reg [       ENTRIES-1:0] ent_answered_q;
-  reg [ENTRIES*LINE_W-1:0] ent_line_q;
-  reg [               2:0] ent_op_q       [0:ENTRIES-1];
-  reg [       TXNID_W-1:0] ent_txnid_q    [0:ENTRIES-1];
-  reg [               1:0] ent_link_q     [0:ENTRIES-1];
-  reg [       TXNID_W-1:0] ent_dbid_q     [0:ENTRIES-1];
+  reg [        ENTRIES-1:0] ent_valid_q;
+  reg [        ENTRIES-1:0] ent_wd_q;
+  reg [        ENTRIES-1:0] ent_sent_q;
+  reg [        ENTRIES-1:0] ent_data_q;
+  reg [        ENTRIES-1:0] ent_comp_q;
+  reg [        ENTRIES-1:0] ent_fwd_q;
+  reg [        ENTRIES-1:0] ent_ack_q;
+  reg [        ENTRIES-1:0] ent_answered_q;
+  reg [ ENTRIES*LINE_W-1:0] ent_line_q;
+  reg [                2:0] ent_op_q       [0:ENTRIES-1];
+  reg [ENTRIES*TXNID_W-1:0] ent_txnid_q;
+  reg [      ENTRIES*2-1:0] ent_link_q;
 
-  reg [       ENTRIES-1:0] ent_read;
-  reg [       ENTRIES-1:0] ent_wb;
-  reg [       ENTRIES-1:0] ent_evict;
-  reg [       ENTRIES-1:0] ent_down;
+  reg [        ENTRIES-1:0] ent_read;
+  reg [        ENTRIES-1:0] ent_wb;
+  reg [        ENTRIES-1:0] ent_evict;
+  reg [        ENTRIES-1:0] ent_down;
 
   always @* begin : kinds
     integer e;
@@ -198,7 +193,7 @@ module mcb_out_tracker #(
       ent_read[e] = !ent_wb[e] && !ent_evict[e];
       ent_down[e] = 1'b0;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
-        ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e] == l[1:0]));
+        ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
       end
     end
   end
@@ -221,17 +216,22 @@ module mcb_out_tracker #(
   wire          issue_in_ready;
   wire          alloc_fire;
 
-  mcb_out_tracker_pick #(
-      .N    (ENTRIES),
-      .IDX_W(EW)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
   ) u_free_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req       (~ent_valid_q),
+      .request   (~ent_valid_q),
       .take      (alloc_fire),
+      .load      (),
+      .load_index(),
       .pick_valid(free_valid),
-      .pick_idx  (free_idx)
+      .pick_index(free_idx)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign trk_req_ready = free_valid && !req_hit && issue_in_ready;
   assign alloc_fire = trk_req_valid && trk_req_ready;
@@ -246,11 +246,8 @@ module mcb_out_tracker #(
   wire [     EW-1:0] issue_idx;
   wire [        1:0] issue_link;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Queue levels are watched by the bound checker only
+  // The level is watched by the bound checker only
   wire [        2:0] issue_count;
-  wire [       EW:0] wbq_count;
-  wire [        2:0] acka_count;
-  wire [        2:0] ackb_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mcb_fifo #(
@@ -284,7 +281,8 @@ module mcb_out_tracker #(
     wd_hit = 1'b0;
     wd_idx = {EW{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] && (ent_txnid_q[e] == trk_dat_in_txnid)) begin
+      if (ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] &&
+          (ent_txnid_q[e*TXNID_W+:TXNID_W] == trk_dat_in_txnid)) begin
         wd_hit = 1'b1;
         wd_idx = wd_idx | e[EW-1:0];
       end
@@ -298,280 +296,65 @@ module mcb_out_tracker #(
   wire rsnp_dat_ready;
   assign trk_dat_in_ready = in_srd ? rsnp_dat_ready : 1'b1;
 
-  // WriteBacks ready to send
-  wire          wbq_valid;
-  wire [EW-1:0] wbq_idx;
-  wire          wb_rd_grant;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Room is certain because each entry queues once
-  wire          wbq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // WriteBacks and the line buffer
+  wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q;
+  wire               lb_rd_req;
+  wire [     EW-1:0] lb_rd_idx;
+  wire               lb_rd_grant;
+  wire [ DATA_W-1:0] lb_rd_data;
+  wire               sent_valid;
+  wire [     EW-1:0] sent_idx;
+  wire               wb_send_valid;
+  wire               wb_send_pop;
+  wire [  REQ_W-1:0] wb_send_data;
 
-  mcb_fifo #(
-      .WIDTH(EW),
-      .DEPTH(ENTRIES)
-  ) u_wb_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wd_fire),
-      .in_ready (wbq_in_ready),
-      .in_data  (wd_idx),
-      .out_valid(wbq_valid),
-      .out_ready(wb_rd_grant),
-      .out_data (wbq_idx),
-      .count    (wbq_count)
+  mcb_out_tracker_wb #(
+      .ENTRIES(ENTRIES),
+      .LINE_W (LINE_W),
+      .DATA_W (DATA_W),
+      .HDR_W  (HDR_W)
+  ) u_wb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_socket_id(cfg_socket_id),
+      .ent_ready    (ent_wb_ready),
+      .ent_line     (ent_line_q),
+      .ent_link     (ent_link_q),
+      .wd_fire      (wd_fire),
+      .wd_idx       (wd_idx),
+      .wd_data      (trk_dat_in_data),
+      .lb_rd_req    (lb_rd_req),
+      .lb_rd_idx    (lb_rd_idx),
+      .lb_rd_grant  (lb_rd_grant),
+      .lb_rd_data   (lb_rd_data),
+      .sent_valid   (sent_valid),
+      .sent_idx     (sent_idx),
+      .send_valid   (wb_send_valid),
+      .send_ready   (wb_send_pop),
+      .send_data    (wb_send_data)
   );
-
-  // Line buffers
-  wire              lb_rd_req;
-  wire [    EW-1:0] lb_rd_idx;
-  wire              lb_rd_grant;
-  reg               rd_turn_q;
-  reg               wb_pend_q;
-  reg               wb_pend_send_q;
-  reg  [ HDR_W-1:0] wb_pend_hdr_q;
-  reg  [       1:0] wb_pend_link_q;
-  reg               wb_out_valid_q;
-  reg  [ HDR_W-1:0] wb_out_hdr_q;
-  reg  [DATA_W-1:0] wb_out_data_q;
-  reg  [       1:0] wb_out_link_q;
-  wire              wb_out_pop;
-  wire [DATA_W-1:0] ram_rdata;
-
-  wire              wb_rd_req = wbq_valid && !wb_pend_q && !wb_out_valid_q;
-  assign wb_rd_grant = !wd_fire && wb_rd_req && (!lb_rd_req || !rd_turn_q);
-  assign lb_rd_grant = !wd_fire && lb_rd_req && !wb_rd_grant;
-
-  // A queued WriteBack whose entry already finished (link down) is dropped at its read
-  wire wb_rd_send = ent_valid_q[wbq_idx] && ent_wb[wbq_idx] && ent_wd_q[wbq_idx] &&
-      !ent_sent_q[wbq_idx];
-
-  mcb_ram_sp #(
-      .DEPTH(ENTRIES),
-      .WIDTH(DATA_W)
-  ) u_line_ram (
-      .clk  (clk),
-      .ce   (wd_fire || wb_rd_grant || lb_rd_grant),
-      .we   (wd_fire),
-      .addr (wd_fire ? wd_idx : wb_rd_grant ? wbq_idx : lb_rd_idx),
-      .wdata(trk_dat_in_data),
-      .rdata(ram_rdata)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_turn_q <= 1'b0;
-      wb_pend_q <= 1'b0;
-      wb_pend_send_q <= 1'b0;
-      wb_out_valid_q <= 1'b0;
-    end else begin
-      if (wb_rd_grant) begin
-        rd_turn_q <= 1'b1;
-      end else if (lb_rd_grant) begin
-        rd_turn_q <= 1'b0;
-      end
-      wb_pend_q <= wb_rd_grant;
-      wb_pend_send_q <= wb_rd_grant && wb_rd_send;
-      if (wb_pend_send_q) begin
-        wb_out_valid_q <= 1'b1;
-      end else if (wb_out_pop) begin
-        wb_out_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_rd_grant) begin
-      wb_pend_hdr_q <= make_hdr(
-          MCB_LOP_WRITE_BACK,
-          cfg_socket_id,
-          {
-            {(TXNID_W - EW) {1'b0}}, wbq_idx
-          },
-          ent_line_q[wbq_idx*LINE_W+:LINE_W]
-      );
-      wb_pend_link_q <= ent_link_q[wbq_idx];
-    end
-    if (wb_pend_q) begin
-      wb_out_hdr_q  <= wb_pend_hdr_q;
-      wb_out_link_q <= wb_pend_link_q;
-      wb_out_data_q <= ram_rdata;
-    end
-  end
 
   // Merge requests onto the link
-  mcb_out_tracker_merge #(
-      .N(2),
-      .W(REQ_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each request carries its own link, so the source index is not needed
+  mcb_rr_merge #(
+      .N    (2),
+      .WIDTH(REQ_W),
+      .SEL_W(1)
   ) u_req_merge (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid({wb_out_valid_q, issue_valid}),
-      .in_ready({wb_out_pop, issue_pop}),
-      .in_data({wb_out_link_q, wb_out_data_q, wb_out_hdr_q, issue_link, {DATA_W{1'b0}}, issue_hdr}),
+      .in_valid({wb_send_valid, issue_valid}),
+      .in_ready({wb_send_pop, issue_pop}),
+      .in_data({wb_send_data, issue_link, {DATA_W{1'b0}}, issue_hdr}),
       .out_valid(ltx_req_valid),
       .out_ready(ltx_req_ready),
-      .out_data({ltx_req_link, ltx_req_data, ltx_req_hdr})
+      .out_data({ltx_req_link, ltx_req_data, ltx_req_hdr}),
+      .out_source()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // Die output registers
-  wire              cdat_in_valid;
-  wire              cdat_in_ready;
-  wire [CDAT_W-1:0] cdat_in_data;
-  wire              cmp_in_valid;
-  wire              cmp_in_ready;
-  wire [ CMP_W-1:0] cmp_in_data;
-
-  mcb_skid #(
-      .WIDTH(CDAT_W)
-  ) u_dat_out_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cdat_in_valid),
-      .in_ready(cdat_in_ready),
-      .in_data(cdat_in_data),
-      .out_valid(trk_dat_out_valid),
-      .out_ready(trk_dat_out_ready),
-      .out_data({
-        trk_dat_out_opcode,
-        trk_dat_out_txnid,
-        trk_dat_out_dbid,
-        trk_dat_out_state,
-        trk_dat_out_dirty,
-        trk_dat_out_err,
-        trk_dat_out_data
-      })
-  );
-
-  mcb_skid #(
-      .WIDTH(CMP_W)
-  ) u_rsp_out_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cmp_in_valid),
-      .in_ready(cmp_in_ready),
-      .in_data(cmp_in_data),
-      .out_valid(trk_rsp_out_valid),
-      .out_ready(trk_rsp_out_ready),
-      .out_data({
-        trk_rsp_out_opcode, trk_rsp_out_txnid, trk_rsp_out_dbid, trk_rsp_out_state, trk_rsp_out_err
-      })
-  );
-
-  // Link CompData
-  wire [   4:0] ldat_op = lrx_dat_hdr[MCB_HDR_OP_LSB+:5];
-  wire [   9:0] ldat_txnid = lrx_dat_hdr[MCB_HDR_TXNID_LSB+:10];
-  wire [EW-1:0] ldat_idx = ldat_txnid[EW-1:0];
-  wire          ldat_fwd = lrx_dat_hdr[MCB_HDR_FWD_BIT];
-  reg           ldat_drop;
-
-  always @* begin : ldat_down
-    integer l;
-    ldat_drop = 1'b0;
-    for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      ldat_drop = ldat_drop || (link_down[l] && (lrx_dat_link == l[1:0]));
-    end
-  end
-
-  wire ldat_ok = (ldat_op == MCB_LOP_COMP_DATA) && ({1'b0, ldat_txnid} < ENTRIES_ID) &&
-      ent_valid_q[ldat_idx] && ent_read[ldat_idx] && !ent_data_q[ldat_idx];
-  wire ldat_fire = lrx_dat_valid && !ldat_drop && ldat_ok && cdat_in_ready;
-  wire ldat_bad = lrx_dat_valid && !ldat_drop && !ldat_ok;
-  assign lrx_dat_ready = ldat_drop || !ldat_ok || cdat_in_ready;
-
-  // Link Comp
-  wire [   4:0] lrsp_op = lrx_rsp_hdr[MCB_HDR_OP_LSB+:5];
-  wire [   9:0] lrsp_txnid = lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:10];
-  wire [   9:0] lrsp_dbid = lrx_rsp_hdr[MCB_HDR_DBID_LSB+:10];
-  wire [EW-1:0] lrsp_idx = lrsp_txnid[EW-1:0];
-  wire          ackb_in_ready;
-  reg           lrsp_drop;
-
-  always @* begin : lrsp_down
-    integer l;
-    lrsp_drop = 1'b0;
-    for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      lrsp_drop = lrsp_drop || (link_down[l] && (lrx_rsp_link == l[1:0]));
-    end
-  end
-
-  wire lrsp_read_ok = ent_read[lrsp_idx] && !ent_comp_q[lrsp_idx] &&
-      !(ent_data_q[lrsp_idx] && !ent_fwd_q[lrsp_idx]);
-  wire lrsp_wbev_ok = (ent_wb[lrsp_idx] && ent_sent_q[lrsp_idx]) || ent_evict[lrsp_idx];
-  wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) && ent_valid_q[lrsp_idx] &&
-      (lrsp_read_ok || lrsp_wbev_ok);
-  wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok && cmp_in_ready && ackb_in_ready;
-  wire lrsp_bad = lrx_rsp_valid && !lrsp_drop && !lrsp_ok;
-  assign lrx_rsp_ready = lrsp_drop || !lrsp_ok || (cmp_in_ready && ackb_in_ready);
-  wire comp_read = lrsp_fire && ent_read[lrsp_idx];
-  wire comp_wbev = lrsp_fire && !ent_read[lrsp_idx];
-
-  // The die CompAck path retires an entry whose Comp arrives in the same cycle
-  wire comp_retire = comp_read && ent_ack_q[lrsp_idx];
-
-  // Die CompAck
-  wire in_ack = (trk_rsp_in_opcode == MCB_DRSP_COMP_ACK);
-  wire in_snp_resp = (trk_rsp_in_opcode == MCB_DRSP_SNP_RESP);
-  wire [EW-1:0] ack_idx = trk_rsp_in_txnid[EW-1:0];
-  wire acka_in_ready;
-  wire ack_ok = ({1'b0, trk_rsp_in_txnid} < ENTRIES_ID) && ent_valid_q[ack_idx] && ent_read[ack_idx] &&
-      ent_data_q[ack_idx] && !ent_ack_q[ack_idx];
-  wire ack_fire = trk_rsp_in_valid && in_ack && ack_ok && acka_in_ready;
-  wire ack_bad = trk_rsp_in_valid && in_ack && !ack_ok;
-  wire rsp_other_bad = trk_rsp_in_valid && !in_ack && !in_snp_resp;
-  wire comp_same = comp_read && (lrsp_idx == ack_idx);
-  wire ack_retire = ack_fire && (!ent_fwd_q[ack_idx] || ent_comp_q[ack_idx] || comp_same);
-  wire [TXNID_W-1:0] ack_dbid = comp_same ? lrsp_dbid : ent_dbid_q[ack_idx];
-  wire rsnp_rsp_ready;
-  assign trk_rsp_in_ready = in_ack ? (!ack_ok || acka_in_ready) : in_snp_resp ? rsnp_rsp_ready :
-      1'b1;
-
-  // CompAck queues to the homes
-  wire             acka_valid;
-  wire             acka_pop;
-  wire [ACK_W-1:0] acka_data;
-  wire             ackb_valid;
-  wire             ackb_pop;
-  wire [ACK_W-1:0] ackb_data;
-
-  mcb_fifo #(
-      .WIDTH(ACK_W),
-      .DEPTH(4)
-  ) u_acka_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ack_retire),
-      .in_ready (acka_in_ready),
-      .in_data  ({ent_link_q[ack_idx], ack_dbid}),
-      .out_valid(acka_valid),
-      .out_ready(acka_pop),
-      .out_data (acka_data),
-      .count    (acka_count)
-  );
-
-  mcb_fifo #(
-      .WIDTH(ACK_W),
-      .DEPTH(4)
-  ) u_ackb_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (comp_retire),
-      .in_ready (ackb_in_ready),
-      .in_data  ({ent_link_q[lrsp_idx], lrsp_dbid}),
-      .out_valid(ackb_valid),
-      .out_ready(ackb_pop),
-      .out_data (ackb_data),
-      .count    (ackb_count)
-  );
-
-  wire [HDR_W-1:0] acka_hdr = make_hdr(
-      MCB_LOP_COMP_ACK, cfg_socket_id, acka_data[TXNID_W-1:0], {LINE_W{1'b0}}
-  );
-  wire [HDR_W-1:0] ackb_hdr = make_hdr(
-      MCB_LOP_COMP_ACK, cfg_socket_id, ackb_data[TXNID_W-1:0], {LINE_W{1'b0}}
-  );
-
-  // Link-down completion
+  // Link-down completion needs
   reg [ENTRIES-1:0] down_need;
 
   always @* begin : down_scan
@@ -584,62 +367,104 @@ module mcb_out_tracker #(
     end
   end
 
-  wire down_valid;
-  wire [EW-1:0] down_idx;
-  wire          down_take = down_valid && !ldat_fire && !lrsp_fire && cdat_in_ready &&
-      cmp_in_ready && !(ack_fire && (ack_idx == down_idx));
-  wire down_read_data = down_take && ent_read[down_idx] && !ent_data_q[down_idx];
-  wire down_read_fwd = down_take && ent_read[down_idx] && ent_data_q[down_idx];
-  wire down_comp = down_take && !ent_read[down_idx];
-  wire down_retire = down_comp || (down_read_fwd && ent_ack_q[down_idx]);
+  // Completions from the links and the die
+  wire in_ack = (trk_rsp_in_opcode == MCB_DRSP_COMP_ACK);
+  wire in_snp_resp = (trk_rsp_in_opcode == MCB_DRSP_SNP_RESP);
+  wire rsp_other_bad = trk_rsp_in_valid && !in_ack && !in_snp_resp;
+  wire ack_ready;
+  wire rsnp_rsp_ready;
+  assign trk_rsp_in_ready = in_ack ? ack_ready : in_snp_resp ? rsnp_rsp_ready : 1'b1;
 
-  mcb_out_tracker_pick #(
-      .N    (ENTRIES),
-      .IDX_W(EW)
-  ) u_down_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (down_need),
-      .take      (down_take),
-      .pick_valid(down_valid),
-      .pick_idx  (down_idx)
+  wire                  acka_valid;
+  wire                  acka_pop;
+  wire [     HDR_W+1:0] acka_msg;
+  wire                  ackb_valid;
+  wire                  ackb_pop;
+  wire [     HDR_W+1:0] ackb_msg;
+  wire                  ldat_fire;
+  wire [        EW-1:0] ldat_idx;
+  wire                  ldat_fwd;
+  wire                  comp_read;
+  wire [        EW-1:0] lrsp_idx;
+  wire                  ack_fire;
+  wire [        EW-1:0] ack_idx;
+  wire                  down_data;
+  wire [        EW-1:0] down_idx;
+  wire [   RETIRES-1:0] retire_valid;
+  wire [RETIRES*EW-1:0] retire_idx;
+  wire                  ldat_bad;
+  wire                  lrsp_bad;
+  wire                  ack_bad;
+
+  mcb_out_tracker_comp #(
+      .NUM_LINKS(NUM_LINKS),
+      .ENTRIES  (ENTRIES),
+      .RETIRES  (RETIRES)
+  ) u_comp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_socket_id     (cfg_socket_id),
+      .link_down         (link_down),
+      .ent_valid         (ent_valid_q),
+      .ent_read          (ent_read),
+      .ent_wb            (ent_wb),
+      .ent_sent          (ent_sent_q),
+      .ent_data          (ent_data_q),
+      .ent_comp          (ent_comp_q),
+      .ent_fwd           (ent_fwd_q),
+      .ent_ack           (ent_ack_q),
+      .down_need         (down_need),
+      .ent_txnid         (ent_txnid_q),
+      .ent_link          (ent_link_q),
+      .lrx_rsp_valid     (lrx_rsp_valid),
+      .lrx_rsp_ready     (lrx_rsp_ready),
+      .lrx_rsp_hdr       (lrx_rsp_hdr),
+      .lrx_rsp_link      (lrx_rsp_link),
+      .lrx_dat_valid     (lrx_dat_valid),
+      .lrx_dat_ready     (lrx_dat_ready),
+      .lrx_dat_hdr       (lrx_dat_hdr),
+      .lrx_dat_data      (lrx_dat_data),
+      .lrx_dat_link      (lrx_dat_link),
+      .ack_valid         (trk_rsp_in_valid && in_ack),
+      .ack_ready         (ack_ready),
+      .ack_txnid         (trk_rsp_in_txnid),
+      .trk_rsp_out_valid (trk_rsp_out_valid),
+      .trk_rsp_out_ready (trk_rsp_out_ready),
+      .trk_rsp_out_opcode(trk_rsp_out_opcode),
+      .trk_rsp_out_txnid (trk_rsp_out_txnid),
+      .trk_rsp_out_dbid  (trk_rsp_out_dbid),
+      .trk_rsp_out_state (trk_rsp_out_state),
+      .trk_rsp_out_err   (trk_rsp_out_err),
+      .trk_dat_out_valid (trk_dat_out_valid),
+      .trk_dat_out_ready (trk_dat_out_ready),
+      .trk_dat_out_opcode(trk_dat_out_opcode),
+      .trk_dat_out_txnid (trk_dat_out_txnid),
+      .trk_dat_out_dbid  (trk_dat_out_dbid),
+      .trk_dat_out_state (trk_dat_out_state),
+      .trk_dat_out_dirty (trk_dat_out_dirty),
+      .trk_dat_out_err   (trk_dat_out_err),
+      .trk_dat_out_data  (trk_dat_out_data),
+      .acka_valid        (acka_valid),
+      .acka_ready        (acka_pop),
+      .acka_msg          (acka_msg),
+      .ackb_valid        (ackb_valid),
+      .ackb_ready        (ackb_pop),
+      .ackb_msg          (ackb_msg),
+      .ldat_fire         (ldat_fire),
+      .ldat_idx          (ldat_idx),
+      .ldat_fwd          (ldat_fwd),
+      .comp_read         (comp_read),
+      .lrsp_idx          (lrsp_idx),
+      .ack_fire          (ack_fire),
+      .ack_idx           (ack_idx),
+      .down_data         (down_data),
+      .down_idx          (down_idx),
+      .retire_valid      (retire_valid),
+      .retire_idx        (retire_idx),
+      .ldat_bad          (ldat_bad),
+      .lrsp_bad          (lrsp_bad),
+      .ack_bad           (ack_bad)
   );
-
-  // CompData to the die, from the link or an error completion
-  assign cdat_in_valid = ldat_fire || down_read_data;
-  assign cdat_in_data = ldat_fire ? {
-    MCB_DDAT_COMP_DATA,
-    ent_txnid_q[ldat_idx],
-    {{(TXNID_W - EW) {1'b0}}, ldat_idx},
-    lrx_dat_hdr[MCB_HDR_STATE_LSB+:2],
-    1'b0,
-    lrx_dat_hdr[MCB_HDR_ERR_BIT],
-    lrx_dat_data
-  } : {
-    MCB_DDAT_COMP_DATA,
-    ent_txnid_q[down_idx],
-    {{(TXNID_W - EW) {1'b0}}, down_idx},
-    MCB_STATE_I,
-    1'b0,
-    1'b1,
-    {DATA_W{1'b0}}
-  };
-
-  // Comp to the die for WriteBack and Evict
-  assign cmp_in_valid = comp_wbev || down_comp;
-  assign cmp_in_data = comp_wbev ? {
-    MCB_DRSP_COMP,
-    ent_txnid_q[lrsp_idx],
-    {{(TXNID_W - EW) {1'b0}}, lrsp_idx},
-    MCB_STATE_I,
-    lrx_rsp_hdr[MCB_HDR_ERR_BIT]
-  } : {
-    MCB_DRSP_COMP, ent_txnid_q[down_idx], {{(TXNID_W - EW) {1'b0}}, down_idx}, MCB_STATE_I, 1'b1
-  };
-
-  // Retire events
-  wire [   RETIRES-1:0] retire_valid = {down_retire, comp_retire || comp_wbev, ack_retire};
-  wire [RETIRES*EW-1:0] retire_idx = {down_idx, lrsp_idx, ack_idx};
 
   // Entry flags
   always @(posedge clk or negedge rst_n) begin : flags
@@ -668,7 +493,7 @@ module mcb_out_tracker #(
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
           end
-          if (wb_rd_grant && (wbq_idx == e[EW-1:0])) begin
+          if (sent_valid && (sent_idx == e[EW-1:0])) begin
             ent_sent_q[e] <= 1'b1;
           end
           if (ldat_fire && (ldat_idx == e[EW-1:0])) begin
@@ -684,7 +509,7 @@ module mcb_out_tracker #(
           if (lb_rd_grant && (lb_rd_idx == e[EW-1:0])) begin
             ent_answered_q[e] <= 1'b1;
           end
-          if ((down_read_data || down_read_fwd) && (down_idx == e[EW-1:0])) begin
+          if (down_data && (down_idx == e[EW-1:0])) begin
             ent_data_q[e] <= 1'b1;
             ent_fwd_q[e]  <= 1'b0;
           end
@@ -703,14 +528,8 @@ module mcb_out_tracker #(
     if (alloc_fire) begin
       ent_line_q[free_idx*LINE_W+:LINE_W] <= req_line;
       ent_op_q[free_idx] <= trk_req_opcode;
-      ent_txnid_q[free_idx] <= trk_req_txnid;
-      ent_link_q[free_idx] <= trk_req_link;
-    end
-    if (ldat_fire && !ldat_fwd) begin
-      ent_dbid_q[ldat_idx] <= lrx_dat_hdr[MCB_HDR_DBID_LSB+:10];
-    end
-    if (comp_read) begin
-      ent_dbid_q[lrsp_idx] <= lrsp_dbid;
+      ent_txnid_q[free_idx*TXNID_W+:TXNID_W] <= trk_req_txnid;
+      ent_link_q[free_idx*2+:2] <= trk_req_link;
     end
   end
 
@@ -767,7 +586,7 @@ module mcb_out_tracker #(
       .lb_rd_req         (lb_rd_req),
       .lb_rd_idx         (lb_rd_idx),
       .lb_rd_grant       (lb_rd_grant),
-      .lb_rd_data        (ram_rdata),
+      .lb_rd_data        (lb_rd_data),
       .rsp_valid         (rsnp_rsp_valid),
       .rsp_ready         (rsnp_rsp_pop),
       .rsp_hdr           (rsnp_rsp_hdr),
@@ -785,26 +604,24 @@ module mcb_out_tracker #(
   );
 
   // Merge responses onto the link
-  mcb_out_tracker_merge #(
-      .N(3),
-      .W(HDR_W + 2)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Each response carries its own link, so the source index is not needed
+  mcb_rr_merge #(
+      .N    (3),
+      .WIDTH(HDR_W + 2),
+      .SEL_W(2)
   ) u_rsp_merge (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid({rsnp_rsp_valid, ackb_valid, acka_valid}),
       .in_ready({rsnp_rsp_pop, ackb_pop, acka_pop}),
-      .in_data({
-        rsnp_rsp_link,
-        rsnp_rsp_hdr,
-        ackb_data[ACK_W-1:TXNID_W],
-        ackb_hdr,
-        acka_data[ACK_W-1:TXNID_W],
-        acka_hdr
-      }),
+      .in_data({rsnp_rsp_link, rsnp_rsp_hdr, ackb_msg, acka_msg}),
       .out_valid(ltx_rsp_valid),
       .out_ready(ltx_rsp_ready),
-      .out_data({ltx_rsp_link, ltx_rsp_hdr})
+      .out_data({ltx_rsp_link, ltx_rsp_hdr}),
+      .out_source()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Report unexpected messages
   always @(posedge clk or negedge rst_n) begin
@@ -820,11 +637,11 @@ module mcb_out_tracker #(
       err_kind <= MCB_ERR_PROTOCOL;
       if (ldat_bad) begin
         err_addr <= 48'd0;
-        err_id   <= ldat_txnid;
+        err_id   <= lrx_dat_hdr[MCB_HDR_TXNID_LSB+:10];
         err_link <= lrx_dat_link;
       end else if (lrsp_bad) begin
         err_addr <= 48'd0;
-        err_id   <= lrsp_txnid;
+        err_id   <= lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:10];
         err_link <= lrx_rsp_link;
       end else if (ack_bad || rsp_other_bad) begin
         err_addr <= 48'd0;

@@ -85,7 +85,6 @@ module mcb_out_tracker_rsnp #(
   localparam integer LINE_W = MCB_LINE_ADDR_W;
   localparam integer DATA_W = MCB_LINE_W;
   localparam integer HDR_W = MCB_SLOT_W;
-  localparam integer EW = $clog2(ENTRIES);
   localparam integer RW = $clog2(RSNP_ENTRIES);
   localparam integer TOTAL = NUM_LINKS * RSNP_ENTRIES;
   localparam integer FW = $clog2(TOTAL);
@@ -93,16 +92,6 @@ module mcb_out_tracker_rsnp #(
   localparam integer PEND_W = RW + 1;
   localparam integer RSP_W = HDR_W + 2;
   localparam integer DAT_W = HDR_W + DATA_W + 2;
-
-  // Entry states
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_LOOKUP = 3'd1;
-  localparam [2:0] ST_WAIT_RETIRE = 3'd2;
-  localparam [2:0] ST_WAIT_WD = 3'd3;
-  localparam [2:0] ST_DIE = 3'd4;
-  localparam [2:0] ST_SENT = 3'd5;
-  localparam [2:0] ST_ANS_I = 3'd6;
-  localparam [2:0] ST_ANS_LB = 3'd7;
 
   // Header fields
   function automatic [HDR_W-1:0] make_hdr;
@@ -168,31 +157,13 @@ module mcb_out_tracker_rsnp #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Table
-  reg [TOTAL*3-1:0] rs_state_q;
-  reg [TOTAL*3-1:0] rs_state_next;
-  reg [ LINE_W-1:0] rs_line_q      [0:TOTAL-1];
-  reg [        1:0] rs_op_q        [0:TOTAL-1];
-  reg [        9:0] rs_txnid_q     [0:TOTAL-1];
-  reg               rs_fwd_q       [0:TOTAL-1];
-  reg [        1:0] rs_fwd_socket_q[0:TOTAL-1];
-  reg [        9:0] rs_fwd_dbid_q  [0:TOTAL-1];
-  reg [     EW-1:0] rs_wait_q      [0:TOTAL-1];
-
-  reg [  TOTAL-1:0] rs_free;
-  reg [  TOTAL-1:0] rs_die;
-  reg [  TOTAL-1:0] rs_ans_i;
-  reg [  TOTAL-1:0] rs_ans_lb;
-
-  always @* begin : state_flags
-    integer t;
-    for (t = 0; t < TOTAL; t = t + 1) begin
-      rs_free[t]   = (rs_state_q[t*3+:3] == ST_FREE);
-      rs_die[t]    = (rs_state_q[t*3+:3] == ST_DIE);
-      rs_ans_i[t]  = (rs_state_q[t*3+:3] == ST_ANS_I);
-      rs_ans_lb[t] = (rs_state_q[t*3+:3] == ST_ANS_LB);
-    end
-  end
+  // Fields of each entry
+  reg [LINE_W-1:0] rs_line_q[0:TOTAL-1];
+  reg [1:0] rs_op_q[0:TOTAL-1];
+  reg [9:0] rs_txnid_q[0:TOTAL-1];
+  reg rs_fwd_q[0:TOTAL-1];
+  reg [1:0] rs_fwd_socket_q[0:TOTAL-1];
+  reg [9:0] rs_fwd_dbid_q[0:TOTAL-1];
 
   // Intake
   wire [4:0] in_opcode = lrx_snp_hdr[MCB_HDR_OP_LSB+:5];
@@ -226,23 +197,6 @@ module mcb_out_tracker_rsnp #(
   wire          in_bad = lrx_snp_valid && !in_ok;
   wire [FW-1:0] alloc_flat = flat_of(lrx_snp_link, in_free_idx);
 
-  genvar gl;
-  generate
-    for (gl = 0; gl < NUM_LINKS; gl = gl + 1) begin : g_free
-      mcb_out_tracker_pick #(
-          .N    (RSNP_ENTRIES),
-          .IDX_W(RW)
-      ) u_free_pick (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .req       (rs_free[gl*RSNP_ENTRIES+:RSNP_ENTRIES]),
-          .take      (alloc_fire && (lrx_snp_link == gl)),
-          .pick_valid(free_valid[gl]),
-          .pick_idx  (free_idx[gl*RW+:RW])
-      );
-    end
-  endgenerate
-
   always @(posedge clk) begin
     if (alloc_fire) begin
       rs_line_q[alloc_flat]       <= in_line;
@@ -254,134 +208,70 @@ module mcb_out_tracker_rsnp #(
     end
   end
 
-  // Stage 1, tracker CAM
-  reg               s1_valid_q;
-  reg [     FW-1:0] s1_flat_q;
-  reg [ LINE_W-1:0] s1_line_q;
-  reg [ENTRIES-1:0] s1_hit;
+  // Entry states, lookup and work picks
+  reg  [NUM_LINKS-1:0] free_take;
+  wire                 die_pick_valid;
+  wire [       FW-1:0] die_pick_idx;
+  wire                 ans_i_pick_valid;
+  wire [       FW-1:0] ans_i_pick_idx;
+  wire                 lb_pick_valid;
+  wire [       FW-1:0] lb_pick_idx;
+  wire                 die_load;
+  wire                 ans_i_push;
+  wire [    TOTAL-1:0] rs_sent;
+  wire                 rsp_push;
+  wire [       FW-1:0] rsp_flat;
+  wire                 dat_take;
+  wire [       FW-1:0] dat_flat;
 
-  always @* begin : cam
-    integer e;
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      s1_hit[e] = ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == s1_line_q);
+  always @* begin : take_of_link
+    integer l;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      free_take[l] = alloc_fire && (lrx_snp_link == l[1:0]);
     end
   end
 
-  // Stage 2, decide from the live entry
-  reg               s2_valid_q;
-  reg [     FW-1:0] s2_flat_q;
-  reg [ENTRIES-1:0] s2_hit_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= alloc_fire;
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_flat_q <= alloc_flat;
-    s1_line_q <= in_line;
-    s2_flat_q <= s1_flat_q;
-    s2_hit_q  <= s1_hit;
-  end
-
-  wire [ENTRIES-1:0] s2_live = s2_hit_q & ent_valid;
-  wire               s2_any = |s2_live;
-  wire               s2_wb = |(s2_live & ent_wb);
-  wire               s2_wd = |(s2_live & ent_wd);
-  wire               s2_evict = |(s2_live & ent_evict);
-  wire               s2_partial = |(s2_live & ent_partial);
-  wire               s2_answered = |(s2_live & ent_answered);
-  reg  [     EW-1:0] s2_idx;
-  reg                s2_retire_now;
-
-  always @* begin : s2_encode
-    integer e;
-    integer p;
-    s2_idx = {EW{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      s2_idx = s2_idx | (s2_live[e] ? e[EW-1:0] : {EW{1'b0}});
-    end
-    s2_retire_now = 1'b0;
-    for (p = 0; p < RETIRES; p = p + 1) begin
-      s2_retire_now = s2_retire_now || (retire_valid[p] && (retire_idx[p*EW+:EW] == s2_idx));
-    end
-  end
-
-  wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
-  wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
-  reg  [2:0] s2_state;
-
-  always @* begin
-    if (!s2_any) begin
-      s2_state = ST_DIE;
-    end else if (s2_wb && (s2_answered || s2_answered_now)) begin
-      s2_state = ST_ANS_I;
-    end else if (s2_wb) begin
-      s2_state = (s2_wd || s2_wd_now) ? ST_ANS_LB : ST_WAIT_WD;
-    end else if (s2_evict) begin
-      s2_state = ST_ANS_I;
-    end else if (s2_partial) begin
-      s2_state = s2_retire_now ? ST_DIE : ST_WAIT_RETIRE;
-    end else begin
-      s2_state = ST_DIE;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid_q) begin
-      rs_wait_q[s2_flat_q] <= s2_idx;
-    end
-  end
-
-  // Pickers for each kind of work
-  wire          die_pick_valid;
-  wire [FW-1:0] die_pick_idx;
-  wire          ans_i_pick_valid;
-  wire [FW-1:0] ans_i_pick_idx;
-  wire          lb_pick_valid;
-  wire [FW-1:0] lb_pick_idx;
-  wire          die_load;
-  wire          ans_i_push;
-
-  mcb_out_tracker_pick #(
-      .N    (TOTAL),
-      .IDX_W(FW)
-  ) u_die_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rs_die),
-      .take      (die_load),
-      .pick_valid(die_pick_valid),
-      .pick_idx  (die_pick_idx)
-  );
-
-  mcb_out_tracker_pick #(
-      .N    (TOTAL),
-      .IDX_W(FW)
-  ) u_ans_i_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rs_ans_i),
-      .take      (ans_i_push),
-      .pick_valid(ans_i_pick_valid),
-      .pick_idx  (ans_i_pick_idx)
-  );
-
-  mcb_out_tracker_pick #(
-      .N    (TOTAL),
-      .IDX_W(FW)
-  ) u_lb_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rs_ans_lb),
-      .take      (lb_rd_grant),
-      .pick_valid(lb_pick_valid),
-      .pick_idx  (lb_pick_idx)
+  mcb_out_tracker_rsnp_state #(
+      .NUM_LINKS   (NUM_LINKS),
+      .ENTRIES     (ENTRIES),
+      .RSNP_ENTRIES(RSNP_ENTRIES),
+      .RETIRES     (RETIRES),
+      .LINE_W      (LINE_W)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_take       (free_take),
+      .free_valid      (free_valid),
+      .free_idx        (free_idx),
+      .alloc_valid     (alloc_fire),
+      .alloc_flat      (alloc_flat),
+      .alloc_line      (in_line),
+      .ent_valid       (ent_valid),
+      .ent_line        (ent_line),
+      .ent_wb          (ent_wb),
+      .ent_evict       (ent_evict),
+      .ent_wd          (ent_wd),
+      .ent_partial     (ent_partial),
+      .ent_answered    (ent_answered),
+      .wd_event_valid  (wd_event_valid),
+      .wd_event_idx    (wd_event_idx),
+      .retire_valid    (retire_valid),
+      .retire_idx      (retire_idx),
+      .die_pick_valid  (die_pick_valid),
+      .die_pick_idx    (die_pick_idx),
+      .die_take        (die_load),
+      .ans_i_pick_valid(ans_i_pick_valid),
+      .ans_i_pick_idx  (ans_i_pick_idx),
+      .ans_i_take      (ans_i_push),
+      .lb_pick_valid   (lb_pick_valid),
+      .lb_pick_idx     (lb_pick_idx),
+      .lb_rd_idx       (lb_rd_idx),
+      .lb_rd_grant     (lb_rd_grant),
+      .rs_sent         (rs_sent),
+      .rsp_push        (rsp_push),
+      .rsp_flat        (rsp_flat),
+      .dat_take        (dat_take),
+      .dat_flat        (dat_flat)
   );
 
   // Send snoops to the die
@@ -406,10 +296,10 @@ module mcb_out_tracker_rsnp #(
   end
 
   // Die SnpResp
-  wire [FW-1:0] rsp_flat = ans_rsp_txnid[FW-1:0];
-  wire rsp_ok = ({1'b0, ans_rsp_txnid} < TOTAL_ID) && (rs_state_q[rsp_flat*3+:3] == ST_SENT);
+  assign rsp_flat = ans_rsp_txnid[FW-1:0];
+  wire rsp_ok = ({1'b0, ans_rsp_txnid} < TOTAL_ID) && rs_sent[rsp_flat];
   wire resp_q_ready;
-  wire rsp_push = ans_rsp_valid && rsp_ok && resp_q_ready;
+  assign rsp_push = ans_rsp_valid && rsp_ok && resp_q_ready;
   wire rsp_bad = ans_rsp_valid && !(rsp_ok);
   assign ans_rsp_ready = !(rsp_ok) || resp_q_ready;
 
@@ -450,8 +340,8 @@ module mcb_out_tracker_rsnp #(
   );
 
   // Die SnpRespData, relayed or forwarded
-  wire [FW-1:0] dat_flat = ans_dat_txnid[FW-1:0];
-  wire dat_ok = ({1'b0, ans_dat_txnid} < TOTAL_ID) && (rs_state_q[dat_flat*3+:3] == ST_SENT);
+  assign dat_flat = ans_dat_txnid[FW-1:0];
+  wire dat_ok = ({1'b0, ans_dat_txnid} < TOTAL_ID) && rs_sent[dat_flat];
   reg die_dat_valid_q;
   reg die_cmp_valid_q;
   reg [HDR_W-1:0] die_dat_hdr_q;
@@ -462,7 +352,7 @@ module mcb_out_tracker_rsnp #(
   wire die_dat_pop;
   wire die_cmp_pop;
   wire die_free = !die_dat_valid_q && !die_cmp_valid_q;
-  wire dat_take = ans_dat_valid && dat_ok && die_free;
+  assign dat_take = ans_dat_valid && dat_ok && die_free;
   wire dat_bad = ans_dat_valid && !dat_ok;
   assign ans_dat_ready = !dat_ok || die_free;
 
@@ -537,7 +427,6 @@ module mcb_out_tracker_rsnp #(
   wire lb_cmp_pop;
 
   assign lb_rd_req = lb_pick_valid && !lb_pend_q && !lb_dat_valid_q && !lb_cmp_valid_q;
-  assign lb_rd_idx = rs_wait_q[lb_pick_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -597,74 +486,6 @@ module mcb_out_tracker_rsnp #(
     end
   end
 
-  // Next state of every entry
-  always @* begin : next_state
-    integer t;
-    integer p;
-    reg retired;
-    for (t = 0; t < TOTAL; t = t + 1) begin
-      rs_state_next[t*3+:3] = rs_state_q[t*3+:3];
-      retired = 1'b0;
-      for (p = 0; p < RETIRES; p = p + 1) begin
-        retired = retired || (retire_valid[p] && (retire_idx[p*EW+:EW] == rs_wait_q[t]));
-      end
-      case (rs_state_q[t*3+:3])
-        ST_FREE: begin
-          if (alloc_fire && (alloc_flat == t[FW-1:0])) begin
-            rs_state_next[t*3+:3] = ST_LOOKUP;
-          end
-        end
-        ST_LOOKUP: begin
-          if (s2_valid_q && (s2_flat_q == t[FW-1:0])) begin
-            rs_state_next[t*3+:3] = s2_state;
-          end
-        end
-        ST_WAIT_RETIRE: begin
-          if (retired) begin
-            rs_state_next[t*3+:3] = ST_DIE;
-          end
-        end
-        ST_WAIT_WD: begin
-          if (wd_event_valid && (wd_event_idx == rs_wait_q[t])) begin
-            rs_state_next[t*3+:3] = ST_ANS_LB;
-          end
-        end
-        ST_DIE: begin
-          if (die_load && (die_pick_idx == t[FW-1:0])) begin
-            rs_state_next[t*3+:3] = ST_SENT;
-          end
-        end
-        ST_SENT: begin
-          if ((rsp_push && (rsp_flat == t[FW-1:0])) || (dat_take && (dat_flat == t[FW-1:0]))) begin
-            rs_state_next[t*3+:3] = ST_FREE;
-          end
-        end
-        ST_ANS_I: begin
-          if (ans_i_push && (ans_i_pick_idx == t[FW-1:0])) begin
-            rs_state_next[t*3+:3] = ST_FREE;
-          end
-        end
-        default: begin
-          if (lb_rd_grant && (lb_pick_idx == t[FW-1:0])) begin
-            rs_state_next[t*3+:3] = ST_FREE;
-          end else if (lb_rd_grant && (lb_rd_idx == rs_wait_q[t])) begin
-            // The buffer has given its data away, so a snoop still waiting on it leaves without
-            // take. Its stale pick in the next cycle is harmless because lb_pend_q blocks a read.
-            rs_state_next[t*3+:3] = ST_ANS_I;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_state_q <= {(TOTAL * 3) {1'b0}};
-    end else begin
-      rs_state_q <= rs_state_next;
-    end
-  end
-
   // Return one SNP credit per freed entry, at most one a cycle per link
   reg [PEND_W-1:0] credit_pend_q[0:NUM_LINKS-1];
   reg [PEND_W-1:0] credit_total [0:NUM_LINKS-1];
@@ -708,9 +529,12 @@ module mcb_out_tracker_rsnp #(
   end
 
   // Merge answers
-  mcb_out_tracker_merge #(
-      .N(3),
-      .W(RSP_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The answers carry their own link, so the source index is not needed
+  mcb_rr_merge #(
+      .N    (3),
+      .WIDTH(RSP_W),
+      .SEL_W(2)
   ) u_rsp_merge (
       .clk(clk),
       .rst_n(rst_n),
@@ -719,12 +543,14 @@ module mcb_out_tracker_rsnp #(
       .in_data({lb_cmp_link_q, lb_cmp_hdr_q, die_cmp_link_q, die_cmp_hdr_q, resp_q_data}),
       .out_valid(rsp_valid),
       .out_ready(rsp_ready),
-      .out_data({rsp_link, rsp_hdr})
+      .out_data({rsp_link, rsp_hdr}),
+      .out_source()
   );
 
-  mcb_out_tracker_merge #(
-      .N(2),
-      .W(DAT_W)
+  mcb_rr_merge #(
+      .N    (2),
+      .WIDTH(DAT_W),
+      .SEL_W(1)
   ) u_dat_merge (
       .clk(clk),
       .rst_n(rst_n),
@@ -735,8 +561,10 @@ module mcb_out_tracker_rsnp #(
       }),
       .out_valid(dat_valid),
       .out_ready(dat_ready),
-      .out_data({dat_link, dat_data, dat_hdr})
+      .out_data({dat_link, dat_data, dat_hdr}),
+      .out_source()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Report unexpected snoops and answers
   always @(posedge clk or negedge rst_n) begin

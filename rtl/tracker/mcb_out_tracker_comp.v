@@ -1,0 +1,346 @@
+// Tracker completions
+
+module mcb_out_tracker_comp #(
+    parameter integer NUM_LINKS = 1,
+    parameter integer ENTRIES   = 128,
+    parameter integer EW        = $clog2(ENTRIES),
+    parameter integer RETIRES   = 3
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [          1:0] cfg_socket_id,
+    input wire [NUM_LINKS-1:0] link_down,
+
+    // Entries
+    input wire [   ENTRIES-1:0] ent_valid,
+    input wire [   ENTRIES-1:0] ent_read,
+    input wire [   ENTRIES-1:0] ent_wb,
+    input wire [   ENTRIES-1:0] ent_sent,
+    input wire [   ENTRIES-1:0] ent_data,
+    input wire [   ENTRIES-1:0] ent_comp,
+    input wire [   ENTRIES-1:0] ent_fwd,
+    input wire [   ENTRIES-1:0] ent_ack,
+    input wire [   ENTRIES-1:0] down_need,
+    input wire [ENTRIES*10-1:0] ent_txnid,
+    input wire [ ENTRIES*2-1:0] ent_link,
+
+    // From the links
+    input  wire         lrx_rsp_valid,
+    output wire         lrx_rsp_ready,
+    input  wire [127:0] lrx_rsp_hdr,
+    input  wire [  1:0] lrx_rsp_link,
+
+    input  wire         lrx_dat_valid,
+    output wire         lrx_dat_ready,
+    input  wire [127:0] lrx_dat_hdr,
+    input  wire [511:0] lrx_dat_data,
+    input  wire [  1:0] lrx_dat_link,
+
+    // Die CompAck
+    input  wire       ack_valid,
+    output wire       ack_ready,
+    input  wire [9:0] ack_txnid,
+
+    // Comp to requesters
+    output wire       trk_rsp_out_valid,
+    input  wire       trk_rsp_out_ready,
+    output wire [1:0] trk_rsp_out_opcode,
+    output wire [9:0] trk_rsp_out_txnid,
+    output wire [9:0] trk_rsp_out_dbid,
+    output wire [1:0] trk_rsp_out_state,
+    output wire       trk_rsp_out_err,
+
+    // CompData to requesters
+    output wire         trk_dat_out_valid,
+    input  wire         trk_dat_out_ready,
+    output wire [  1:0] trk_dat_out_opcode,
+    output wire [  9:0] trk_dat_out_txnid,
+    output wire [  9:0] trk_dat_out_dbid,
+    output wire [  1:0] trk_dat_out_state,
+    output wire         trk_dat_out_dirty,
+    output wire         trk_dat_out_err,
+    output wire [511:0] trk_dat_out_data,
+
+    // CompAcks to the homes
+    output wire         acka_valid,
+    input  wire         acka_ready,
+    output wire [129:0] acka_msg,
+    output wire         ackb_valid,
+    input  wire         ackb_ready,
+    output wire [129:0] ackb_msg,
+
+    // Entry events
+    output wire                  ldat_fire,
+    output wire [        EW-1:0] ldat_idx,
+    output wire                  ldat_fwd,
+    output wire                  comp_read,
+    output wire [        EW-1:0] lrsp_idx,
+    output wire                  ack_fire,
+    output wire [        EW-1:0] ack_idx,
+    output wire                  down_data,
+    output wire [        EW-1:0] down_idx,
+    output wire [   RETIRES-1:0] retire_valid,
+    output wire [RETIRES*EW-1:0] retire_idx,
+
+    // Unexpected messages
+    output wire ldat_bad,
+    output wire lrsp_bad,
+    output wire ack_bad
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DATA_W = MCB_LINE_W;
+  localparam integer HDR_W = MCB_SLOT_W;
+  localparam integer TXNID_W = MCB_TXNID_W;
+  localparam [10:0] ENTRIES_ID = ENTRIES[10:0];
+  localparam integer ACK_W = TXNID_W + 2;
+  localparam integer CMP_W = 2 + 2 * TXNID_W + 2 + 1;
+  localparam integer CDAT_W = 2 + 2 * TXNID_W + 2 + 2 + DATA_W;
+
+  // DBID of each read, from its CompData or Comp
+  reg  [TXNID_W-1:0] ent_dbid_q    [0:ENTRIES-1];
+
+  // Die output registers
+  wire               cdat_in_valid;
+  wire               cdat_in_ready;
+  wire [ CDAT_W-1:0] cdat_in_data;
+  wire               cmp_in_valid;
+  wire               cmp_in_ready;
+  wire [  CMP_W-1:0] cmp_in_data;
+
+  mcb_skid #(
+      .WIDTH(CDAT_W)
+  ) u_dat_out_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cdat_in_valid),
+      .in_ready(cdat_in_ready),
+      .in_data(cdat_in_data),
+      .out_valid(trk_dat_out_valid),
+      .out_ready(trk_dat_out_ready),
+      .out_data({
+        trk_dat_out_opcode,
+        trk_dat_out_txnid,
+        trk_dat_out_dbid,
+        trk_dat_out_state,
+        trk_dat_out_dirty,
+        trk_dat_out_err,
+        trk_dat_out_data
+      })
+  );
+
+  mcb_skid #(
+      .WIDTH(CMP_W)
+  ) u_rsp_out_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cmp_in_valid),
+      .in_ready(cmp_in_ready),
+      .in_data(cmp_in_data),
+      .out_valid(trk_rsp_out_valid),
+      .out_ready(trk_rsp_out_ready),
+      .out_data({
+        trk_rsp_out_opcode, trk_rsp_out_txnid, trk_rsp_out_dbid, trk_rsp_out_state, trk_rsp_out_err
+      })
+  );
+
+  // Link CompData
+  wire [4:0] ldat_op = lrx_dat_hdr[MCB_HDR_OP_LSB+:5];
+  wire [9:0] ldat_txnid = lrx_dat_hdr[MCB_HDR_TXNID_LSB+:10];
+  reg        ldat_drop;
+
+  assign ldat_idx = ldat_txnid[EW-1:0];
+  assign ldat_fwd = lrx_dat_hdr[MCB_HDR_FWD_BIT];
+
+  always @* begin : ldat_down
+    integer l;
+    ldat_drop = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      ldat_drop = ldat_drop || (link_down[l] && (lrx_dat_link == l[1:0]));
+    end
+  end
+
+  wire ldat_ok = (ldat_op == MCB_LOP_COMP_DATA) && ({1'b0, ldat_txnid} < ENTRIES_ID) &&
+      ent_valid[ldat_idx] && ent_read[ldat_idx] && !ent_data[ldat_idx];
+  assign ldat_fire = lrx_dat_valid && !ldat_drop && ldat_ok && cdat_in_ready;
+  assign ldat_bad = lrx_dat_valid && !ldat_drop && !ldat_ok;
+  assign lrx_dat_ready = ldat_drop || !ldat_ok || cdat_in_ready;
+
+  // Link Comp
+  wire [4:0] lrsp_op = lrx_rsp_hdr[MCB_HDR_OP_LSB+:5];
+  wire [9:0] lrsp_txnid = lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:10];
+  wire [9:0] lrsp_dbid = lrx_rsp_hdr[MCB_HDR_DBID_LSB+:10];
+  wire       ackb_in_ready;
+  reg        lrsp_drop;
+
+  assign lrsp_idx = lrsp_txnid[EW-1:0];
+
+  always @* begin : lrsp_down
+    integer l;
+    lrsp_drop = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      lrsp_drop = lrsp_drop || (link_down[l] && (lrx_rsp_link == l[1:0]));
+    end
+  end
+
+  wire lrsp_read_ok = ent_read[lrsp_idx] && !ent_comp[lrsp_idx] &&
+      !(ent_data[lrsp_idx] && !ent_fwd[lrsp_idx]);
+  wire lrsp_wbev_ok = (ent_wb[lrsp_idx] && ent_sent[lrsp_idx]) ||
+      (!ent_read[lrsp_idx] && !ent_wb[lrsp_idx]);
+  wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) &&
+      ent_valid[lrsp_idx] && (lrsp_read_ok || lrsp_wbev_ok);
+  wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok && cmp_in_ready && ackb_in_ready;
+  assign lrsp_bad = lrx_rsp_valid && !lrsp_drop && !lrsp_ok;
+  assign lrx_rsp_ready = lrsp_drop || !lrsp_ok || (cmp_in_ready && ackb_in_ready);
+  assign comp_read = lrsp_fire && ent_read[lrsp_idx];
+  wire comp_wbev = lrsp_fire && !ent_read[lrsp_idx];
+
+  // The die CompAck path retires an entry whose Comp arrives in the same cycle
+  wire comp_retire = comp_read && ent_ack[lrsp_idx];
+
+  // Die CompAck
+  wire acka_in_ready;
+  wire ack_ok = ({1'b0, ack_txnid} < ENTRIES_ID) && ent_valid[ack_idx] && ent_read[ack_idx] &&
+      ent_data[ack_idx] && !ent_ack[ack_idx];
+  assign ack_idx   = ack_txnid[EW-1:0];
+  assign ack_fire  = ack_valid && ack_ok && acka_in_ready;
+  assign ack_bad   = ack_valid && !ack_ok;
+  assign ack_ready = !ack_ok || acka_in_ready;
+  wire               comp_same = comp_read && (lrsp_idx == ack_idx);
+  wire               ack_retire = ack_fire && (!ent_fwd[ack_idx] || ent_comp[ack_idx] || comp_same);
+  wire [TXNID_W-1:0] ack_dbid = comp_same ? lrsp_dbid : ent_dbid_q[ack_idx];
+
+  // CompAck queues to the homes
+  wire [  ACK_W-1:0] acka_data;
+  wire [  ACK_W-1:0] ackb_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue levels are watched by the bound checker only
+  wire [        2:0] acka_count;
+  wire [        2:0] ackb_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mcb_fifo #(
+      .WIDTH(ACK_W),
+      .DEPTH(4)
+  ) u_acka_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_retire),
+      .in_ready (acka_in_ready),
+      .in_data  ({ent_link[ack_idx*2+:2], ack_dbid}),
+      .out_valid(acka_valid),
+      .out_ready(acka_ready),
+      .out_data (acka_data),
+      .count    (acka_count)
+  );
+
+  mcb_fifo #(
+      .WIDTH(ACK_W),
+      .DEPTH(4)
+  ) u_ackb_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (comp_retire),
+      .in_ready (ackb_in_ready),
+      .in_data  ({ent_link[lrsp_idx*2+:2], lrsp_dbid}),
+      .out_valid(ackb_valid),
+      .out_ready(ackb_ready),
+      .out_data (ackb_data),
+      .count    (ackb_count)
+  );
+
+  // CompAck header with its link
+  function automatic [HDR_W+1:0] ack_msg;
+    input [ACK_W-1:0] data;
+    input [1:0] src;
+    reg [HDR_W-1:0] hdr;
+    begin
+      hdr = {HDR_W{1'b0}};
+      hdr[MCB_HDR_OP_LSB+:5] = MCB_LOP_COMP_ACK;
+      hdr[MCB_HDR_SRC_LSB+:2] = src;
+      hdr[MCB_HDR_TXNID_LSB+:10] = data[TXNID_W-1:0];
+      ack_msg = {data[ACK_W-1:TXNID_W], hdr};
+    end
+  endfunction
+
+  assign acka_msg = ack_msg(acka_data, cfg_socket_id);
+  assign ackb_msg = ack_msg(ackb_data, cfg_socket_id);
+
+  // Link-down completion. Other events can finish a picked entry, so the held pick is checked again.
+  wire down_held;
+  wire down_valid = down_held && down_need[down_idx];
+  wire down_take = down_valid && !ldat_fire && !lrsp_fire && cdat_in_ready && cmp_in_ready &&
+      !(ack_fire && (ack_idx == down_idx));
+  wire down_read_data = down_take && ent_read[down_idx] && !ent_data[down_idx];
+  wire down_read_fwd = down_take && ent_read[down_idx] && ent_data[down_idx];
+  wire down_comp = down_take && !ent_read[down_idx];
+  wire down_retire = down_comp || (down_read_fwd && ent_ack[down_idx]);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW),
+      .RECHECK(1)
+  ) u_down_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (down_need),
+      .take      (down_take),
+      .load      (),
+      .load_index(),
+      .pick_valid(down_held),
+      .pick_index(down_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign down_data = down_read_data || down_read_fwd;
+
+  // One txnid select serves each die output, because its two sources never share a cycle
+  wire [     EW-1:0] cdat_idx = ldat_fire ? ldat_idx : down_idx;
+  wire [     EW-1:0] cmp_idx = comp_wbev ? lrsp_idx : down_idx;
+  wire [TXNID_W-1:0] cdat_txnid = ent_txnid[cdat_idx*TXNID_W+:TXNID_W];
+  wire [TXNID_W-1:0] cmp_txnid = ent_txnid[cmp_idx*TXNID_W+:TXNID_W];
+
+  // CompData to the die, from the link or an error completion
+  assign cdat_in_valid = ldat_fire || down_read_data;
+  assign cdat_in_data = {
+    MCB_DDAT_COMP_DATA,
+    cdat_txnid,
+    {{(TXNID_W - EW) {1'b0}}, cdat_idx},
+    ldat_fire ? lrx_dat_hdr[MCB_HDR_STATE_LSB+:2] : MCB_STATE_I,
+    1'b0,
+    ldat_fire ? lrx_dat_hdr[MCB_HDR_ERR_BIT] : 1'b1,
+    ldat_fire ? lrx_dat_data : {DATA_W{1'b0}}
+  };
+
+  // Comp to the die for WriteBack and Evict
+  assign cmp_in_valid = comp_wbev || down_comp;
+  assign cmp_in_data = {
+    MCB_DRSP_COMP,
+    cmp_txnid,
+    {{(TXNID_W - EW) {1'b0}}, cmp_idx},
+    MCB_STATE_I,
+    comp_wbev ? lrx_rsp_hdr[MCB_HDR_ERR_BIT] : 1'b1
+  };
+
+  // Retire events
+  assign retire_valid = {down_retire, comp_retire || comp_wbev, ack_retire};
+  assign retire_idx = {down_idx, lrsp_idx, ack_idx};
+
+  // Keep each read's DBID for its CompAck
+  always @(posedge clk) begin
+    if (ldat_fire && !ldat_fwd) begin
+      ent_dbid_q[ldat_idx] <= lrx_dat_hdr[MCB_HDR_DBID_LSB+:10];
+    end
+    if (comp_read) begin
+      ent_dbid_q[lrsp_idx] <= lrsp_dbid;
+    end
+  end
+
+endmodule

@@ -1,0 +1,177 @@
+// Tracker WriteBack path and line buffer
+
+module mcb_out_tracker_wb #(
+    parameter integer ENTRIES    = 128,
+    parameter integer EW         = $clog2(ENTRIES),
+    parameter integer LINE_W     = 42,
+    parameter integer DATA_W     = 512,
+    parameter integer HDR_W      = 128,
+    parameter integer SEND_DEPTH = 2
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [1:0] cfg_socket_id,
+
+    // Entries
+    input wire [       ENTRIES-1:0] ent_ready,
+    input wire [ENTRIES*LINE_W-1:0] ent_line,
+    input wire [     ENTRIES*2-1:0] ent_link,
+
+    // WriteData beats
+    input wire              wd_fire,
+    input wire [    EW-1:0] wd_idx,
+    input wire [DATA_W-1:0] wd_data,
+
+    // Line buffer reads for snoop answers
+    input  wire              lb_rd_req,
+    input  wire [    EW-1:0] lb_rd_idx,
+    output wire              lb_rd_grant,
+    output wire [DATA_W-1:0] lb_rd_data,
+
+    // Entries whose WriteBack leaves for the link
+    output wire          sent_valid,
+    output wire [EW-1:0] sent_idx,
+
+    // WriteBacks with their lines
+    output wire                      send_valid,
+    input  wire                      send_ready,
+    output wire [HDR_W+DATA_W+2-1:0] send_data
+);
+
+  // Shared include files define more names than one unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer OFFSET_W = MCB_LINE_OFFSET_W;
+  localparam integer SEND_W = HDR_W + DATA_W + 2;
+  localparam integer COUNT_W = $clog2(SEND_DEPTH) + 1;
+
+  // WriteBack header with its link
+  function automatic [HDR_W+1:0] wb_hdr;
+    input [1:0] link;
+    input [1:0] src;
+    input [EW-1:0] idx;
+    input [LINE_W-1:0] line;
+    reg [HDR_W-1:0] hdr;
+    begin
+      hdr = {HDR_W{1'b0}};
+      hdr[MCB_HDR_OP_LSB+:5] = MCB_LOP_WRITE_BACK;
+      hdr[MCB_HDR_SRC_LSB+:2] = src;
+      hdr[MCB_HDR_TXNID_LSB+:10] = {{(MCB_TXNID_W - EW) {1'b0}}, idx};
+      hdr[MCB_HDR_ADDR_LSB+OFFSET_W+:LINE_W] = line;
+      wb_hdr = {link, hdr};
+    end
+  endfunction
+
+  // Send queue
+  wire               send_in_valid;
+  wire               send_in_ready;
+  wire [ SEND_W-1:0] send_in_data;
+  wire [COUNT_W-1:0] send_count;
+
+  mcb_fifo #(
+      .WIDTH(SEND_W),
+      .DEPTH(SEND_DEPTH)
+  ) u_send_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (send_in_valid),
+      .in_ready (send_in_ready),
+      .in_data  (send_in_data),
+      .out_valid(send_valid),
+      .out_ready(send_ready),
+      .out_data (send_data),
+      .count    (send_count)
+  );
+
+  // WriteBacks waiting for a buffer read. Entries can finish without a send when their link
+  // goes down, so the held pick is checked again.
+  wire          pick_held;
+  wire [EW-1:0] pick_idx;
+  wire          pick_valid = pick_held && ent_ready[pick_idx];
+  wire          rd_grant;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW),
+      .RECHECK(1)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (ent_ready),
+      .take      (rd_grant),
+      .load      (),
+      .load_index(),
+      .pick_valid(pick_held),
+      .pick_index(pick_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A WriteData beat goes straight to the send queue when it has room and no read lands
+  reg rd_pend_q;
+  reg [HDR_W+1:0] rd_hdr_q;
+  wire cut = wd_fire && send_in_ready && !rd_pend_q;
+
+  // Share the port, writes first and reads in turn. A read needs room in the queue a cycle on.
+  reg rd_turn_q;
+  wire rd_room = ({1'b0, send_count} + {{COUNT_W{1'b0}}, rd_pend_q}) < SEND_DEPTH[COUNT_W:0];
+  wire rd_req = pick_valid && rd_room;
+  assign rd_grant    = !wd_fire && rd_req && (!lb_rd_req || !rd_turn_q);
+  assign lb_rd_grant = !wd_fire && lb_rd_req && !rd_grant;
+
+  wire [DATA_W-1:0] ram_rdata;
+  wire [    EW-1:0] ram_addr = wd_fire ? wd_idx : rd_grant ? pick_idx : lb_rd_idx;
+
+  mcb_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_line_ram (
+      .clk  (clk),
+      .ce   (wd_fire || rd_grant || lb_rd_grant),
+      .we   (wd_fire),
+      .addr (ram_addr),
+      .wdata(wd_data),
+      .rdata(ram_rdata)
+  );
+
+  assign lb_rd_data = ram_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_turn_q <= 1'b0;
+      rd_pend_q <= 1'b0;
+    end else begin
+      if (rd_grant) begin
+        rd_turn_q <= 1'b1;
+      end else if (lb_rd_grant) begin
+        rd_turn_q <= 1'b0;
+      end
+      rd_pend_q <= rd_grant;
+    end
+  end
+
+  // A beat and a read never share a cycle, so one field select serves both
+  wire [HDR_W+1:0] port_hdr = wb_hdr(
+      ent_link[ram_addr*2+:2], cfg_socket_id, ram_addr, ent_line[ram_addr*LINE_W+:LINE_W]
+  );
+
+  always @(posedge clk) begin
+    if (rd_grant) begin
+      rd_hdr_q <= port_hdr;
+    end
+  end
+
+  // Fill the send queue from the read or the beat
+
+  assign send_in_valid = rd_pend_q || cut;
+  assign send_in_data = rd_pend_q ? {rd_hdr_q[HDR_W+:2], ram_rdata, rd_hdr_q[HDR_W-1:0]} :
+      {port_hdr[HDR_W+:2], wd_data, port_hdr[HDR_W-1:0]};
+
+  assign sent_valid = cut || rd_grant;
+  assign sent_idx = cut ? wd_idx : pick_idx;
+
+endmodule
