@@ -36,6 +36,7 @@ rtl/filter/mcb_filter_marks.v
 rtl/filter/mcb_filter_plru.v
 rtl/filter/mcb_filter_rmw.v
 rtl/filter/mcb_filter_wbuf.v
+rtl/filter/mcb_filter_bank.v
 rtl/filter/mcb_filter.v
 rtl/snoop/mcb_snoop_engine_pick.v
 rtl/snoop/mcb_snoop_engine_table.v

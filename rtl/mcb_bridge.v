@@ -821,6 +821,10 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
+  // The snoop engine does not take the lookup pause yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  flt_lk_pause_filter;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  se_up_valid;
   wire                  se_up_ready;
   wire [          47:0] se_up_addr;
@@ -1133,6 +1137,7 @@ module mcb_bridge #(
       .flt_lk_hit             (flt_lk_hit),
       .flt_lk_presence        (flt_lk_presence),
       .flt_lk_u               (flt_lk_u),
+      .flt_lk_pause           (flt_lk_pause_filter),
       .se_up_valid            (se_up_valid),
       .se_up_ready            (se_up_ready),
       .se_up_addr             (se_up_addr),

@@ -14,6 +14,9 @@ export VERILOG_INCLUDE_DIRS = $(MCB_ROOT)/rtl/include $(MCB_ROOT)/rtl/common
 export VERILOG_DEFINES = -DMCB_ASAP7
 export SDC_FILE = $(MCB_ROOT)/syn/constraint.sdc
 
+# Top parameters of a unit run, as name and value pairs (MCB_TOP_PARAMS="SETS 256")
+export VERILOG_TOP_PARAMS = $(MCB_TOP_PARAMS)
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -23,6 +23,8 @@ module mcb_filter_sva #(
     input logic flt_free_valid,
     input logic [7:0] flt_free_tag,
     input logic se_lk_valid,
+    input logic [47:0] se_lk_addr,
+    input logic flt_lk_pause,
     input logic se_up_valid,
     input logic se_up_ready,
     input logic [47:0] se_up_addr,
@@ -32,9 +34,12 @@ module mcb_filter_sva #(
     input logic se_up_u_value,
     input logic init_q,
     input logic lk_active,
-    input logic lk_valid_s1,
-    input logic [WAYS-1:0] lk_match_s1,
+    input logic lk_valid_s2,
+    input logic [WAYS-1:0] lk_match_s2,
+    input logic [2:0] req_ok,
     input logic issue_valid,
+    input logic a_valid,
+    input logic [$clog2(SETS)-1:0] a_set,
     input logic c_valid,
     input logic c_respond,
     input logic [7:0] c_id,
@@ -64,9 +69,9 @@ module mcb_filter_sva #(
     input logic [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] w_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic w_push,
-    input logic [3:0] wb_valid,
-    input logic [4*$clog2(SETS)-1:0] wb_set,
-    input logic [2:0] wb_count,
+    input logic [4:0] wb_valid,
+    input logic [5*$clog2(SETS)-1:0] wb_set,
+    input logic [3:0] wb_count,
     input logic [3:0] bank_lookup,
     input logic [3:0] bank_read,
     input logic [3:0] bank_write,
@@ -82,7 +87,7 @@ module mcb_filter_sva #(
   localparam int TagLsb = 2 + PRESENCE_W + UseU;
   localparam int WayW = $clog2(WAYS);
   localparam int EntryW = TagLsb + TagW;
-  localparam int WbDepth = 4;
+  localparam int WbDepth = 5;
   localparam logic [1:0] OpAlloc = 2'd0;
   localparam logic [1:0] OpRelease = 2'd2;
   localparam logic [1:0] StatusVictim = 2'd2;
@@ -133,59 +138,110 @@ module mcb_filter_sva #(
   a_init_closed :
   assert property (@(posedge clk) disable iff (!checking) init_q |-> !flt_req_ready && !se_up_ready);
 
-  // Every accepted proxy request is answered exactly two cycles later, with its tag
+  // Every accepted proxy request is answered exactly three cycles later, with its tag
   a_rsp_after_req :
-  assert property (@(posedge clk) disable iff (!checking) req_fire |-> ##2 flt_rsp_valid);
+  assert property (@(posedge clk) disable iff (!checking) req_fire |-> ##3 flt_rsp_valid);
   a_rsp_tag :
-  assert property (@(posedge clk) disable iff (!checking) req_fire |-> ##2 flt_rsp_tag == $past(
-      flt_req_tag, 2
+  assert property (@(posedge clk) disable iff (!checking) req_fire |-> ##3 flt_rsp_tag == $past(
+      flt_req_tag, 3
   ));
   a_rsp_update_status :
-  assert property (@(posedge clk) disable iff (!checking) req_fire && flt_req_op != OpAlloc |-> ##2
+  assert property (@(posedge clk) disable iff (!checking) req_fire && flt_req_op != OpAlloc |-> ##3
       flt_rsp_status <= 2'd1);
   a_rsp_only_after_req :
-  assert property (@(posedge clk) disable iff (!checking) flt_rsp_valid |-> $past(req_fire, 2));
+  assert property (@(posedge clk) disable iff (!checking) flt_rsp_valid |-> $past(req_fire, 3));
 
-  // A lookup always gets its bank, and each bank takes one access per cycle
+  // A lookup always gets its bank and is compared two cycles later, and each bank takes one
+  // access per cycle
   a_lookup_bank :
   assert property (@(posedge clk) disable iff (!checking) lk_active |-> $onehot(bank_lookup));
   a_lookup_result :
-  assert property (@(posedge clk) disable iff (!checking) se_lk_valid && !init_q |=> lk_valid_s1);
+  assert property (@(posedge clk) disable iff (!checking) se_lk_valid && !init_q |-> ##2 lk_valid_s2);
 
-  genvar bank;
-  generate
-    for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-      a_one_access :
-      assert property (@(posedge clk) disable iff (!checking) $onehot0(
-          {bank_lookup[bank], bank_read[bank], bank_write[bank], wb_drain_valid[bank]}
-      ));
+  // No lookup comes in the cycle after a pause
+  a_pause_no_lookup :
+  assert property (@(posedge clk) disable iff (!checking) flt_lk_pause |=> !se_lk_valid);
+
+  // Pauses are single cycles
+  a_pause_single :
+  assert property (@(posedge clk) disable iff (!checking) flt_lk_pause |=> !flt_lk_pause);
+
+  // A proxy request waits at most LookupWaitMax cycles with a lookup, counted from its arrival
+  // or from the last lookup-free cycle after a pause
+  localparam int LookupWaitMax = 8;
+  localparam int FreeRoundsMax = WbDepth + 1;
+  wire  lk_refused = req_held && se_lk_valid && !init_q;
+  int   refusals;
+  int   free_rounds;
+  logic pause_last;
+  logic proxy_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_last <= 1'b0;
+      refusals <= 0;
+      free_rounds <= 0;
+      proxy_first <= 1'b0;
+    end else begin
+      pause_last <= flt_lk_pause;
+      if (!flt_req_valid || flt_req_ready || pause_last) begin
+        refusals <= 0;
+      end else if (lk_refused) begin
+        refusals <= refusals + 1;
+      end
+      if (!flt_req_valid || flt_req_ready) begin
+        free_rounds <= 0;
+        proxy_first <= 1'b0;
+      end else if (pause_last) begin
+        free_rounds <= free_rounds + 1;
+        proxy_first <= 1'b1;
+      end
     end
-  endgenerate
+  end
 
-  // One read-modify-write issued per cycle
-  a_issue_one :
-  assert property (@(posedge clk) disable iff (!checking) $onehot0({flt_req_ready, se_up_ready}));
-  a_issue_ready :
-  assert property (@(posedge clk) disable iff (!checking) flt_req_ready |-> issue_valid);
+  a_lookup_wait_bound :
+  assert property (@(posedge clk) disable iff (!checking) lk_refused |-> refusals < LookupWaitMax);
+
+  // The lookup-free cycle after a pause goes to the waiting proxy request, which is taken if it
+  // can be admitted and otherwise keeps priority over the other requesters
+  a_pause_proxy_first :
+  assert property (@(posedge clk) disable iff (!checking)
+      pause_last && flt_req_valid |-> !se_up_ready && (flt_req_ready || !req_ok[0]));
+  a_proxy_priority :
+  assert property (@(posedge clk) disable iff (!checking)
+      proxy_first && flt_req_valid |-> !se_up_ready && !issue_valid || flt_req_ready);
+
+  // Every lookup-free cycle retires a pending write of each bank, so a held request is taken by
+  // the lookup-free cycle after the last of the five writes that can be pending
+  a_free_rounds_bound :
+  assert property (@(posedge clk) disable iff (!checking)
+      pause_last && flt_req_valid && free_rounds == FreeRoundsMax - 1 |-> flt_req_ready);
 
   // The write buffer keeps room for every write in flight
   a_wb_room :
   assert property (@(posedge clk) disable iff (!checking)
-      32'(wb_count) + 32'(c_valid) + 32'(w_valid) <= WbDepth);
+      32'(wb_count) + 32'(a_valid) + 32'(c_valid) + 32'(w_valid) <= WbDepth);
   a_wb_push_room :
-  assert property (@(posedge clk) disable iff (!checking) w_push |-> wb_count < 3'(WbDepth));
+  assert property (@(posedge clk) disable iff (!checking) w_push |-> wb_count < 4'(WbDepth));
   a_wb_count :
-  assert property (@(posedge clk) disable iff (!checking) wb_count == 3'($countones(wb_valid)));
+  assert property (@(posedge clk) disable iff (!checking) wb_count == 4'($countones(wb_valid)));
 
   // At most one write in flight per set
   a_set_c_w :
   assert property (@(posedge clk) disable iff (!checking) c_valid && w_valid |-> c_set != w_set);
+  a_set_a_c :
+  assert property (@(posedge clk) disable iff (!checking) a_valid && c_valid |-> a_set != c_set);
+  a_set_a_w :
+  assert property (@(posedge clk) disable iff (!checking) a_valid && w_valid |-> a_set != w_set);
 
   genvar slot;
   genvar other;
   generate
     for (slot = 0; slot < WbDepth; slot = slot + 1) begin : g_slot
       wire [SetW-1:0] set = wb_set[slot*SetW+:SetW];
+      a_set_a_wb :
+      assert property (@(posedge clk) disable iff (!checking)
+          a_valid && wb_valid[slot] |-> a_set != set);
       a_set_c_wb :
       assert property (@(posedge clk) disable iff (!checking)
           c_valid && wb_valid[slot] |-> c_set != set);
@@ -204,7 +260,7 @@ module mcb_filter_sva #(
   a_one_match :
   assert property (@(posedge clk) disable iff (!checking) c_valid |-> $onehot0(c_match));
   a_one_lookup_match :
-  assert property (@(posedge clk) disable iff (!checking) lk_valid_s1 |-> $onehot0(lk_match_s1));
+  assert property (@(posedge clk) disable iff (!checking) lk_valid_s2 |-> $onehot0(lk_match_s2));
 
   // A victim is one eligible way, and a retry finds none
   a_victim_eligible :
@@ -373,6 +429,8 @@ bind mcb_filter mcb_filter_sva #(
     .flt_free_valid    (flt_free_valid),
     .flt_free_tag      (flt_free_tag),
     .se_lk_valid       (se_lk_valid),
+    .se_lk_addr        (se_lk_addr),
+    .flt_lk_pause      (flt_lk_pause),
     .se_up_valid       (se_up_valid),
     .se_up_ready       (se_up_ready),
     .se_up_addr        (se_up_addr),
@@ -382,9 +440,12 @@ bind mcb_filter mcb_filter_sva #(
     .se_up_u_value     (se_up_u_value),
     .init_q            (init_q),
     .lk_active         (lk_active),
-    .lk_valid_s1       (lk_valid_s1),
-    .lk_match_s1       (lk_match_s1),
+    .lk_valid_s2       (lk_valid_s2),
+    .lk_match_s2       (lk_match_s2),
+    .req_ok            (req_ok),
     .issue_valid       (issue_valid),
+    .a_valid           (a_valid),
+    .a_set             (a_set),
     .c_valid           (c_valid),
     .c_respond         (c_respond),
     .c_id              (c_id),

@@ -35,9 +35,10 @@ module mcb_filter #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [          47:0] se_lk_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg                   flt_lk_hit,
-    output reg  [PRESENCE_W-1:0] flt_lk_presence,
-    output reg                   flt_lk_u,
+    output wire                  flt_lk_hit,
+    output wire [PRESENCE_W-1:0] flt_lk_presence,
+    output wire                  flt_lk_u,
+    output reg                   flt_lk_pause,
     input  wire                  se_up_valid,
     output wire                  se_up_ready,
     // Line offset bits are ignored
@@ -74,13 +75,23 @@ module mcb_filter #(
   localparam integer TreeW = WAYS - 1;
   localparam integer WordW = WAYS * EntryW + TreeW;
 
-  // Write buffer and requesters
-  localparam integer WbDepth = 4;
+  // Write buffer and requesters. The buffer has one entry more than the three stages that can
+  // push into it, so a single buffered write does not stall back-to-back issue.
+  localparam integer WbDepth = 5;
   localparam integer WbCountW = $clog2(WbDepth) + 1;
   localparam integer Requesters = 3;
   localparam integer ReqProxy = 0;
   localparam integer ReqSnoop = 1;
   localparam integer ReqSweep = 2;
+
+  // Cycles with a lookup that a proxy request can wait before a lookup-free cycle
+  localparam integer LookupWaitMax = 8;
+  localparam integer LookupWaitW = $clog2(LookupWaitMax);
+  localparam integer PauseCountIndex = LookupWaitMax - 2;
+  localparam [LookupWaitW-1:0] PauseCount = PauseCountIndex[LookupWaitW-1:0];
+
+  // RAM slices per bank, one copy of the bank controls each
+  localparam integer RamSlices = 2;
 
   // Operations
   localparam [1:0] OpAlloc = 2'd0;
@@ -118,7 +129,15 @@ module mcb_filter #(
   wire [           Requesters-1:0] req_u_value;
   wire [           Requesters-1:0] req_valid;
   reg  [           Requesters-1:0] req_ok;
+  wire [           Requesters-1:0] req_open;
   wire [           Requesters-1:0] grant;
+
+  // Proxy wait behind lookups
+  wire                             proxy_lk_held;
+  reg  [          LookupWaitW-1:0] lk_wait_q;
+  reg                              lk_free_q;
+  reg                              proxy_first_q;
+  wire                             proxy_first;
 
   // Issue, the read of the set
   reg  [                 SetW-1:0] issue_set;
@@ -130,8 +149,20 @@ module mcb_filter #(
   reg                              issue_u_value;
   wire                             issue_valid;
   wire [                BankW-1:0] issue_bank;
-  wire                             issue_release;
   wire                             wb_room;
+
+  // Address stage, the RAM controls are registered
+  reg                              a_valid;
+  reg                              a_respond;
+  reg  [                      7:0] a_id;
+  reg  [                 SetW-1:0] a_set;
+  reg  [                 TagW-1:0] a_tag;
+  reg  [                      1:0] a_op;
+  reg  [           PRESENCE_W-1:0] a_set_mask;
+  reg  [           PRESENCE_W-1:0] a_clear_mask;
+  reg                              a_u_write;
+  reg                              a_u_value;
+  wire                             a_release;
 
   // Compare stage
   reg                              c_valid;
@@ -182,6 +213,9 @@ module mcb_filter #(
   wire [                Banks-1:0] bank_read;
   wire [                Banks-1:0] bank_write;
   wire [          Banks*WordW-1:0] bank_rdata;
+  wire [                Banks-1:0] bank_write_q;
+  wire [           Banks*RowW-1:0] bank_row_q;
+  wire [          Banks*WordW-1:0] bank_word_q;
 
   // Snoop lookup
   wire [                LineW-1:0] lk_line = se_lk_addr[OffsetW+:LineW];
@@ -190,11 +224,16 @@ module mcb_filter #(
   reg                              lk_valid_s1;
   reg  [                 SetW-1:0] lk_set_s1;
   reg  [                 TagW-1:0] lk_tag_s1;
-  wire [                WordW-1:0] lk_word_s1;
-  wire                             lk_from_write_s1;
-  reg  [                 WAYS-1:0] lk_match_s1;
-  reg  [           PRESENCE_W-1:0] lk_presence_s1;
-  reg                              lk_unique_s1;
+  reg                              lk_valid_s2;
+  reg  [                 SetW-1:0] lk_set_s2;
+  reg  [                 TagW-1:0] lk_tag_s2;
+  wire [                BankW-1:0] lk_bank_s2;
+  wire [                WordW-1:0] lk_word_s2;
+  wire                             lk_from_write_s2;
+  wire                             lk_from_bank_s2;
+  reg  [                 WAYS-1:0] lk_match_s2;
+  reg  [           PRESENCE_W-1:0] lk_presence_s2;
+  reg                              lk_unique_s2;
 
   // Gather the three requesters
   assign req_valid = {sweep_active_q, se_up_valid, flt_req_valid};
@@ -222,8 +261,8 @@ module mcb_filter #(
   assign req_u_value[ReqSweep] = 1'b0;
 
   // Keep room in the write buffer for every write in flight
-  assign wb_room = ({1'b0, wb_count} + {{WbCountW{1'b0}}, c_valid} + {{WbCountW{1'b0}}, w_valid}) <
-      WbDepth[WbCountW:0];
+  assign wb_room = ({1'b0, wb_count} + {{WbCountW{1'b0}}, a_valid} + {{WbCountW{1'b0}}, c_valid} +
+      {{WbCountW{1'b0}}, w_valid}) < WbDepth[WbCountW:0];
 
   // Admit a request whose bank is not taken by a lookup and whose set has no write in flight
   always @* begin : admit
@@ -232,8 +271,9 @@ module mcb_filter #(
     reg [SetW-1:0] set;
     reg busy;
     for (index = 0; index < Requesters; index = index + 1) begin
-      set  = req_set[index*SetW+:SetW];
-      busy = (c_valid && (c_set == set)) || (w_valid && (w_set == set));
+      set = req_set[index*SetW+:SetW];
+      busy = (a_valid && (a_set == set)) || (c_valid && (c_set == set)) ||
+          (w_valid && (w_set == set));
       for (slot = 0; slot < WbDepth; slot = slot + 1) begin
         busy = busy || (wb_valid[slot] && (wb_set[slot*SetW+:SetW] == set));
       end
@@ -242,12 +282,28 @@ module mcb_filter #(
     end
   end
 
+  // Give the lookup-free cycle after a pause to the waiting proxy request alone. A request that
+  // is still held then keeps this priority until taken, so no other requester adds writes that
+  // it would have to wait for.
+  assign proxy_first = flt_req_valid && (lk_free_q || proxy_first_q);
+
+  genvar requester;
+  generate
+    for (requester = 0; requester < Requesters; requester = requester + 1) begin : g_open
+      if (requester == ReqProxy) begin : g_proxy
+        assign req_open[requester] = req_ok[requester];
+      end else begin : g_other
+        assign req_open[requester] = req_ok[requester] && !proxy_first;
+      end
+    end
+  endgenerate
+
   mcb_rr_arb #(
       .N(Requesters)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (req_ok),
+      .req    (req_open),
       .advance(1'b1),
       .grant  (grant)
   );
@@ -280,9 +336,31 @@ module mcb_filter #(
 
   assign issue_valid = |grant;
   assign issue_bank = issue_set[BankW-1:0];
-  assign issue_release = grant[ReqProxy] && (flt_req_op == OpRelease);
 
-  // Bank access: lookup, then the issue read, then the write stage, then the write buffer
+  // Count the cycles with a lookup in which the proxy request is not taken. Lookups to any
+  // bank count, because one that holds a bank also holds that bank's buffered writes.
+  assign proxy_lk_held = flt_req_valid && lk_active && !grant[ReqProxy];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_wait_q <= {LookupWaitW{1'b0}};
+      flt_lk_pause <= 1'b0;
+      lk_free_q <= 1'b0;
+      proxy_first_q <= 1'b0;
+    end else begin
+      if (!flt_req_valid || grant[ReqProxy] || lk_free_q) begin
+        lk_wait_q <= {LookupWaitW{1'b0}};
+      end else if (proxy_lk_held && !flt_lk_pause) begin
+        lk_wait_q <= lk_wait_q + 1'b1;
+      end
+      flt_lk_pause <= proxy_lk_held && !flt_lk_pause && !lk_free_q && (lk_wait_q == PauseCount);
+      lk_free_q <= flt_lk_pause;
+      proxy_first_q <= proxy_first && !grant[ReqProxy];
+    end
+  end
+
+  // Bank access: lookup, then the issue read, then the write stage, then the write buffer.
+  // The controls are registered in the bank, so the RAM acts one cycle after this choice.
   genvar bank;
   generate
     for (bank = 0; bank < Banks; bank = bank + 1) begin : g_bank
@@ -305,16 +383,21 @@ module mcb_filter #(
       assign wdata = init_q ? {WordW{1'b0}} :
           bank_write[bank] ? w_word : wb_drain_word[bank*WordW+:WordW];
 
-      mcb_ram_sp #(
-          .DEPTH(Rows),
-          .WIDTH(WordW)
-      ) u_ram (
-          .clk  (clk),
-          .ce   (init_q || bank_lookup[bank] || bank_read[bank] || bank_write[bank] || drain),
-          .we   (init_q || bank_write[bank] || drain),
-          .addr (row),
-          .wdata(wdata),
-          .rdata(bank_rdata[bank*WordW+:WordW])
+      mcb_filter_bank #(
+          .ROWS  (Rows),
+          .WORD_W(WordW),
+          .SLICES(RamSlices)
+      ) u_bank (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .ce     (init_q || bank_lookup[bank] || bank_read[bank] || bank_write[bank] || drain),
+          .we     (init_q || bank_write[bank] || drain),
+          .row    (row),
+          .wdata  (wdata),
+          .rdata  (bank_rdata[bank*WordW+:WordW]),
+          .write_q(bank_write_q[bank]),
+          .row_q  (bank_row_q[bank*RowW+:RowW]),
+          .word_q (bank_word_q[bank*WordW+:WordW])
       );
     end
   endgenerate
@@ -339,7 +422,7 @@ module mcb_filter #(
       .drain_word (wb_drain_word),
       .entry_valid(wb_valid),
       .entry_set  (wb_set),
-      .lk_set     (lk_set_s1),
+      .lk_set     (lk_set_s2),
       .lk_hit     (wb_lk_hit),
       .lk_word    (wb_lk_word),
       .count      (wb_count)
@@ -349,6 +432,7 @@ module mcb_filter #(
   assign c_word = bank_rdata[c_set[BankW-1:0]*WordW+:WordW];
   assign c_alloc = c_valid && c_respond && (c_op == OpAlloc);
   assign c_release = c_valid && c_respond && (c_op == OpRelease);
+  assign a_release = a_valid && a_respond && (a_op == OpRelease);
 
   // Busy ways of the set being read, from the marks
   mcb_filter_marks #(
@@ -360,9 +444,9 @@ module mcb_filter #(
       .rst_n        (rst_n),
       .free_valid   (flt_free_valid),
       .free_tag     (flt_free_tag),
-      .issue_set    (issue_set),
-      .issue_release(issue_release),
-      .issue_tag    (flt_req_tag),
+      .issue_set    (a_set),
+      .issue_release(a_release),
+      .issue_tag    (a_id),
       .c_alloc      (c_alloc),
       .c_release    (c_release),
       .c_take       (c_take),
@@ -400,13 +484,17 @@ module mcb_filter #(
   // Pipeline control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      a_valid <= 1'b0;
+      a_respond <= 1'b0;
       c_valid <= 1'b0;
       c_respond <= 1'b0;
       w_valid <= 1'b0;
       flt_rsp_valid <= 1'b0;
     end else begin
-      c_valid <= issue_valid;
-      c_respond <= grant[ReqProxy];
+      a_valid <= issue_valid;
+      a_respond <= grant[ReqProxy];
+      c_valid <= a_valid;
+      c_respond <= a_respond;
       w_valid <= c_valid && c_write;
       flt_rsp_valid <= c_valid && c_respond;
     end
@@ -415,14 +503,24 @@ module mcb_filter #(
   // Pipeline payload; a dropped link never gains presence again
   always @(posedge clk) begin
     if (issue_valid) begin
-      c_id <= flt_req_tag;
-      c_set <= issue_set;
-      c_tag <= issue_tag;
-      c_op <= issue_op;
-      c_set_mask <= issue_set_mask & ~dropped_q;
-      c_clear_mask <= issue_clear_mask;
-      c_u_write <= issue_u_write;
-      c_u_value <= issue_u_value;
+      a_id <= flt_req_tag;
+      a_set <= issue_set;
+      a_tag <= issue_tag;
+      a_op <= issue_op;
+      a_set_mask <= issue_set_mask & ~dropped_q;
+      a_clear_mask <= issue_clear_mask;
+      a_u_write <= issue_u_write;
+      a_u_value <= issue_u_value;
+    end
+    if (a_valid) begin
+      c_id <= a_id;
+      c_set <= a_set;
+      c_tag <= a_tag;
+      c_op <= a_op;
+      c_set_mask <= a_set_mask;
+      c_clear_mask <= a_clear_mask;
+      c_u_write <= a_u_write;
+      c_u_value <= a_u_value;
     end
     if (c_valid) begin
       w_set  <= c_set;
@@ -439,12 +537,14 @@ module mcb_filter #(
     end
   end
 
-  // Lookup read stage
+  // Lookup address and read stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_valid_s1 <= 1'b0;
+      lk_valid_s2 <= 1'b0;
     end else begin
       lk_valid_s1 <= lk_active;
+      lk_valid_s2 <= lk_valid_s1;
     end
   end
 
@@ -453,39 +553,41 @@ module mcb_filter #(
       lk_set_s1 <= lk_set;
       lk_tag_s1 <= lk_line[LineW-1:SetW];
     end
+    if (lk_valid_s1) begin
+      lk_set_s2 <= lk_set_s1;
+      lk_tag_s2 <= lk_tag_s1;
+    end
   end
 
-  // Lookup compare stage: newest contents from the write stage, then the write buffer, then the RAM
-  assign lk_from_write_s1 = w_valid && (w_set == lk_set_s1);
-  assign lk_word_s1 = lk_from_write_s1 ? w_word :
-      wb_lk_hit ? wb_lk_word : bank_rdata[lk_set_s1[BankW-1:0]*WordW+:WordW];
+  // Lookup compare stage: newest contents from the write stage, then the write waiting in the
+  // bank registers, then the write buffer, then the RAM
+  assign lk_bank_s2 = lk_set_s2[BankW-1:0];
+  assign lk_from_write_s2 = w_valid && (w_set == lk_set_s2);
+  assign lk_from_bank_s2 = bank_write_q[lk_bank_s2] &&
+      (bank_row_q[lk_bank_s2*RowW+:RowW] == lk_set_s2[SetW-1:BankW]);
+  assign lk_word_s2 = lk_from_write_s2 ? w_word :
+      lk_from_bank_s2 ? bank_word_q[lk_bank_s2*WordW+:WordW] :
+      wb_lk_hit ? wb_lk_word : bank_rdata[lk_bank_s2*WordW+:WordW];
 
   always @* begin : lookup_compare
     integer way;
     reg [EntryW-1:0] entry;
-    lk_presence_s1 = {PRESENCE_W{1'b0}};
-    lk_unique_s1   = 1'b0;
+    lk_presence_s2 = {PRESENCE_W{1'b0}};
+    lk_unique_s2   = 1'b0;
     for (way = 0; way < WAYS; way = way + 1) begin
-      entry = lk_word_s1[way*EntryW+:EntryW];
-      lk_match_s1[way] = entry[0] && (entry[TagLsb+:TagW] == lk_tag_s1);
-      if (lk_match_s1[way]) begin
-        lk_presence_s1 = lk_presence_s1 | entry[PresenceLsb+:PRESENCE_W];
-        lk_unique_s1   = lk_unique_s1 | ((UseU != 0) && entry[UniqueBit]);
+      entry = lk_word_s2[way*EntryW+:EntryW];
+      lk_match_s2[way] = entry[0] && (entry[TagLsb+:TagW] == lk_tag_s2);
+      if (lk_match_s2[way]) begin
+        lk_presence_s2 = lk_presence_s2 | entry[PresenceLsb+:PRESENCE_W];
+        lk_unique_s2   = lk_unique_s2 | ((UseU != 0) && entry[UniqueBit]);
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flt_lk_hit <= 1'b0;
-      flt_lk_presence <= {PRESENCE_W{1'b0}};
-      flt_lk_u <= 1'b0;
-    end else begin
-      flt_lk_hit <= lk_valid_s1 && (lk_match_s1 != {WAYS{1'b0}});
-      flt_lk_presence <= lk_valid_s1 ? lk_presence_s1 : {PRESENCE_W{1'b0}};
-      flt_lk_u <= lk_valid_s1 && lk_unique_s1;
-    end
-  end
+  // Answer in the compare stage, which keeps the RAM read inside the snoop engine's two cycles
+  assign flt_lk_hit = lk_valid_s2 && (lk_match_s2 != {WAYS{1'b0}});
+  assign flt_lk_presence = lk_valid_s2 ? lk_presence_s2 : {PRESENCE_W{1'b0}};
+  assign flt_lk_u = lk_valid_s2 && lk_unique_s2;
 
   // Clear every set after reset, one row of every bank per cycle
   always @(posedge clk or negedge rst_n) begin
