@@ -47,6 +47,12 @@ ERROR_LIMIT = 6
 # Cycles after reset from which every lookup must already miss
 LOOKUP_READY_CYCLE = 4
 
+# Interface specification, filter lookup pause: cycles with a lookup that a proxy request waits
+# before a lookup-free cycle, and the write-buffer entries that later lookup-free cycles drain
+LOOKUP_WAIT_MAX = 8
+WRITE_BUFFER_DEPTH = 5
+BANKS = 4
+
 
 class FilterCheckError(AssertionError):
     pass
@@ -143,7 +149,7 @@ class FilterBench:
             "flt_req_set_mask", "flt_req_clear_mask", "flt_req_u_write", "flt_req_u_value",
             "flt_rsp_valid", "flt_rsp_tag", "flt_rsp_status", "flt_rsp_presence", "flt_rsp_u",
             "flt_rsp_victim_addr", "flt_rsp_victim_presence", "flt_rsp_victim_u",
-            "se_lk_valid", "se_lk_addr", "flt_lk_hit", "flt_lk_presence", "flt_lk_u",
+            "se_lk_valid", "se_lk_addr", "flt_lk_hit", "flt_lk_presence", "flt_lk_u", "flt_lk_pause",
             "se_up_valid", "se_up_ready", "se_up_addr", "se_up_clear_mask", "se_up_set_mask",
             "se_up_u_write", "se_up_u_value", "drop_valid", "drop_link", "flt_free_valid", "flt_free_tag",
         ]  # fmt: skip
@@ -176,6 +182,9 @@ class FilterBench:
         self.up_rate = 1.0
         self.lookup_queue = deque()
         self.lookup_source = None
+        self.pause_last = 0
+        self.lookup_wait = 0
+        self.longest_lookup_wait = 0
 
         # Scoreboard
         self.outstanding = deque()
@@ -368,12 +377,17 @@ class FilterBench:
         await ReadOnly()
         ready = self.pin["flt_req_ready"].read()
         up_ready = self.pin["se_up_ready"].read()
+        pause = self.pin["flt_lk_pause"].read()
+        if pause is None:
+            self.fail("any cycle after reset", "flt_lk_pause 0 or 1", "X", fatal=True)
         if self.ready_cycle is None and ready == 1 and self.proxy_current is not None:
             self.ready_cycle = cycle
         self._sample_response(cycle)
         self._sample_lookup(cycle)
         accepted_proxy = self._accept(cycle, self.proxy_current, ready, "flt_req_ready")
         accepted_up = self._accept(cycle, self.up_current, up_ready, "se_up_ready")
+        self._count_lookup_wait(cycle, accepted_proxy, lookup_line)
+        self.pause_last = pause
         if accepted_proxy and accepted_up and self.index_of(self.proxy_current.line) == self.index_of(self.up_current.line):
             self.fail(
                 f"{self.proxy_current.describe()} and {self.up_current.describe()} offered together",
@@ -398,6 +412,22 @@ class FilterBench:
         self._check_lookups()
         self._check_progress(cycle)
 
+    def _count_lookup_wait(self, cycle, accepted, lookup_line):
+        # Cycles with a lookup while the proxy request waits, until a cycle without one
+        item = self.proxy_current
+        if item is None or accepted or lookup_line is None or self.ready_cycle is None:
+            self.lookup_wait = 0
+            return
+        self.lookup_wait += 1
+        self.stats["proxy_cycles_behind_lookups"] += 1
+        self.longest_lookup_wait = max(self.longest_lookup_wait, self.lookup_wait)
+        if self.lookup_wait > LOOKUP_WAIT_MAX:
+            self.fail(
+                f"{item.describe()} offered from cycle {item.offered} under lookups",
+                f"a lookup-free cycle after at most {LOOKUP_WAIT_MAX} cycles with a lookup",
+                f"{self.lookup_wait} cycles with a lookup in a row",
+            )
+
     def _trace(self, cycle, accepted_proxy, accepted_up, lookup_line, freed):
         proxy, update = self.proxy_current, self.up_current
         row = f"{cycle}: "
@@ -407,6 +437,8 @@ class FilterBench:
         row += f", free {freed}" if freed is not None else ", free -"
         if self.pin["flt_rsp_valid"].read():
             row += ", rsp"
+        if self.pause_last:
+            row += ", after pause"
         self.trace.append(row)
 
     def _drive_proxy(self, cycle):
@@ -501,7 +533,11 @@ class FilterBench:
 
     def _drive_lookup(self, cycle):
         line = None
-        if self.lookup_queue:
+        if self.pause_last:
+            # Hold back the lookup in the cycle after a pause, as the snoop engine does
+            if self.lookup_queue or self.lookup_source is not None:
+                self.stats["lookups_held_back"] += 1
+        elif self.lookup_queue:
             line = self.lookup_queue.popleft()
             self.directed = True
         elif self.lookup_source is not None:
@@ -832,6 +868,7 @@ class FilterBench:
         gaps = ", ".join(f"{gap}:{count}" for gap, count in sorted(self.same_set_gaps.items()))
         self.info(f"done at cycle {self.cycle}; stats {dict(sorted(self.stats.items()))}")
         self.info(f"same-set accept gaps {gaps or 'none'}; longest request wait {self.longest_wait} cycles")
+        self.info(f"longest proxy wait behind lookups {self.longest_lookup_wait} cycles")
         if self.longest_wait_case:
             self.info("longest wait: %s, %s low until cycle %d" % self.longest_wait_case)
         for name, least in (minimums or {}).items():
@@ -1779,7 +1816,7 @@ async def test_throughput(dut):
     bench.lookup_source = None
     await bench.settle()
 
-    bench.info("a lookup in every cycle to the request's own set (wait measured, no bound in the specification)")
+    bench.info(f"a lookup in every cycle to the request's own set, which must wait at most {LOOKUP_WAIT_MAX} cycles")
     target = bench.line(3 % bench.sets, 4242)
     start = bench.cycle
     held = bench.request(ALLOC, target, set_mask=1)
@@ -1788,8 +1825,97 @@ async def test_throughput(dut):
         await bench.step()
     bench.lookup_source = None
     await bench.drain()
-    bench.info(f"request offered in cycle {start + 1} accepted in cycle {held.handshake} under lookups until cycle {start + 47}")
-    bench.finish({"ALLOC_ALLOCATED": 20})
+    bench.info(f"request offered in cycle {held.offered} accepted in cycle {held.handshake} under lookups until cycle {start + 47}")
+    if held.handshake is None or held.handshake - held.offered > LOOKUP_WAIT_MAX:
+        bench.fail(f"{held.describe()} offered in cycle {held.offered} under a lookup in every cycle",
+                   f"accepted within {LOOKUP_WAIT_MAX} cycles", f"accepted in cycle {held.handshake}")
+    bench.finish({"ALLOC_ALLOCATED": 20, "lookups_held_back": 1})
+
+
+@cocotb.test()
+async def test_lookup_pause(dut):
+    """A lookup in every cycle to one bank, held back after each pause, against waiting proxy operations."""
+    bench = FilterBench(dut, seed=171)
+    await bench.start()
+    bank = 2
+    sets = [index for index in range(bench.sets) if index % BANKS == bank][:4]
+    pools = make_pools(bench, sets)
+    for index in sets:
+        await fill_idle(bench, index, 6)
+
+    def same_bank(b, cycle):
+        recent = [entry for entry in b.recent if entry[0] >= cycle - 5]
+        roll = b.random.random()
+        if recent and roll < 0.4:
+            return b.random.choice(recent[-4:])[2]
+        index = b.random.choice(sets)
+        ways = list(b.model.set_of(index).ways)
+        if ways and roll < 0.85:
+            return b.random.choice(ways)
+        return b.line(index, b.random.getrandbits(b.tag_bits))
+
+    def check_waits(label, items, bound):
+        waits = [item.handshake - item.offered for item in items]
+        held = sum(1 for wait in waits if wait > 0)
+        bench.info(f"{label}: {len(items)} requests, {held} held by lookups, longest wait {max(waits)} cycles (bound {bound})")
+        for item, wait in zip(items, waits):
+            if wait > bound:
+                bench.fail(f"{label}: {item.describe()} offered in cycle {item.offered} under a same-bank lookup in every cycle",
+                           f"accepted within {bound} cycles", f"{wait} cycles")
+        return held
+
+    bench.lookup_source = same_bank
+    bench.info(f"bank {bank}, sets {sets}: UPDATEs of absent lines, which write nothing")
+    items = [bench.request(UPDATE, bench.fresh_lines(bench.random.choice(sets), 1)[0], set_mask=1,
+                           clear_mask=bench.random.getrandbits(1)) for _ in range(40)]
+    await bench.drain()
+    bench.stats["held_no_write"] += check_waits("no writes", items, LOOKUP_WAIT_MAX)
+
+    # Each later lookup-free cycle drains one write of the bank, and at most the buffer's depth is pending
+    bound = LOOKUP_WAIT_MAX + WRITE_BUFFER_DEPTH * (LOOKUP_WAIT_MAX + 1)
+    bench.info("proxy operations that write the bank, the only requester")
+    bench.handshakes.clear()
+    for _ in range(150):
+        traffic_op(bench, pools, hot_chance=1.0)
+    queued = list(bench.proxy_queue)
+    await bench.drain(limit=200 + (bound + 1) * len(queued))
+    bench.stats["held_writing"] += check_waits("writes", queued, bound)
+
+    bench.lookup_source = None
+    await bench.settle()
+    bench.finish({"held_no_write": 30, "held_writing": 100, "lookups": 1500, "lookups_held_back": 40,
+                  "lookups_under_rmw": 100, "victims_checked": 5})
+
+
+@cocotb.test()
+async def test_lookup_pause_updates(dut):
+    """Snoop-engine updates and proxy operations to one bank under a lookup in every cycle to it."""
+    bench = FilterBench(dut, seed=181)
+    await bench.start()
+    bank = 1
+    sets = [index for index in range(bench.sets) if index % BANKS == bank][:4]
+    pools = make_pools(bench, sets)
+    for index in sets:
+        await fill_idle(bench, index, 6)
+
+    def same_bank(b, cycle):
+        index = b.random.choice(sets)
+        ways = list(b.model.set_of(index).ways)
+        if ways and b.random.random() < 0.85:
+            return b.random.choice(ways)
+        return b.line(index, b.random.getrandbits(b.tag_bits))
+
+    # Every request, an update included, must be taken within the bench's patience
+    bench.lookup_source = same_bank
+    bench.info(f"bank {bank}, sets {sets}: proxy operations and snoop-engine updates, both ports busy")
+    for _ in range(150):
+        traffic_op(bench, pools, hot_chance=1.0)
+        if bench.random.random() < 0.5:
+            up_op(bench, pools)
+    await bench.drain(limit=200 + 64 * (len(bench.proxy_queue) + len(bench.up_queue)))
+    bench.lookup_source = None
+    await bench.settle()
+    bench.finish({"lookups": 1000, "lookups_held_back": 20, "se_up": 40})
 
 
 @cocotb.test()
@@ -1909,6 +2035,8 @@ ALL_TESTS = [
     "test_free_same_cycle",
     "test_retry_marked_reserved",
     "test_throughput_with_frees",
+    "test_lookup_pause",
+    "test_lookup_pause_updates",
 ]
 UNIQUE_TESTS = ["test_unique_bit"]
 CONFIGS = {
@@ -1917,7 +2045,7 @@ CONFIGS = {
     "sets4096_p1": (
         dict(SETS=4096, PRESENCE_W=1),
         ["test_reset_state", "test_fill_set", "test_victim_choice", "test_lookup_bypass", "test_throughput", "test_random_seed1",
-         "test_free_victim", "test_throughput_with_frees"],
+         "test_free_victim", "test_throughput_with_frees", "test_lookup_pause"],
     ),
 }
 CASES = [(config, name) for config, (_, names) in CONFIGS.items() for name in names]
