@@ -27,13 +27,13 @@ module mcb_filter_wbuf #(
   localparam integer RowW = SET_W - BANK_W;
   localparam integer CountW = $clog2(DEPTH) + 1;
 
-  reg [ DEPTH-1:0] valid_q;
-  reg [ SET_W-1:0] set_q      [0:DEPTH-1];
-  reg [WORD_W-1:0] word_q     [0:DEPTH-1];
-  reg [ DEPTH-1:0] drain_slot;
-  reg [ DEPTH-1:0] push_slot;
-  reg [ DEPTH-1:0] bank_hold;
-  reg [CountW-1:0] fill;
+  reg [       DEPTH-1:0] valid_q;
+  reg [       SET_W-1:0] set_q      [0:DEPTH-1];
+  reg [DEPTH*WORD_W-1:0] word_q;
+  reg [       DEPTH-1:0] drain_slot;
+  reg [       DEPTH-1:0] push_slot;
+  reg [       DEPTH-1:0] bank_hold;
+  reg [      CountW-1:0] fill;
 
   // Drain the lowest entry of every free bank
   always @* begin : drain
@@ -54,7 +54,7 @@ module mcb_filter_wbuf #(
             drain_slot[slot] = 1'b1;
             drain_valid[bank] = 1'b1;
             drain_row[bank*RowW+:RowW] = set_q[slot][SET_W-1:BANK_W];
-            drain_word[bank*WORD_W+:WORD_W] = word_q[slot];
+            drain_word[bank*WORD_W+:WORD_W] = word_q[slot*WORD_W+:WORD_W];
           end
         end
       end
@@ -83,7 +83,7 @@ module mcb_filter_wbuf #(
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       if (valid_q[slot] && (set_q[slot] == lk_set)) begin
         lk_hit  = 1'b1;
-        lk_word = lk_word | word_q[slot];
+        lk_word = lk_word | word_q[slot*WORD_W+:WORD_W];
       end
     end
   end
@@ -109,8 +109,8 @@ module mcb_filter_wbuf #(
     integer slot;
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       if (push_slot[slot]) begin
-        set_q[slot]  <= push_set;
-        word_q[slot] <= push_word;
+        set_q[slot] <= push_set;
+        word_q[slot*WORD_W+:WORD_W] <= push_word;
       end
     end
   end
