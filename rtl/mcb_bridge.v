@@ -821,8 +821,7 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
-  // The filter does not pause snoop lookups yet
-  wire                  flt_lk_pause = 1'b0;
+  wire                  flt_lk_pause;
   wire                  se_up_valid;
   wire                  se_up_ready;
   wire [          47:0] se_up_addr;
@@ -1143,6 +1142,7 @@ module mcb_bridge #(
       .flt_lk_hit             (flt_lk_hit),
       .flt_lk_presence        (flt_lk_presence),
       .flt_lk_u               (flt_lk_u),
+      .flt_lk_pause           (flt_lk_pause),
       .se_up_valid            (se_up_valid),
       .se_up_ready            (se_up_ready),
       .se_up_addr             (se_up_addr),
