@@ -42,7 +42,8 @@ Units
      - link state, sequence check, slot unpacker, REQ and SNP FIFOs, RSP and
        DAT buffers, pending credit returns
    * - Fabric port
-     - ``mcb_fabric_port`` with ``mcb_fabric_decode``, ``mcb_fabric_error``
+     - ``mcb_fabric_port`` with ``mcb_fabric_die_in``, ``mcb_fabric_die_out``,
+       ``mcb_fabric_decode``, ``mcb_fabric_error``
      - 1 / 1
      - skids on the eight die channels, range decode, decode-error completion,
        output merges
@@ -103,7 +104,7 @@ Routing at the top
 Every internal stream uses valid and ready with the same rules as the die
 ports. ``mcb_bridge_rx_route`` splits each receiver's classes by opcode and
 merges the links into one stream per consumer. Each merge is a
-``mcb_bridge_merge``, a round-robin arbiter that holds its grant while the
+``mcb_rr_merge``, a round-robin arbiter that holds its grant while the
 consumer stalls and passes the link index along with the message.
 
 .. list-table:: Receive routing, per link into one stream per consumer
@@ -347,9 +348,10 @@ range, or whose home has no link in the build, is a decode error.
 a two-entry shadow of the WriteBacks inside the REQ skid, a four-entry table
 of WriteBacks waiting for their WriteData, and a two-entry buffer for WriteData
 that arrives before its WriteBack, then queues the completions in four-entry
-FIFOs. RSP and DAT inputs are routed by opcode. Round-robin arbiters merge the
-tracker, snoop engine, proxy and error completions onto the RSP and DAT output
-skids.
+FIFOs. RSP and DAT inputs are routed by opcode. These input paths are
+``mcb_fabric_die_in``. In ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances
+merge the tracker, snoop engine, proxy and error completions onto the RSP and
+DAT output skids.
 
 The CSR block holds the registers of the interface specification, counts the
 link events and keeps the first error by a fixed source priority.

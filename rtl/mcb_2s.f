@@ -17,8 +17,11 @@ rtl/link/mcb_link_rx_state.v
 rtl/link/mcb_link_rx_unpack.v
 rtl/link/mcb_link_rx_buffer.v
 rtl/link/mcb_link_rx.v
+rtl/link/mcb_link.v
 rtl/fabric/mcb_fabric_decode.v
 rtl/fabric/mcb_fabric_error.v
+rtl/fabric/mcb_fabric_die_in.v
+rtl/fabric/mcb_fabric_die_out.v
 rtl/fabric/mcb_fabric_port.v
 rtl/fabric/mcb_csr.v
 rtl/tracker/mcb_out_tracker_merge.v
@@ -40,8 +43,8 @@ rtl/filter/mcb_filter.v
 rtl/snoop/mcb_snoop_engine_pick.v
 rtl/snoop/mcb_snoop_engine_table.v
 rtl/snoop/mcb_snoop_engine.v
-rtl/mcb_bridge_merge.v
 rtl/mcb_bridge_rx_route.v
 rtl/mcb_bridge_tx_route.v
+rtl/mcb_bridge_events.v
 rtl/mcb_bridge.v
 rtl/mcb_bridge_2s.v

@@ -199,143 +199,74 @@ module mcb_bridge #(
   genvar k;
   generate
     for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_link
-      wire             enabled;
-      wire             init_seen;
-      wire [SEQ_W-1:0] ack_seq;
-      wire             replay_epoch;
-      wire             peer_valid;
-      wire [SEQ_W-1:0] peer_ack;
-      wire             peer_replay_req;
-      wire             peer_replay_epoch;
-      wire             peer_credit_valid;
-      wire [     11:0] peer_credit;
-      wire [      7:0] return_req;
-      wire [      7:0] return_snp;
-      wire [      7:0] return_rsp;
-      wire [      7:0] return_dat;
-      wire             return_take;
-      wire [      2:0] return_take_req;
-      wire [      2:0] return_take_snp;
-      wire [      2:0] return_take_rsp;
-      wire [      2:0] return_take_dat;
-
-      mcb_link_tx #(
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The enable state is seen through link_up and link_down
+      mcb_link #(
           .SEQ_W          (SEQ_W),
           .SOCKET_W       (MCB_SOCKET_W),
           .REQ_CREDITS_MAX(REQ_CREDITS_MAX),
           .SNP_CREDITS    (SNP_CREDITS),
           .RSP_CREDITS    (RSP_CREDITS),
-          .DAT_CREDITS    (DAT_CREDITS)
-      ) u_tx (
-          .clk                 (clk),
-          .rst_n               (rst_sync_n),
-          .req_valid           (ltx_req_valid[k]),
-          .req_ready           (ltx_req_ready[k]),
-          .req_hdr             (ltx_req_hdr[k*HDR_W+:HDR_W]),
-          .req_data            (ltx_req_data[k*LINE_W+:LINE_W]),
-          .snp_valid           (ltx_snp_valid[k]),
-          .snp_ready           (ltx_snp_ready[k]),
-          .snp_hdr             (ltx_snp_hdr[k*HDR_W+:HDR_W]),
-          .rsp_valid           (ltx_rsp_valid[k]),
-          .rsp_ready           (ltx_rsp_ready[k]),
-          .rsp_hdr             (ltx_rsp_hdr[k*HDR_W+:HDR_W]),
-          .dat_valid           (ltx_dat_valid[k]),
-          .dat_ready           (ltx_dat_ready[k]),
-          .dat_hdr             (ltx_dat_hdr[k*HDR_W+:HDR_W]),
-          .dat_data            (ltx_dat_data[k*LINE_W+:LINE_W]),
-          .rx_link_enabled     (enabled),
-          .rx_link_up          (link_up[k]),
-          .rx_link_down        (link_down[k]),
-          .rx_init_seen        (init_seen),
-          .rx_ack_seq          (ack_seq),
-          .rx_replay_req       (link_replay_req[k]),
-          .rx_replay_epoch     (replay_epoch),
-          .rx_peer_valid       (peer_valid),
-          .rx_peer_ack         (peer_ack),
-          .rx_peer_replay_req  (peer_replay_req),
-          .rx_peer_replay_epoch(peer_replay_epoch),
-          .rx_peer_credit_valid(peer_credit_valid),
-          .rx_peer_credit      (peer_credit),
-          .rx_return_req       (return_req),
-          .rx_return_snp       (return_snp),
-          .rx_return_rsp       (return_rsp),
-          .rx_return_dat       (return_dat),
-          .tx_return_take      (return_take),
-          .tx_return_req       (return_take_req),
-          .tx_return_snp       (return_take_snp),
-          .tx_return_rsp       (return_take_rsp),
-          .tx_return_dat       (return_take_dat),
-          .cfg_replay_timer    (cfg_replay_timer),
-          .cfg_replay_limit    (cfg_replay_limit),
-          .tx_replay_limit_hit (link_replay_limit_hit[k]),
-          .stat_replay         (link_replay[k]),
-          .stat_replay_timeout (link_replay_timeout[k]),
-          .stat_credit_error   (link_credit_error[k]),
-          .phy_tx_valid        (phy_tx_valid[k]),
-          .phy_tx_flit         (phy_tx_flit[k*FLIT_W+:FLIT_W])
-      );
-
-      mcb_link_rx #(
-          .SEQ_W      (SEQ_W),
-          .SOCKET_W   (MCB_SOCKET_W),
-          .SNP_CREDITS(SNP_CREDITS),
-          .RSP_CREDITS(RSP_CREDITS),
-          .DAT_CREDITS(DAT_CREDITS),
-          .RSP_DEPTH  (RSP_DEPTH),
-          .DAT_DEPTH  (DAT_DEPTH)
-      ) u_rx (
+          .DAT_CREDITS    (DAT_CREDITS),
+          .RSP_DEPTH      (RSP_DEPTH),
+          .DAT_DEPTH      (DAT_DEPTH)
+      ) u_link (
           .clk                (clk),
           .rst_n              (rst_sync_n),
-          .phy_rx_valid       (phy_rx_valid[k]),
-          .phy_rx_flit        (phy_rx_flit[k*FLIT_W+:FLIT_W]),
-          .req_valid          (lrx_req_valid[k]),
-          .req_ready          (lrx_req_ready[k]),
-          .req_hdr            (lrx_req_hdr[k*HDR_W+:HDR_W]),
-          .req_data           (lrx_req_data[k*LINE_W+:LINE_W]),
-          .snp_valid          (lrx_snp_valid[k]),
-          .snp_ready          (lrx_snp_ready[k]),
-          .snp_hdr            (lrx_snp_hdr[k*HDR_W+:HDR_W]),
-          .rsp_valid          (lrx_rsp_valid[k]),
-          .rsp_ready          (lrx_rsp_ready[k]),
-          .rsp_hdr            (lrx_rsp_hdr[k*HDR_W+:HDR_W]),
-          .dat_valid          (lrx_dat_valid[k]),
-          .dat_ready          (lrx_dat_ready[k]),
-          .dat_hdr            (lrx_dat_hdr[k*HDR_W+:HDR_W]),
-          .dat_data           (lrx_dat_data[k*LINE_W+:LINE_W]),
+          .tx_req_valid       (ltx_req_valid[k]),
+          .tx_req_ready       (ltx_req_ready[k]),
+          .tx_req_hdr         (ltx_req_hdr[k*HDR_W+:HDR_W]),
+          .tx_req_data        (ltx_req_data[k*LINE_W+:LINE_W]),
+          .tx_snp_valid       (ltx_snp_valid[k]),
+          .tx_snp_ready       (ltx_snp_ready[k]),
+          .tx_snp_hdr         (ltx_snp_hdr[k*HDR_W+:HDR_W]),
+          .tx_rsp_valid       (ltx_rsp_valid[k]),
+          .tx_rsp_ready       (ltx_rsp_ready[k]),
+          .tx_rsp_hdr         (ltx_rsp_hdr[k*HDR_W+:HDR_W]),
+          .tx_dat_valid       (ltx_dat_valid[k]),
+          .tx_dat_ready       (ltx_dat_ready[k]),
+          .tx_dat_hdr         (ltx_dat_hdr[k*HDR_W+:HDR_W]),
+          .tx_dat_data        (ltx_dat_data[k*LINE_W+:LINE_W]),
+          .rx_req_valid       (lrx_req_valid[k]),
+          .rx_req_ready       (lrx_req_ready[k]),
+          .rx_req_hdr         (lrx_req_hdr[k*HDR_W+:HDR_W]),
+          .rx_req_data        (lrx_req_data[k*LINE_W+:LINE_W]),
+          .rx_snp_valid       (lrx_snp_valid[k]),
+          .rx_snp_ready       (lrx_snp_ready[k]),
+          .rx_snp_hdr         (lrx_snp_hdr[k*HDR_W+:HDR_W]),
+          .rx_rsp_valid       (lrx_rsp_valid[k]),
+          .rx_rsp_ready       (lrx_rsp_ready[k]),
+          .rx_rsp_hdr         (lrx_rsp_hdr[k*HDR_W+:HDR_W]),
+          .rx_dat_valid       (lrx_dat_valid[k]),
+          .rx_dat_ready       (lrx_dat_ready[k]),
+          .rx_dat_hdr         (lrx_dat_hdr[k*HDR_W+:HDR_W]),
+          .rx_dat_data        (lrx_dat_data[k*LINE_W+:LINE_W]),
           .req_credit_free    (req_credit_free[k]),
           .snp_credit_free    (snp_credit_free[k]),
-          .cfg_req_credits    (cfg_req_credits[k*8+:8]),
           .cfg_link_enable    (cfg_link_enable[k]),
-          .tx_replay_limit_hit(link_replay_limit_hit[k]),
-          .tx_return_take     (return_take),
-          .tx_return_req      (return_take_req),
-          .tx_return_snp      (return_take_snp),
-          .tx_return_rsp      (return_take_rsp),
-          .tx_return_dat      (return_take_dat),
-          .link_enabled       (enabled),
+          .cfg_req_credits    (cfg_req_credits[k*8+:8]),
+          .cfg_replay_timer   (cfg_replay_timer),
+          .cfg_replay_limit   (cfg_replay_limit),
+          .phy_tx_valid       (phy_tx_valid[k]),
+          .phy_tx_flit        (phy_tx_flit[k*FLIT_W+:FLIT_W]),
+          .phy_rx_valid       (phy_rx_valid[k]),
+          .phy_rx_flit        (phy_rx_flit[k*FLIT_W+:FLIT_W]),
+          .link_enabled       (),
           .link_up            (link_up[k]),
           .link_down          (link_down[k]),
-          .init_seen          (init_seen),
-          .ack_seq            (ack_seq),
+          .init_seen          (link_init_seen[k]),
+          .ack_seq            (),
           .replay_req         (link_replay_req[k]),
-          .replay_epoch       (replay_epoch),
-          .peer_valid         (peer_valid),
-          .peer_ack           (peer_ack),
-          .peer_replay_req    (peer_replay_req),
-          .peer_replay_epoch  (peer_replay_epoch),
-          .peer_credit_valid  (peer_credit_valid),
-          .peer_credit        (peer_credit),
-          .return_req         (return_req),
-          .return_snp         (return_snp),
-          .return_rsp         (return_rsp),
-          .return_dat         (return_dat),
+          .replay_limit_hit   (link_replay_limit_hit[k]),
           .stat_crc_error     (link_crc_error[k]),
           .stat_seq_error     (link_seq_error[k]),
           .stat_peer_reset    (link_peer_reset[k]),
-          .stat_proto_error   (link_proto_error[k])
+          .stat_proto_error   (link_proto_error[k]),
+          .stat_replay        (link_replay[k]),
+          .stat_replay_timeout(link_replay_timeout[k]),
+          .stat_credit_error  (link_credit_error[k])
       );
-
-      assign link_init_seen[k] = init_seen;
+      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
@@ -1242,47 +1173,6 @@ module mcb_bridge #(
       .err_link            (se_err_link)
   );
 
-  // Queue one presence drop per link that goes down
-  reg  [NUM_LINKS-1:0] down_q;
-  reg  [NUM_LINKS-1:0] drop_pending_q;
-  wire [NUM_LINKS-1:0] drop_pick = drop_pending_q & ~(drop_pending_q - 1'b1);
-  reg  [          1:0] drop_index;
-
-  always @* begin : pick_drop
-    integer l;
-    drop_index = 2'd0;
-    for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      if (drop_pick[l]) begin
-        drop_index = l[1:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      down_q <= {NUM_LINKS{1'b0}};
-      drop_pending_q <= {NUM_LINKS{1'b0}};
-    end else begin
-      down_q <= link_down;
-      drop_pending_q <= (drop_pending_q & ~drop_pick) | (link_down & ~down_q);
-    end
-  end
-
-  assign drop_valid = |drop_pending_q;
-  assign drop_link  = drop_index;
-
-  // Turn the replay-limit level into one report
-  reg  [NUM_LINKS-1:0] limit_q;
-  wire [NUM_LINKS-1:0] limit_rise = link_replay_limit_hit & ~limit_q;
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      limit_q <= {NUM_LINKS{1'b0}};
-    end else begin
-      limit_q <= link_replay_limit_hit;
-    end
-  end
-
   // Gather error reports, units first, then seven kinds per link
   wire [ERR_SOURCES-1:0] err_valid;
   wire [ERR_SOURCES*4-1:0] err_kind;
@@ -1296,40 +1186,50 @@ module mcb_bridge #(
   assign err_id[UNIT_ERRS*TXNID_W-1:0] = {se_err_id, prx_err_id, trk_err_id, fab_err_id};
   assign err_link[UNIT_ERRS*2-1:0] = {se_err_link, prx_err_link, trk_err_link, 2'd0};
 
-  genvar e;
-  generate
-    for (e = 0; e < NUM_LINKS; e = e + 1) begin : g_link_err
-      localparam integer BASE = UNIT_ERRS + LINK_ERRS * e;
-      localparam [1:0] LINK = e;
+  // Link error sources and counted events
+  wire [        NUM_LINKS*LINK_ERRS-1:0] link_err_valid;
+  wire [ NUM_LINKS*LINK_ERRS*KIND_W-1:0] link_err_kind;
+  wire [ NUM_LINKS*LINK_ERRS*ADDR_W-1:0] link_err_addr;
+  wire [NUM_LINKS*LINK_ERRS*TXNID_W-1:0] link_err_id;
+  wire [      NUM_LINKS*LINK_ERRS*2-1:0] link_err_link;
+  wire [                  NUM_LINKS-1:0] ev_proto_error;
+  wire                                   ev_decode_error;
 
-      assign err_valid[BASE+:LINK_ERRS] = {
-        limit_rise[e],
-        link_peer_reset[e],
-        link_replay_timeout[e],
-        link_credit_error[e],
-        link_proto_error[e],
-        link_seq_error[e],
-        link_crc_error[e]
-      };
-      assign err_kind[BASE*KIND_W+:LINK_ERRS*KIND_W] = {
-        MCB_ERR_REPLAY_LIMIT,
-        MCB_ERR_PEER_RESET,
-        MCB_ERR_REPLAY_TIMEOUT,
-        MCB_ERR_CREDIT,
-        MCB_ERR_PROTOCOL,
-        MCB_ERR_SEQUENCE,
-        MCB_ERR_CRC
-      };
-      assign err_addr[BASE*ADDR_W+:LINK_ERRS*ADDR_W] = {(LINK_ERRS * ADDR_W) {1'b0}};
-      assign err_id[BASE*TXNID_W+:LINK_ERRS*TXNID_W] = {(LINK_ERRS * TXNID_W) {1'b0}};
-      assign err_link[BASE*2+:LINK_ERRS*2] = {LINK_ERRS{LINK}};
-    end
-  endgenerate
+  assign err_valid[ERR_SOURCES-1:UNIT_ERRS] = link_err_valid;
+  assign err_kind[ERR_SOURCES*KIND_W-1:UNIT_ERRS*KIND_W] = link_err_kind;
+  assign err_addr[ERR_SOURCES*ADDR_W-1:UNIT_ERRS*ADDR_W] = link_err_addr;
+  assign err_id[ERR_SOURCES*TXNID_W-1:UNIT_ERRS*TXNID_W] = link_err_id;
+  assign err_link[ERR_SOURCES*2-1:UNIT_ERRS*2] = link_err_link;
+
+  // Presence drops, replay-limit reports and the link error sources
+  mcb_bridge_events #(
+      .NUM_LINKS(NUM_LINKS),
+      .LINK_ERRS(LINK_ERRS)
+  ) u_events (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .link_down            (link_down),
+      .link_replay_limit_hit(link_replay_limit_hit),
+      .link_crc_error       (link_crc_error),
+      .link_seq_error       (link_seq_error),
+      .link_proto_error     (link_proto_error),
+      .link_credit_error    (link_credit_error),
+      .link_replay_timeout  (link_replay_timeout),
+      .link_peer_reset      (link_peer_reset),
+      .fab_err_valid        (fab_err_valid),
+      .fab_err_kind         (fab_err_kind),
+      .drop_valid           (drop_valid),
+      .drop_link            (drop_link),
+      .ev_proto_error       (ev_proto_error),
+      .ev_decode_error      (ev_decode_error),
+      .err_valid            (link_err_valid),
+      .err_kind             (link_err_kind),
+      .err_addr             (link_err_addr),
+      .err_id               (link_err_id),
+      .err_link             (link_err_link)
+  );
 
   // Register block, status and error log
-  wire ev_decode_error = fab_err_valid &&
-      ((fab_err_kind == MCB_ERR_DECODE_MISS) || (fab_err_kind == MCB_ERR_DECODE_LOCAL));
-
   mcb_csr #(
       .NUM_LINKS  (NUM_LINKS),
       .ERR_SOURCES(ERR_SOURCES)
@@ -1362,7 +1262,7 @@ module mcb_bridge #(
       .ev_seq_error     (link_seq_error),
       .ev_replay        (link_replay),
       .ev_replay_timeout(link_replay_timeout),
-      .ev_proto_error   (link_proto_error | link_credit_error),
+      .ev_proto_error   (ev_proto_error),
       .ev_decode_error  (ev_decode_error),
       .err_valid        (err_valid),
       .err_kind         (err_kind),

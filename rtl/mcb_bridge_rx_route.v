@@ -88,8 +88,9 @@ module mcb_bridge_rx_route #(
   end
 
   // Merge REQ into the proxy
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W + LINE_W)
   ) u_req_merge (
       .clk       (clk),
@@ -104,8 +105,9 @@ module mcb_bridge_rx_route #(
   );
 
   // Merge SNP into the tracker
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W)
   ) u_snp_merge (
       .clk       (clk),
@@ -122,8 +124,9 @@ module mcb_bridge_rx_route #(
   // Merge Comp into the tracker
   wire [NUM_LINKS-1:0] comp_ready;
 
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W)
   ) u_comp_merge (
       .clk       (clk),
@@ -140,8 +143,9 @@ module mcb_bridge_rx_route #(
   // Merge SnpResp into the snoop engine
   wire [NUM_LINKS-1:0] snp_resp_ready;
 
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W)
   ) u_snp_resp_merge (
       .clk       (clk),
@@ -158,8 +162,9 @@ module mcb_bridge_rx_route #(
   // Merge CompAck into the proxy
   wire [NUM_LINKS-1:0] comp_ack_ready;
 
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W)
   ) u_comp_ack_merge (
       .clk       (clk),
@@ -176,8 +181,9 @@ module mcb_bridge_rx_route #(
   // Merge CompData into the tracker
   wire [NUM_LINKS-1:0] comp_data_ready;
 
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W + LINE_W)
   ) u_comp_data_merge (
       .clk       (clk),
@@ -194,8 +200,9 @@ module mcb_bridge_rx_route #(
   // Merge SnpRespData into the snoop engine
   wire [NUM_LINKS-1:0] snp_resp_data_ready;
 
-  mcb_bridge_merge #(
+  mcb_rr_merge #(
       .N    (NUM_LINKS),
+      .SEL_W(2),
       .WIDTH(HDR_W + LINE_W)
   ) u_snp_resp_data_merge (
       .clk       (clk),

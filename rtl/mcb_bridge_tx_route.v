@@ -95,7 +95,7 @@ module mcb_bridge_tx_route #(
 
       /* verilator lint_off PINCONNECTEMPTY */
       // The source index is not needed once merged
-      mcb_bridge_merge #(
+      mcb_rr_merge #(
           .N    (2),
           .WIDTH(HDR_W),
           .SEL_W(1)
@@ -120,7 +120,7 @@ module mcb_bridge_tx_route #(
 
       /* verilator lint_off PINCONNECTEMPTY */
       // The source index is not needed once merged
-      mcb_bridge_merge #(
+      mcb_rr_merge #(
           .N    (2),
           .WIDTH(HDR_W + LINE_W),
           .SEL_W(1)

@@ -13,19 +13,11 @@ module mcb_bridge_sva #(
     input logic die_rsp_in_ready,
     input logic die_dat_in_ready,
 
-    // Die outputs
-    input logic         die_req_out_valid,
-    input logic         die_req_out_ready,
-    input logic [ 60:0] die_req_out_payload,
-    input logic         die_snp_out_valid,
-    input logic         die_snp_out_ready,
-    input logic [ 59:0] die_snp_out_payload,
-    input logic         die_rsp_out_valid,
-    input logic         die_rsp_out_ready,
-    input logic [ 24:0] die_rsp_out_payload,
-    input logic         die_dat_out_valid,
-    input logic         die_dat_out_ready,
-    input logic [537:0] die_dat_out_payload,
+    // Die output valids
+    input logic die_req_out_valid,
+    input logic die_snp_out_valid,
+    input logic die_rsp_out_valid,
+    input logic die_dat_out_valid,
 
     // PHY
     input logic [NUM_LINKS-1:0] phy_tx_valid,
@@ -96,28 +88,6 @@ module mcb_bridge_sva #(
 
   wire running = reset_seen && (run_q != 2'd0);
   wire resetting = reset_seen && in_reset;
-
-  // Hold die outputs until taken
-  a_req_out_hold :
-  assert property (@(posedge clk) running && die_req_out_valid && !die_req_out_ready |=>
-      die_req_out_valid && $stable(
-      die_req_out_payload
-  ));
-  a_snp_out_hold :
-  assert property (@(posedge clk) running && die_snp_out_valid && !die_snp_out_ready |=>
-      die_snp_out_valid && $stable(
-      die_snp_out_payload
-  ));
-  a_rsp_out_hold :
-  assert property (@(posedge clk) running && die_rsp_out_valid && !die_rsp_out_ready |=>
-      die_rsp_out_valid && $stable(
-      die_rsp_out_payload
-  ));
-  a_dat_out_hold :
-  assert property (@(posedge clk) running && die_dat_out_valid && !die_dat_out_ready |=>
-      die_dat_out_valid && $stable(
-      die_dat_out_payload
-  ));
 
   // Accept and drive nothing in reset
   a_in_ready_reset :
@@ -201,27 +171,9 @@ bind mcb_bridge mcb_bridge_sva #(
     .die_rsp_in_ready(die_rsp_in_ready),
     .die_dat_in_ready(die_dat_in_ready),
     .die_req_out_valid(die_req_out_valid),
-    .die_req_out_ready(die_req_out_ready),
-    .die_req_out_payload({die_req_out_opcode, die_req_out_addr, die_req_out_txnid}),
     .die_snp_out_valid(die_snp_out_valid),
-    .die_snp_out_ready(die_snp_out_ready),
-    .die_snp_out_payload({die_snp_out_opcode, die_snp_out_addr, die_snp_out_txnid}),
     .die_rsp_out_valid(die_rsp_out_valid),
-    .die_rsp_out_ready(die_rsp_out_ready),
-    .die_rsp_out_payload({
-      die_rsp_out_opcode, die_rsp_out_txnid, die_rsp_out_dbid, die_rsp_out_state, die_rsp_out_err
-    }),
     .die_dat_out_valid(die_dat_out_valid),
-    .die_dat_out_ready(die_dat_out_ready),
-    .die_dat_out_payload({
-      die_dat_out_opcode,
-      die_dat_out_txnid,
-      die_dat_out_dbid,
-      die_dat_out_state,
-      die_dat_out_dirty,
-      die_dat_out_err,
-      die_dat_out_data
-    }),
     .phy_tx_valid(phy_tx_valid),
     .prx_lrx_req_valid(prx_lrx_req_valid),
     .prx_lrx_req_ready(prx_lrx_req_ready),

@@ -146,16 +146,16 @@ bind mcb_fabric_port mcb_fabric_port_sva #(
       die_dat_out_err,
       die_dat_out_data
     }),
-    .req_valid_s1(req_valid_s1),
-    .dec_first_s1(dec_first_s1),
-    .dec_remote_s1(dec_remote_s1),
-    .dec_local_s1(dec_local_s1),
-    .dec_miss_s1(dec_miss_s1),
+    .req_valid_s1(u_die_in.req_valid_s1),
+    .dec_first_s1(u_die_in.dec_first_s1),
+    .dec_remote_s1(u_die_in.dec_remote_s1),
+    .dec_local_s1(u_die_in.dec_local_s1),
+    .dec_miss_s1(u_die_in.dec_miss_s1),
     .trk_req_valid(trk_req_valid),
     .trk_req_link(trk_req_link),
     .fab_err_valid(fab_err_valid),
     .fab_err_kind(fab_err_kind),
     .shadow_push(die_req_in_valid && die_req_in_ready),
-    .shadow_pop(req_valid_s1 && req_ready_s1),
-    .shadow_valid(u_error.shadow_valid_q)
+    .shadow_pop(u_die_in.req_valid_s1 && u_die_in.req_ready_s1),
+    .shadow_valid(u_die_in.u_error.shadow_valid_q)
 );
