@@ -10,20 +10,14 @@ module mcb_fabric_port #(
     input  wire        die_req_in_valid,
     output wire        die_req_in_ready,
     input  wire [ 2:0] die_req_in_opcode,
-    // Line offset bits are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [47:0] die_req_in_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 9:0] die_req_in_txnid,
 
     // Die SNP in
     input  wire        die_snp_in_valid,
     output wire        die_snp_in_ready,
     input  wire [ 1:0] die_snp_in_opcode,
-    // Line offset bits are ignored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [47:0] die_snp_in_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 9:0] die_snp_in_txnid,
 
     // Die RSP in
