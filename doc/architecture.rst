@@ -330,8 +330,10 @@ entries a 544-bit packed header and line.
 Pending credit returns are loaded with the advertised sizes when the link goes
 UP (``cfg_req_credits`` for REQ). Each freed proxy entry, remote-snoop entry
 and RSP or DAT buffer pop adds one, and the returns the transmitter takes are
-subtracted. A push into a full FIFO or buffer, a malformed flit and an unknown
-kind pulse ``stat_proto_error``.
+subtracted. The unpacker counts the messages dropped from a malformed flit by
+opcode[4:3], and each count is added to its class a cycle later. A push into
+a full FIFO or buffer, a malformed flit and an unknown kind pulse
+``stat_proto_error``.
 
 Fabric port and CSR
 ===================

@@ -745,7 +745,10 @@ The receiver checks every flit with ``phy_rx_valid`` high, in this order.
    credit returns are applied, and a protocol error is logged. Every message
    that starts in it is dropped. A line that it completes is kept, and the
    data slots of a line that starts in it are taken from the next flit and
-   dropped, so the slot stream stays aligned.
+   dropped, so the slot stream stays aligned. Each dropped message returns
+   one credit of the class in its opcode[4:3], whether or not the opcode is
+   known, and the data slots of a dropped line return nothing more. The
+   link stays UP.
 #. A sequenced flit whose seq lies in the 128 numbers behind the expected one
    is a duplicate and is dropped without error.
 #. A sequenced flit whose seq lies in the 127 numbers ahead of the expected

@@ -84,6 +84,11 @@ module mcb_link_rx_sva #(
     input logic stat_seq_error,
     input logic stat_peer_reset,
     input logic stat_proto_error,
+    input logic malformed_s2,
+    input logic [2:0] drop_req_s3,
+    input logic [2:0] drop_snp_s3,
+    input logic [2:0] drop_rsp_s3,
+    input logic [2:0] drop_dat_s3,
     input logic valid_s1
 );
 
@@ -194,23 +199,32 @@ module mcb_link_rx_sva #(
   a_req_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       !link_down && !start_s2 |->
-      ({1'b0, return_req} + 9'(req_credit_free) <= 9'd255) &&
-      (!tx_return_take || ({1'b0, return_req} + 9'(req_credit_free) >= 9'(tx_return_req))));
+      ({1'b0, return_req} + 9'(req_credit_free) + 9'(drop_req_s3) <= 9'd255) &&
+      (!tx_return_take ||
+       ({1'b0, return_req} + 9'(req_credit_free) + 9'(drop_req_s3) >= 9'(tx_return_req))));
   a_snp_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       !link_down && !start_s2 |->
-      ({1'b0, return_snp} + 9'(snp_credit_free) <= 9'd255) &&
-      (!tx_return_take || ({1'b0, return_snp} + 9'(snp_credit_free) >= 9'(tx_return_snp))));
+      ({1'b0, return_snp} + 9'(snp_credit_free) + 9'(drop_snp_s3) <= 9'd255) &&
+      (!tx_return_take ||
+       ({1'b0, return_snp} + 9'(snp_credit_free) + 9'(drop_snp_s3) >= 9'(tx_return_snp))));
   a_rsp_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       !link_down && !start_s2 |->
-      ({1'b0, return_rsp} + 9'(rsp_pop) <= 9'd255) &&
-      (!tx_return_take || ({1'b0, return_rsp} + 9'(rsp_pop) >= 9'(tx_return_rsp))));
+      ({1'b0, return_rsp} + 9'(rsp_pop) + 9'(drop_rsp_s3) <= 9'd255) &&
+      (!tx_return_take ||
+       ({1'b0, return_rsp} + 9'(rsp_pop) + 9'(drop_rsp_s3) >= 9'(tx_return_rsp))));
   a_dat_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       !link_down && !start_s2 |->
-      ({1'b0, return_dat} + 9'(dat_pop) <= 9'd255) &&
-      (!tx_return_take || ({1'b0, return_dat} + 9'(dat_pop) >= 9'(tx_return_dat))));
+      ({1'b0, return_dat} + 9'(dat_pop) + 9'(drop_dat_s3) <= 9'd255) &&
+      (!tx_return_take ||
+       ({1'b0, return_dat} + 9'(dat_pop) + 9'(drop_dat_s3) >= 9'(tx_return_dat))));
+  // Return dropped credits only for an accepted malformed flit
+  a_drop_malformed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drop_req_s3 != 0) || (drop_snp_s3 != 0) || (drop_rsp_s3 != 0) || (drop_dat_s3 != 0) |->
+      $past(accept_s2 && malformed_s2));
   a_free_up :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_credit_free || snp_credit_free |-> link_up || link_down);

@@ -263,7 +263,6 @@ class Direction:
         self.presented = (0, 0)
         self.crc_count = 0
         self.seq_error_count = 0
-        self.dropped = [0] * 4
         self.reset_sender()
 
     def reset_sender(self):
@@ -934,10 +933,7 @@ class Env:
             for c in CLASSES:
                 held = back.credits[c] - direction.sent[c]
                 advertised = direction.receiver.advertised(c)
-                lost = direction.dropped[c]
-                if lost and held == advertised - lost:
-                    self.info(f"{sender.upper} holds {held} {NAMES[c]} credits: the {lost} dropped messages kept theirs")
-                elif held != advertised:
+                if held != advertised:
                     self.error(
                         f"{sender.upper} holds {held} {NAMES[c]} credits after quiescence, "
                         f"{direction.receiver.upper} advertised {advertised}"
@@ -990,6 +986,19 @@ def set_consumers(env, ready=1.0, lifetime=(1, 20)):
             consumer.ready_rate = ready
             consumer.lifetime = lifetime
             consumer.hold = False
+
+
+async def traffic_then_check_offered(env, rates, groups, when):
+    """Run traffic, drain it, and require every message of `groups` to have been delivered."""
+    set_traffic(env, rates)
+    await env.cycles(1500)
+    env.stop_traffic()
+    await env.quiesce()
+    for side, messages in groups:
+        missing = [message for message in messages if id(message) not in env.delivered_ids]
+        env.info(f"{len(messages) - len(missing)} of {len(messages)} messages offered by {side.upper} {when} delivered")
+        if missing:
+            env.error(f"{side.upper} messages offered {when} were lost: {[message.describe() for message in missing]}")
 
 
 def summary(values):
@@ -1509,15 +1518,9 @@ async def test_peer_reset(dut):
         env.release(other)
         await env.link_up(3 * loop + 100)
         env.info(f"figure: link up {max(env.a.link_up_cycle, env.b.link_up_cycle) - second.reset_release} cycles after {second.upper} left reset")
-        set_traffic(env, rates)
-        await env.cycles(1500)
-        env.stop_traffic()
-        await env.quiesce()
-        for side, messages in ((first, first_messages), (second, second_messages)):
-            missing = [message for message in messages if id(message) not in env.delivered_ids]
-            env.info(f"{len(messages) - len(missing)} of {len(messages)} messages offered by {side.upper} in its first cycle out of reset delivered")
-            if missing:
-                env.error(f"{side.upper} first-cycle messages lost: {[message.describe() for message in missing]}")
+        await traffic_then_check_offered(
+            env, rates, ((first, first_messages), (second, second_messages)), "in its first cycle out of reset"
+        )
         env.credits_conserved()
     env.check("peer reset")
 
@@ -1558,6 +1561,84 @@ async def test_credit_overflow(dut):
     env.check("credit overflow")
 
 
+# Opcodes that no message has, one per class of single-slot messages
+UNKNOWN_OPCODE = {fl.REQ: 7, fl.SNP: 11, fl.RSP: 19}
+
+
+def header_positions(slots, data_left):
+    """(slot, opcode) of every header position of a flit, after the data of a line in progress."""
+    positions = []
+    index = data_left
+    while index < fl.SLOTS:
+        opcode = slots[index] & 0x1F
+        if opcode == fl.OP_NOP:
+            break
+        positions.append((index, opcode))
+        if fl.has_data(opcode):
+            break
+        index += 1
+    return positions
+
+
+async def forge_malformed(env, what, predicate, change):
+    """Rewrite the next A flit that `predicate` accepts with `change`, and expect its messages dropped.
+
+    Both take the decoded flit and its header positions. Every message that starts in the
+    forged flit leaves the expectations: a line that it completes is still expected, and a
+    line that starts in it is found in the next flit's record.
+    """
+    forged = {}
+    direction = env.ab
+
+    def rule(flit):
+        data_left = direction.unpacker.data_left
+        positions = header_positions(flit.slots, data_left)
+        if not predicate(flit, positions, data_left):
+            return False
+        forged.update(seq=flit.seq, completes=data_left > 0,
+                      starts_line=any(fl.has_data(opcode) for _, opcode in positions))
+        return True
+
+    def action(value):
+        flit = fl.Flit.decode(value)
+        change(flit, header_positions(flit.slots, direction.unpacker.data_left))
+        return flit.encode()
+
+    direction.channel.add_rule(seq_rule(direction, rule), action=action)
+    await wait_rule_used(env, direction.channel, 3000, f"an A flit for {what}")
+    seq = forged["seq"]
+    records = [entry for _, entry in direction.messages_in[seq]]
+    if forged["completes"]:
+        kept = records.pop(0)
+        env.info(f"{what}: seq {seq} completes {kept.message.describe() if kept else 'a line'}, which must arrive")
+    if forged["starts_line"]:
+        await env.wait_until(lambda: direction.next_new == (seq + 2) & 0xFF, 2000, "the flit after the forged one")
+        records.append(direction.messages_in[(seq + 1) & 0xFF][0][1])
+    victims = [entry for entry in records if entry is not None]
+    for entry in victims:
+        direction.onwire[entry.message.cls].remove(entry)
+    env.expected_proto_errors["b"] += 1
+    env.info(f"{what}: seq {seq} forged, {len(victims)} messages dropped: {[entry.message.describe() for entry in victims]}")
+    return seq
+
+
+async def adjust_credit(env, c, delta, what):
+    """Add `delta` (1 or -1) to the class-c credit return of the next B flit that can take it."""
+    def change(value):
+        flit = fl.Flit.decode(value)
+        credits = list(flit.credits)
+        credits[c] += delta
+        flit.credits = tuple(credits)
+        return flit.encode()
+
+    def suitable(flit):
+        return 0 <= flit.credits[c] + delta <= fl.CREDIT_MAX and (delta > 0 or flit.credits[c] > 0)
+
+    env.ba.channel.add_rule(seq_rule(env.ba, suitable), action=change)
+    await wait_rule_used(env, env.ba.channel, 2000, f"a B flit to carry {delta:+d} {NAMES[c]} credit")
+    env.info(f"{delta:+d} {NAMES[c]} credit in a B flit: {what}")
+
+
 @cocotb.test()
 async def test_malformed(dut):
     await start_clock(dut)
@@ -1565,36 +1646,67 @@ async def test_malformed(dut):
     env = await new_env(dut, 1717, half_delay=half)
     await env.link_up(200)
     set_consumers(env, ready=1.0, lifetime=(1, 10))
-    set_traffic(env, {fl.REQ: 0.6, fl.SNP: 0.3, fl.RSP: 0.6, fl.DAT: 0.2}, sides="a")
-    await env.cycles(100)
-    forged = {}
+    set_traffic(env, {fl.REQ: 0.5, fl.SNP: 0.3, fl.RSP: 0.5, fl.DAT: 0.3})
+    await env.cycles(200)
 
-    def reserved_opcode(value):
-        flit = fl.Flit.decode(value)
-        forged["seq"] = flit.seq
-        flit.slots[0] = (flit.slots[0] & ~0x1F) | 7
-        return flit.encode()
+    def single(opcode):
+        return not fl.has_data(opcode)
 
-    def headers_only(flit):
-        opcodes = [slot & 0x1F for slot in flit.slots if slot]
-        return not env.ab.unpacker.line_open and len(opcodes) >= 2 and not any(fl.has_data(op) for op in opcodes)
+    def make_unknown(index):
+        def change(flit, positions):
+            slot, opcode = positions[index]
+            flit.slots[slot] = (flit.slots[slot] & ~0x1F) | UNKNOWN_OPCODE[fl.opcode_class(opcode)]
+        return change
 
-    env.info("slot 0 of one A flit of headers only given reserved opcode 7, CRC rewritten")
-    env.ab.channel.add_rule(seq_rule(env.ab, headers_only), action=reserved_opcode)
-    await wait_rule_used(env, env.ab.channel, 500, "a flit with two headers")
-    seq = forged["seq"]
+    def two_classes(flit, positions, data_left):
+        classes = [fl.opcode_class(opcode) for _, opcode in positions]
+        return (data_left == 0 and all(single(opcode) for _, opcode in positions)
+                and fl.REQ in classes and fl.RSP in classes)
 
-    # Drop every message of the malformed flit from the expectations
-    victims = [entry for _, entry in env.ab.messages_in[seq] if entry is not None]
-    for entry in victims:
-        env.ab.onwire[entry.message.cls].remove(entry)
-        env.ab.dropped[entry.message.cls] += 1
-    env.info(f"malformed flit seq {seq}: {len(victims)} messages expected to be dropped: {[entry.message.describe() for entry in victims]}")
-    env.expected_proto_errors["b"] += 1
+    def rsp_to_req(flit, positions):
+        slot = next(slot for slot, opcode in positions if fl.opcode_class(opcode) == fl.RSP)
+        flit.slots[slot] = (flit.slots[slot] & ~0x1F) | fl.OP_READ_SHARED
+
+    for round_index in range(2):
+        env.info(f"round {round_index + 1}: unknown opcode in a flit of headers only")
+        await forge_malformed(
+            env, "unknown opcode",
+            lambda flit, positions, data_left: data_left == 0 and len(positions) >= 2
+            and all(single(opcode) for _, opcode in positions),
+            make_unknown(0),
+        )
+
+        # B returns a REQ credit for the RSP that A paid for. Take one REQ credit from A before
+        # and give one RSP credit back after, so that no counter passes its advertised size.
+        env.info(f"round {round_index + 1}: an RSP header turned into a second REQ")
+        await adjust_credit(env, fl.REQ, -1, "taken from A before the second REQ")
+        await forge_malformed(env, "second REQ", two_classes, rsp_to_req)
+        env.ab.rx.accepted_messages[fl.REQ] += 1
+        await adjust_credit(env, fl.RSP, 1, "given back to A for the RSP turned into a REQ")
+
+        env.info(f"round {round_index + 1}: a line starts in the malformed flit")
+        await forge_malformed(
+            env, "line start",
+            lambda flit, positions, data_left: data_left == 0 and len(positions) >= 2
+            and single(positions[0][1]) and fl.has_data(positions[-1][1]),
+            make_unknown(0),
+        )
+
+        env.info(f"round {round_index + 1}: the malformed flit completes a line")
+        await forge_malformed(
+            env, "line end",
+            lambda flit, positions, data_left: data_left > 0 and positions and single(positions[0][1]),
+            make_unknown(0),
+        )
+        await env.cycles(100)
+
     env.stop_traffic()
     await env.quiesce()
+    for side in env.sides.values():
+        if side.link_down or not side.link_up:
+            env.error(f"{side.upper} link not UP after malformed flits")
     env.credits_conserved()
-    env.check("malformed flit")
+    env.check("malformed flits")
 
 
 @cocotb.test()
@@ -1961,15 +2073,9 @@ async def test_reset_reenable(dut):
         env.enable(alone)
         await env.link_up(3 * loop + 100)
         env.info(f"figure: link up {max(env.a.link_up_cycle, env.b.link_up_cycle) - first.enable_cycle} cycles after {first.upper} was enabled")
-        set_traffic(env, rates)
-        await env.cycles(1500)
-        env.stop_traffic()
-        await env.quiesce()
-        for side, messages in ((first, first_messages), (second, second_messages)):
-            missing = [message for message in messages if id(message) not in env.delivered_ids]
-            env.info(f"{len(messages) - len(missing)} of {len(messages)} messages offered by {side.upper} before the link formed delivered")
-            if missing:
-                env.error(f"{side.upper} messages offered before the link formed were lost: {[message.describe() for message in missing]}")
+        await traffic_then_check_offered(
+            env, rates, ((first, first_messages), (second, second_messages)), "before the link formed"
+        )
         for side in env.sides.values():
             if side.stats["peer_reset"]:
                 env.error(f"{side.upper} gave {side.stats['peer_reset']} stat_peer_reset pulses, none expected")

@@ -119,6 +119,10 @@ module mcb_link_rx #(
   wire                       dat_valid_s2;
   wire [          SlotW-1:0] line_hdr_s2;
   wire [          LineW-1:0] line_data_s2;
+  wire [                2:0] drop_req_s3;
+  wire [                2:0] drop_snp_s3;
+  wire [                2:0] drop_rsp_s3;
+  wire [                2:0] drop_dat_s3;
 
   // Class queues and buffers
   reg                        req_hold_valid_q;
@@ -226,7 +230,11 @@ module mcb_link_rx #(
       .rsp_hdr_s2(rsp_hdr_s2),
       .dat_valid_s2(dat_valid_s2),
       .line_hdr_s2(line_hdr_s2),
-      .line_data_s2(line_data_s2)
+      .line_data_s2(line_data_s2),
+      .drop_req_s3(drop_req_s3),
+      .drop_snp_s3(drop_snp_s3),
+      .drop_rsp_s3(drop_rsp_s3),
+      .drop_dat_s3(drop_dat_s3)
   );
 
   // A WriteBack that completes can meet a new REQ in the same flit, and the younger one is held.
@@ -348,7 +356,8 @@ module mcb_link_rx #(
     end
   end
 
-  // Load the advertised credits at link-up, then add every freed entry
+  // Load the advertised credits at link-up, then add every freed entry and every message
+  // dropped from a malformed flit
   wire rsp_pop = rsp_valid && rsp_ready;
   wire dat_pop = dat_valid && dat_ready;
 
@@ -365,16 +374,16 @@ module mcb_link_rx #(
       pending_dat_q <= {PendingW{1'b0}};
     end else begin
       pending_req_q <= (start_s2 ? cfg_req_credits : pending_req_q) +
-          {{(PendingW - 1) {1'b0}}, req_credit_free} -
+          {{(PendingW - 1) {1'b0}}, req_credit_free} + {{(PendingW - 3) {1'b0}}, drop_req_s3} -
           {{(PendingW - 3) {1'b0}}, tx_return_take ? tx_return_req : 3'd0};
       pending_snp_q <= (start_s2 ? SnpAdvertised : pending_snp_q) +
-          {{(PendingW - 1) {1'b0}}, snp_credit_free} -
+          {{(PendingW - 1) {1'b0}}, snp_credit_free} + {{(PendingW - 3) {1'b0}}, drop_snp_s3} -
           {{(PendingW - 3) {1'b0}}, tx_return_take ? tx_return_snp : 3'd0};
       pending_rsp_q <= (start_s2 ? RspAdvertised : pending_rsp_q) +
-          {{(PendingW - 1) {1'b0}}, rsp_pop} -
+          {{(PendingW - 1) {1'b0}}, rsp_pop} + {{(PendingW - 3) {1'b0}}, drop_rsp_s3} -
           {{(PendingW - 3) {1'b0}}, tx_return_take ? tx_return_rsp : 3'd0};
       pending_dat_q <= (start_s2 ? DatAdvertised : pending_dat_q) +
-          {{(PendingW - 1) {1'b0}}, dat_pop} -
+          {{(PendingW - 1) {1'b0}}, dat_pop} + {{(PendingW - 3) {1'b0}}, drop_dat_s3} -
           {{(PendingW - 3) {1'b0}}, tx_return_take ? tx_return_dat : 3'd0};
     end
   end

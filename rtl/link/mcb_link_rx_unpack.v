@@ -16,7 +16,11 @@ module mcb_link_rx_unpack (
     output reg  [127:0] rsp_hdr_s2,
     output wire         dat_valid_s2,
     output wire [127:0] line_hdr_s2,
-    output reg  [511:0] line_data_s2
+    output reg  [511:0] line_data_s2,
+    output reg  [  2:0] drop_req_s3,
+    output reg  [  2:0] drop_snp_s3,
+    output reg  [  2:0] drop_rsp_s3,
+    output reg  [  2:0] drop_dat_s3
 );
 
   // Only the flit layout and link opcodes are used here
@@ -27,6 +31,8 @@ module mcb_link_rx_unpack (
   localparam integer SlotW = MCB_SLOT_W;
   localparam integer Slots = MCB_SLOTS;
   localparam integer RemainW = 3;
+  localparam integer DropW = 3;
+  localparam integer ClassLsb = MCB_HDR_OP_LSB + MCB_LOP_W - MCB_CLASS_W;
 
   // Slot opcode classes
   reg [Slots-1:0] slot_nop_s1;
@@ -61,9 +67,12 @@ module mcb_link_rx_unpack (
   reg scan_open;
   reg [MCB_LOP_W-1:0] opcode;
   reg [SlotW-1:0] slot_value;
+  reg [DropW-1:0] drop_count_s2[0:3];
+  reg [MCB_CLASS_W-1:0] drop_class;
   integer decode_slot;
   integer walk_slot;
   integer select_slot;
+  integer drop_slot;
 
   wire [SlotW-1:0] slot0_s2 = slots_s2[0*SlotW+:SlotW];
   wire [SlotW-1:0] slot1_s2 = slots_s2[1*SlotW+:SlotW];
@@ -195,6 +204,41 @@ module mcb_link_rx_unpack (
   assign snp_valid_s2 = accept_s2 && !malformed_s2 && |snp_sel_s2;
   assign rsp_valid_s2 = accept_s2 && !malformed_s2 && |rsp_sel_s2;
   assign line_hdr_s2 = line_hdr_q;
+
+  // Count the dropped messages of each class by opcode[4:3]. Their credits are returned as if
+  // they had been delivered, because the sender paid for them and the link stays up.
+  always @* begin
+    drop_count_s2[MCB_CLASS_REQ] = {DropW{1'b0}};
+    drop_count_s2[MCB_CLASS_SNP] = {DropW{1'b0}};
+    drop_count_s2[MCB_CLASS_RSP] = {DropW{1'b0}};
+    drop_count_s2[MCB_CLASS_DAT] = {DropW{1'b0}};
+    for (drop_slot = 0; drop_slot < Slots; drop_slot = drop_slot + 1) begin
+      drop_class = slots_s2[drop_slot*SlotW+ClassLsb+:MCB_CLASS_W];
+      if (msg_s2[drop_slot]) begin
+        drop_count_s2[drop_class] = drop_count_s2[drop_class] + 1'b1;
+      end
+    end
+  end
+
+  // Register the dropped counts of an accepted malformed flit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_req_s3 <= {DropW{1'b0}};
+      drop_snp_s3 <= {DropW{1'b0}};
+      drop_rsp_s3 <= {DropW{1'b0}};
+      drop_dat_s3 <= {DropW{1'b0}};
+    end else if (accept_s2 && malformed_s2) begin
+      drop_req_s3 <= drop_count_s2[MCB_CLASS_REQ];
+      drop_snp_s3 <= drop_count_s2[MCB_CLASS_SNP];
+      drop_rsp_s3 <= drop_count_s2[MCB_CLASS_RSP];
+      drop_dat_s3 <= drop_count_s2[MCB_CLASS_DAT];
+    end else begin
+      drop_req_s3 <= {DropW{1'b0}};
+      drop_snp_s3 <= {DropW{1'b0}};
+      drop_rsp_s3 <= {DropW{1'b0}};
+      drop_dat_s3 <= {DropW{1'b0}};
+    end
+  end
 
   // Update the line state on every accepted flit
   always @(posedge clk or negedge rst_n) begin
