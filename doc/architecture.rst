@@ -42,7 +42,8 @@ Units
      - link state, sequence check, slot unpacker, REQ and SNP FIFOs, RSP and
        DAT buffers, pending credit returns
    * - Fabric port
-     - ``mcb_fabric_port`` with ``mcb_fabric_decode``, ``mcb_fabric_error``
+     - ``mcb_fabric_port`` with ``mcb_fabric_die_in``, ``mcb_fabric_die_out``,
+       ``mcb_fabric_decode``, ``mcb_fabric_error``
      - 1 / 1
      - skids on the eight die channels, range decode, decode-error completion,
        output merges
@@ -51,13 +52,13 @@ Units
      - 1 / 1
      - APB registers, range table, link control, counters, error log, interrupt
    * - Outbound tracker
-     - ``mcb_out_tracker`` with ``_rsnp``, ``_pick``, ``_merge``
+     - ``mcb_out_tracker`` with ``_comp``, ``_wb``, ``_rsnp``, ``_rsnp_state``
      - 1 / 1
      - 128 entries with a same-line CAM, 128-line buffer, 64-entry
        remote-snoop table per link
    * - Inbound proxy
-     - ``mcb_in_proxy`` with ``_cam``, ``_data``, ``_free``, ``_grant``,
-       ``_issue``, ``_pick``
+     - ``mcb_in_proxy`` with ``_accept``, ``_cam``, ``_data``, ``_fields``,
+       ``_free``, ``_grant``, ``_issue``, ``_report``, ``_state``
      - 1 / 1
      - 128 entries with an activation CAM, 128-entry grant table, entry and
        victim line buffers
@@ -66,7 +67,7 @@ Units
      - 1 / 1
      - 4,096 sets of 16 ways in four RAM banks, write buffer, busy marks
    * - Snoop engine
-     - ``mcb_snoop_engine`` with ``_table``, ``_pick``
+     - ``mcb_snoop_engine`` with ``_table``, ``_answer``
      - 1 / 1
      - 64-entry snoop table with a line buffer, 8 entries reserved for the
        proxy
@@ -103,7 +104,7 @@ Routing at the top
 Every internal stream uses valid and ready with the same rules as the die
 ports. ``mcb_bridge_rx_route`` splits each receiver's classes by opcode and
 merges the links into one stream per consumer. Each merge is a
-``mcb_bridge_merge``, a round-robin arbiter that holds its grant while the
+``mcb_rr_merge``, a round-robin arbiter that holds its grant while the
 consumer stalls and passes the link index along with the message.
 
 .. list-table:: Receive routing, per link into one stream per consumer
@@ -329,8 +330,10 @@ entries a 544-bit packed header and line.
 Pending credit returns are loaded with the advertised sizes when the link goes
 UP (``cfg_req_credits`` for REQ). Each freed proxy entry, remote-snoop entry
 and RSP or DAT buffer pop adds one, and the returns the transmitter takes are
-subtracted. A push into a full FIFO or buffer, a malformed flit and an unknown
-kind pulse ``stat_proto_error``.
+subtracted. The unpacker counts the messages dropped from a malformed flit by
+opcode[4:3], and each count is added to its class a cycle later. A push into
+a full FIFO or buffer, a malformed flit and an unknown kind pulse
+``stat_proto_error``.
 
 Fabric port and CSR
 ===================
@@ -347,9 +350,10 @@ range, or whose home has no link in the build, is a decode error.
 a two-entry shadow of the WriteBacks inside the REQ skid, a four-entry table
 of WriteBacks waiting for their WriteData, and a two-entry buffer for WriteData
 that arrives before its WriteBack, then queues the completions in four-entry
-FIFOs. RSP and DAT inputs are routed by opcode. Round-robin arbiters merge the
-tracker, snoop engine, proxy and error completions onto the RSP and DAT output
-skids.
+FIFOs. RSP and DAT inputs are routed by opcode. These input paths are
+``mcb_fabric_die_in``. In ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances
+merge the tracker, snoop engine, proxy and error completions onto the RSP and
+DAT output skids.
 
 The CSR block holds the registers of the interface specification, counts the
 link events and keeps the first error by a fixed source priority.
@@ -360,11 +364,15 @@ Outbound tracker
 A die request takes an entry in the ``_s1`` cycle of the fabric port if no
 live entry holds its line, an entry is free and the issue queue has room.
 Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
-``mcb_out_tracker_pick``. Requests without data go through a four-entry issue
-queue to the link. A WriteBack waits for its WriteData, which is written to the
-128 × 512-bit line buffer in the cycle it arrives, so the die DAT channel never
-waits on REQ credits. The entry index then queues for a line buffer read, and
-the header and line leave together as one REQ message.
+``mcb_rr_pick``, in rotating order. Requests without data go through a
+four-entry issue queue to the link. A WriteBack waits for its WriteData, which
+is written to the 128 × 512-bit line buffer in the cycle it arrives, so the die
+DAT channel never waits on REQ credits. ``mcb_out_tracker_wb`` builds the
+WriteBack with its line in a two-entry send queue. When the queue has room,
+the beat goes to it in the same cycle as its buffer write. Otherwise a
+rotating pick over the entries that hold data reads the buffer in a free port
+cycle, one read a cycle, and the header and line leave together as one REQ
+message.
 
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.
@@ -509,8 +517,13 @@ A snoop that must wait is held with its reason. One waiting behind another
 snoop-table entry wakes when that entry finishes, one waiting for an open grant
 wakes when the proxy broadcasts that grant's CompAck for its line, and one
 waiting for a WriteBack at the local home wakes on the proxy's WriteBack
-completion for its line. Every held entry also retries on a tick every 64
-cycles, which is the only wake-up for the other holds. A hit sends snoops to
+completion for its line. One waiting for a back-invalidation of its line
+wakes on the proxy's end-of-back-invalidation broadcast, and one waiting for a
+full take queue wakes when taken data frees a slot. A woken entry retries
+through a rotating pick, and takes the lookup stage in the cycle after it lost
+it to a new snoop or proxy request. A local-home snoop leaves the table
+through a retire pick, one a cycle, which broadcasts its line so that proxy
+entries waiting for it retry. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
 filter and sends one combined answer. An unpresented WriteBack in the proxy can
 be taken as the snoop's data.

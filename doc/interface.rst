@@ -745,7 +745,10 @@ The receiver checks every flit with ``phy_rx_valid`` high, in this order.
    credit returns are applied, and a protocol error is logged. Every message
    that starts in it is dropped. A line that it completes is kept, and the
    data slots of a line that starts in it are taken from the next flit and
-   dropped, so the slot stream stays aligned.
+   dropped, so the slot stream stays aligned. Each dropped message returns
+   one credit of the class in its opcode[4:3], whether or not the opcode is
+   known, and the data slots of a dropped line return nothing more. The
+   link stays UP.
 #. A sequenced flit whose seq lies in the 128 numbers behind the expected one
    is a duplicate and is dropped without error.
 #. A sequenced flit whose seq lies in the 127 numbers ahead of the expected
@@ -1148,6 +1151,56 @@ every hold ends when RSP and DAT traffic drains.
        again.
    * - A transaction's own remote-phase and back-invalidation snoops
      - Exempt from the line holds above, but not from the grant-table hold.
+
+Every hold is released by the event that ends it, never by a timer. The event
+is broadcast with its line, and every entry held on that line for that reason
+is woken. The proxy wakes all its waiting requests when a grant retires, when a
+victim is done with, or when a freed line and a finished local-home snoop
+arrive in the same cycle, which costs only extra retries. An event that arrives
+while the snoop or request is still being looked up is remembered, so the
+lookup's hold decision cannot lose it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Hold
+     - Releasing event
+   * - Snoop waiting for a socket's CompAck
+     - The grant table retires that grant and broadcasts its line.
+   * - Local-home snoop waiting for a back-invalidation of its line
+     - The proxy's back-invalidation completes and the proxy broadcasts the
+       line (``prx_busy_end_valid``).
+   * - Local-home snoop waiting for a WriteBack at the local home
+     - The local home's Comp for that WriteBack, broadcast with its line.
+   * - Snoop waiting behind another snoop-table entry
+     - That entry leaves the table.
+   * - Local-home snoop whose WriteBack take finds the take queue full
+     - Taken data arrives for the oldest take, which frees a queue slot.
+   * - Remote request waiting for a local-home snoop of its line
+     - The snoop leaves the snoop table, and the snoop engine broadcasts its
+       line (``se_local_done_valid``, one line a cycle).
+   * - Remote request waiting for an active transaction, or for a victim
+       under back-invalidation or WriteBack
+     - The active entry is freed, or the victim's back-invalidation or
+       WriteBack completes.
+   * - Remote request waiting for a grant-table entry or a CompAck
+     - A grant retires.
+   * - Filter allocation answered RETRY
+     - A busy mark in the filter is cleared (a free or a RELEASE). If a mark
+       was cleared while the allocation was in the filter, the allocation is
+       sent again at once.
+
+A held snoop starts its next lookup at most 3 cycles after the releasing
+event reaches the snoop engine, when no other woken entry is ahead of it. Every
+other woken entry that the rotating retry pick serves first adds at most 2
+cycles, because a retry that loses the lookup stage to a new snoop or proxy
+request takes the next cycle. A filter pause (``flt_lk_pause``) holds back a
+local-home snoop's retry for one more cycle per pause. A held remote request
+takes the proxy's input stage 2 cycles after the event when the link input is
+idle, and at most 5 cycles after it under steady link input, because at most
+three new requests go ahead of a retry. Every other woken entry ahead of it in
+the retry pick adds at most 4 cycles.
 
 Meetings on one line or one resource
 ------------------------------------
@@ -1615,3 +1668,53 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43
 credits).
+
+Filter operations under snoop lookups
+-------------------------------------
+
+A snoop lookup has priority at its filter bank and is never stalled, which is
+how a filter-miss snoop keeps its 4-cycle answer. A stream of lookups would
+then hold off the inbound proxy's filter operations (allocation, update and
+release), so the filter pauses the lookups when a proxy operation has waited
+long enough.
+
+The filter counts the cycles with a lookup, to any bank, in which the proxy
+operation is offered and not taken. After seven such cycles it raises
+``flt_lk_pause`` for one cycle. The snoop engine presents no lookup in the
+cycle after ``flt_lk_pause`` is high. It keeps ``die_snp_in_ready`` low in that
+cycle and holds back its lookup retries, so every snoop it accepts still gets
+its answer in time. In the lookup-free cycle the proxy operation goes ahead of
+the snoop engine's filter updates and the link-drop sweep, and the count starts
+again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 12 38
+
+   * - Wait of a proxy operation
+     - Bound
+     - Condition
+   * - Cycles with a lookup before a lookup-free cycle
+     - 8
+     - always
+   * - From the cycle it is offered to the cycle it is taken
+     - 8 cycles
+     - no write to its set pending and room in the write buffer
+   * - From the cycle it is offered to the cycle it is taken
+     - 53 cycles
+     - a lookup in every cycle that the pause allows
+
+In the lookup-free cycle the proxy operation is taken unless a write to its
+own set is still pending or the five-entry write buffer has no room for its
+write. It then keeps priority over the other two requesters until it is taken,
+and each later lookup-free cycle lets every bank take one pending write. No
+more than five writes can be pending, so the operation is taken in the sixth
+lookup-free cycle at the latest. Lookup-free cycles come every 9 cycles under
+a lookup in every cycle, which gives the 53-cycle bound. The clearing after
+reset adds up to FILTER_SETS / 4 cycles, because no operation is taken during
+it.
+
+A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
+only while a proxy operation waits. The snoop engine's filter updates and the
+link-drop sweep are not counted, so a lookup stream to their bank can still
+hold them off without a bound.
