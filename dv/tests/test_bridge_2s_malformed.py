@@ -181,11 +181,4 @@ async def test_malformed_second_of_class(dut):
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_malformed = bridge_2s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_malformed_unknown_opcode": "messages dropped from a malformed flit do not return their credits",
-        "test_malformed_second_of_class": "messages dropped from a malformed flit do not return their credits",
-    },
-)
+test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES)
