@@ -370,7 +370,6 @@ test_bridge_2s_release = bridge_2s_cases(
     __name__,
     TEST_NAMES,
     known_failures={
-        "test_hold_release": "a snoop held by a back-invalidation is answered 14 cycles and a request held by a snoop "
-                             "is presented 15 to 16 cycles after its hold ends, bounds 13 and 11",
+        "test_hold_release": "a snoop held by a back-invalidation is answered 14 cycles after its hold ends, bound 13",
     },
 )
