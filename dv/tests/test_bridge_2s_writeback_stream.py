@@ -5,7 +5,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 TESTS_DIR = Path(__file__).resolve().parent
@@ -14,7 +13,8 @@ for folder in (str(TESTS_DIR), str(DV_DIR)):
     if folder not in sys.path:
         sys.path.insert(0, folder)
 
-from test_bridge_2s import ROOT, file_list, finish, handshakes, new_bench  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
+from test_bridge_2s import finish, handshakes, new_bench  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
 from tlm.refmodel import COMP, READ_UNIQUE, WRITE_BACK, E, I  # noqa: E402
 
@@ -105,61 +105,5 @@ async def test_writeback_stream(dut):
     bench.check("test_writeback_stream")
 
 
-BUILD_DIR = ROOT / "build" / "bridge_2s_writeback_stream"
-
-
-@pytest.fixture(scope="module")
-def writeback_stream_build():
-    from cocotb_tools import runner as cocotb_runner
-
-    top = ROOT / "rtl" / "mcb_bridge_2s.v"
-    sources, includes = file_list(ROOT / "rtl" / "mcb_2s.f")
-    if top not in sources:
-        sources.append(top)
-    missing = [str(path) for path in sources if not path.exists()]
-    assert not missing, f"rtl/mcb_2s.f names missing files: {missing}"
-    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
-    sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
-    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
-    sources = list(dict.fromkeys(sources))
-    includes = list(dict.fromkeys(includes + [ROOT / "rtl" / "include", ROOT / "rtl" / "common"]))
-    print(f"writeback stream: building {len(sources)} sources into {BUILD_DIR}")
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
-    sim = cocotb_runner.get_runner("verilator")
-    sim.build(
-        sources=sources,
-        includes=includes,
-        hdl_toplevel="mcb_bridge_2s_tb",
-        build_dir=BUILD_DIR,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-j", "2"],
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    return sim
-
-
-def test_bridge_2s_writeback_stream(writeback_stream_build):
-    import xml.etree.ElementTree as ElementTree
-
-    results = BUILD_DIR / "results_test_writeback_stream.xml"
-    if results.exists():
-        results.unlink()
-    print("writeback stream: running test_writeback_stream")
-    try:
-        writeback_stream_build.test(
-            hdl_toplevel="mcb_bridge_2s_tb",
-            test_module="test_bridge_2s_writeback_stream",
-            test_dir=BUILD_DIR,
-            build_dir=BUILD_DIR,
-            testcase=["test_writeback_stream"],
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-            extra_env={"MCB_SEED": "1"},
-            results_xml=str(results),
-            log_file=BUILD_DIR / "test_writeback_stream.log",
-        )
-    except (RuntimeError, SystemExit) as failure:
-        print(f"writeback stream: simulator reported failure ({failure})")
-    assert results.exists(), f"the simulator wrote no results (see {BUILD_DIR / 'test_writeback_stream.log'})"
-    cases = ElementTree.parse(results).findall(".//testcase")
-    failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert cases and not failed, f"test_writeback_stream failed (see {BUILD_DIR / 'test_writeback_stream.log'})"
+# One pytest case, run from the shared 2S build
+test_bridge_2s_writeback_stream = bridge_2s_cases(__name__, ["test_writeback_stream"])
