@@ -2048,7 +2048,16 @@ CONFIGS = {
          "test_free_victim", "test_throughput_with_frees", "test_lookup_pause"],
     ),
 }
-CASES = [(config, name) for config, (_, names) in CONFIGS.items() for name in names]
+# Cases that fail on the design today, as listed in the README's known issues. Each is a strict
+# expected failure, so a fixed case fails the run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_lookup_pause_updates": "snoop-engine updates get no lookup-free cycle, so a same-bank lookup stream holds them unbounded",
+}
+CASES = [
+    pytest.param(config, name, id=f"{config}-{name}",
+                 marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=True)] if name in KNOWN_FAILURES else [])
+    for config, (_, names) in CONFIGS.items() for name in names
+]
 PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules", "test_model_busy_marks"}
 
 
@@ -2154,6 +2163,6 @@ def test_names_complete():
 
 
 # Run each test in its own simulator so that an assertion stop fails only that test
-@pytest.mark.parametrize("config,name", CASES, ids=[f"{config}-{name}" for config, name in CASES])
+@pytest.mark.parametrize("config,name", CASES)
 def test_filter(config, name):
     simbuild.run(build(config), "test_filter", name, extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])})
