@@ -63,7 +63,7 @@ Units
      - 128 entries with an activation CAM, 128-entry grant table, entry and
        victim line buffers
    * - Remote-sharer filter
-     - ``mcb_filter`` with ``_marks``, ``_plru``, ``_rmw``, ``_wbuf``
+     - ``mcb_filter`` with ``_bank``, ``_marks``, ``_plru``, ``_rmw``, ``_wbuf``
      - 1 / 1
      - 4,096 sets of 16 ways in four RAM banks, write buffer, busy marks
    * - Snoop engine
@@ -465,14 +465,19 @@ sweep.
      - Work
    * - Issue
      - A request is admitted when its bank is not taken by a lookup and no
-       write to its set is in flight or buffered. The set is read.
+       write to its set is in flight or buffered.
+   * - Address
+     - ``mcb_filter_bank`` registers the bank's RAM address, chip enable and
+       write enable after arbitration, one copy per RAM slice so that each
+       register drives 32 macros, and the set is read.
    * - Compare
      - ``mcb_filter_rmw`` compares the 16 tags, chooses a victim by
        pseudo-LRU among ways that are neither busy nor reserved, and builds
-       the new word. The answer to the proxy is registered here.
+       the new word. The answer to the proxy is registered here, three cycles
+       after the handshake.
    * - Write
      - The new word is written if the bank is free, and otherwise moves to the
-       four-entry write buffer, which drains into free bank cycles.
+       five-entry write buffer, which drains into free bank cycles.
 
 Because a request to a set with a write in flight waits, every read sees the
 last write without a bypass. Busy ways are not stored in the RAM. They are
@@ -484,7 +489,11 @@ its mark through the free port, so a 2S read costs one filter operation.
 A snoop lookup has priority at its bank and never waits. It reads in the first
 cycle, compares in the second and takes the newest contents from the write
 stage, then the write buffer, then the RAM, so its answer is ready two cycles
-after the request. After reset the filter clears one row of every bank per
+after the request. A bypass covers a write that waits in the bank registers.
+Lookups would otherwise hold off a proxy operation at its bank for ever, so
+after 7 cycles with a lookup in which the proxy operation waited, the filter
+raises ``flt_lk_pause`` and the snoop engine starts no lookup in the next
+cycle, which goes to the proxy operation. After reset the filter clears one row of every bank per
 cycle. It takes no request until that is done, and lookups in that time
 miss. When a link goes DOWN, the
 sweep clears that link's presence in every set, and the dropped link never
