@@ -210,7 +210,7 @@ def test_rr_pick(count, recheck):
     )
 
 
-@pytest.mark.parametrize("count", [1, 3, 4])
+@pytest.mark.parametrize("count", [1, 3, 4], ids=lambda count: f"rr_merge_{count}")
 def test_rr_merge(count):
     run(
         f"rr_merge_{count}",
