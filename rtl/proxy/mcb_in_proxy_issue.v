@@ -349,43 +349,8 @@ module mcb_in_proxy_issue #(
   assign prx_rsp_out_state = MCB_STATE_I;
   assign prx_rsp_out_err = 1'b0;
 
-  // CA-B txnid: the entry, plus 128 for a victim WriteBack
-  function automatic [9:0] entry_txnid(input victim, input [IndexW-1:0] index);
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the low seven bits are kept
-    reg [IndexW+6:0] wide;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      wide = {7'd0, index};
-      entry_txnid = {2'b00, victim, wide[6:0]};
-    end
-  endfunction
-
-  // Presence bit of a link
-  function automatic [PRESENCE_W-1:0] link_bit(input [1:0] link);
-    integer k;
-    begin
-      link_bit = {PRESENCE_W{1'b0}};
-      for (k = 0; k < PRESENCE_W; k = k + 1) begin
-        if (link == k[1:0]) begin
-          link_bit[k] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  // RSP or DAT header to a requester
-  function automatic [127:0] response_hdr(input [4:0] opcode, input err, input [1:0] state,
-                                          input [9:0] txnid, input [9:0] dbid);
-    begin
-      response_hdr = 128'd0;
-      response_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] = opcode;
-      response_hdr[MCB_HDR_ERR_BIT] = err;
-      response_hdr[MCB_HDR_STATE_LSB+:MCB_STATE_W] = state;
-      response_hdr[MCB_HDR_SRC_LSB+:MCB_SOCKET_W] = cfg_socket_id;
-      response_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W] = txnid;
-      response_hdr[MCB_HDR_DBID_LSB+:MCB_TXNID_W] = dbid;
-    end
-  endfunction
+  // Shared proxy functions
+  `include "mcb_in_proxy_func.vh"
+  `include "mcb_in_proxy_hdr.vh"
 
 endmodule

@@ -214,19 +214,6 @@ module mcb_in_proxy_report #(
     end
   end
 
-  // Presence bit of a link
-  function automatic [PRESENCE_W-1:0] link_bit(input [1:0] link);
-    integer k;
-    begin
-      link_bit = {PRESENCE_W{1'b0}};
-      for (k = 0; k < PRESENCE_W; k = k + 1) begin
-        if (link == k[1:0]) begin
-          link_bit[k] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
   // Credit return bit of a link
   function automatic [NUM_LINKS-1:0] credit_bit(input [1:0] link);
     integer k;
@@ -239,5 +226,8 @@ module mcb_in_proxy_report #(
       end
     end
   endfunction
+
+  // Shared proxy functions
+  `include "mcb_in_proxy_func.vh"
 
 endmodule
