@@ -153,8 +153,4 @@ TEST_NAMES = ["test_fairness_saturated"]
 test_bridge_2s_fairness = bridge_2s_cases(
     __name__,
     TEST_NAMES,
-    known_failures={
-        "test_fairness_saturated": "under saturating traffic a CleanUnique and the local-home snoop of its line wait "
-                                   "about 13,000 cycles, bound 1,960",
-    },
 )
