@@ -1542,6 +1542,11 @@ IRQ_STATUS & IRQ_ENABLE is not zero.
 A REPLAY_TIMER value below the PHY round trip plus 12 cycles causes needless
 replays.
 
+Software can take every offset, field position and error kind from the C
+header ``sw/mcb_csr.h``. It is generated from ``rtl/include/mcb_csr_map.vh`` by
+``scripts/gen_csr_header.py``, and ``dv/tests/test_csr_map.py`` checks it and
+the tables above against that file.
+
 Reset
 =====
 

@@ -67,9 +67,9 @@ module mcb_csr #(
   localparam integer KINDS = 1 << KIND_W;
   localparam integer CNT_W = MCB_CNT_W;
   localparam integer LINK_CNTS = 5;
-  localparam integer CNT_SLOTS = 4;
-  localparam integer CREDIT_W = 8;
-  localparam integer LINE_LO_W = 32 - MCB_LINE_OFFSET_W;
+  localparam integer CNT_SLOTS = MCB_CNT_LINK_SLOTS;
+  localparam integer CREDIT_W = MCB_CREDIT_SPLIT_W;
+  localparam integer LINE_LO_W = DATA_W - MCB_RANGE_ADDR_LO_LSB;
   localparam integer LINE_HI_W = LINE_W - LINE_LO_W;
   localparam integer FOUR_SOCKET = (NUM_LINKS > 1) ? 1 : 0;
   localparam [9:0] CREDIT_TOTAL = 10'd128;
@@ -84,15 +84,15 @@ module mcb_csr #(
 
   // Register state
   reg [SOCKET_W-1:0] socket_id_q;
-  reg [15:0] replay_timer_q;
-  reg [7:0] replay_limit_q;
+  reg [MCB_REPLAY_TIMER_W-1:0] replay_timer_q;
+  reg [MCB_REPLAY_LIMIT_W-1:0] replay_limit_q;
   reg [NUM_LINKS*CREDIT_W-1:0] credit_q;
   reg [NUM_LINKS-1:0] link_enable_q;
   reg [KINDS-1:0] irq_status_q;
   reg [KINDS-1:0] irq_enable_q;
   reg [KINDS-1:0] err_status_q;
   reg [KIND_W-1:0] err_kind_q;
-  reg [1:0] err_link_q;
+  reg [MCB_ERR_LINK_W-1:0] err_link_q;
   reg [ADDR_W-1:0] err_addr_q;
   reg [TXNID_W-1:0] err_id_q;
   reg [RANGES-1:0] range_valid_q;
@@ -131,8 +131,8 @@ module mcb_csr #(
       hit_err_addr_hi || hit_err_id;
 
   // Check a credit split write
-  wire [9:0] credit_sum = {2'b00, apb_pwdata[7:0]} + {2'b00, apb_pwdata[15:8]} +
-      {2'b00, apb_pwdata[23:16]};
+  wire [9:0] credit_sum = {2'b00, apb_pwdata[0*CREDIT_W+:CREDIT_W]} +
+      {2'b00, apb_pwdata[1*CREDIT_W+:CREDIT_W]} + {2'b00, apb_pwdata[2*CREDIT_W+:CREDIT_W]};
   wire credit_refused = hit_credit && ((credit_sum > CREDIT_TOTAL) || (|link_enable_q));
 
   wire apb_error = apb_access &&
@@ -276,13 +276,13 @@ module mcb_csr #(
       link_enable_q <= {NUM_LINKS{1'b0}};
     end else if (apb_write) begin
       if (hit_socket) begin
-        socket_id_q <= apb_pwdata[SOCKET_W-1:0];
+        socket_id_q <= apb_pwdata[MCB_SOCKET_ID_LSB+:SOCKET_W];
       end
       if (hit_replay_timer) begin
-        replay_timer_q <= apb_pwdata[15:0];
+        replay_timer_q <= apb_pwdata[MCB_REPLAY_TIMER_W-1:0];
       end
       if (hit_replay_limit) begin
-        replay_limit_q <= apb_pwdata[7:0];
+        replay_limit_q <= apb_pwdata[MCB_REPLAY_LIMIT_W-1:0];
       end
       if (hit_irq_enable) begin
         irq_enable_q <= apb_pwdata[KINDS-1:0];
@@ -340,10 +340,10 @@ module mcb_csr #(
     read_link_status = {DATA_W{1'b0}};
     read_credit = {DATA_W{1'b0}};
     for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      read_link_status[4*l+0] = link_up[l];
-      read_link_status[4*l+1] = link_down[l];
-      read_link_status[4*l+2] = link_init_seen[l];
-      read_link_status[4*l+3] = link_replay_req[l];
+      read_link_status[MCB_LINK_STATUS_STRIDE*l+MCB_LINK_STATUS_UP_BIT] = link_up[l];
+      read_link_status[MCB_LINK_STATUS_STRIDE*l+MCB_LINK_STATUS_DOWN_BIT] = link_down[l];
+      read_link_status[MCB_LINK_STATUS_STRIDE*l+MCB_LINK_STATUS_INIT_SEEN_BIT] = link_init_seen[l];
+      read_link_status[MCB_LINK_STATUS_STRIDE*l+MCB_LINK_STATUS_REPLAY_WAIT_BIT] = link_replay_req[l];
       read_credit[l*CREDIT_W+:CREDIT_W] = credit_q[l*CREDIT_W+:CREDIT_W];
     end
   end
@@ -391,20 +391,20 @@ module mcb_csr #(
       case (1'b1)
         hit_id: apb_prdata = MCB_CSR_ID_VALUE;
         hit_socket: begin
-          apb_prdata[SOCKET_W-1:0] = socket_id_q;
-          apb_prdata[8] = (FOUR_SOCKET != 0);
+          apb_prdata[MCB_SOCKET_ID_LSB+:SOCKET_W] = socket_id_q;
+          apb_prdata[MCB_SOCKET_IS_4S_BIT] = (FOUR_SOCKET != 0);
         end
         hit_link_ctrl: apb_prdata[NUM_LINKS-1:0] = link_enable_q;
         hit_link_status: apb_prdata = read_link_status;
-        hit_replay_timer: apb_prdata[15:0] = replay_timer_q;
-        hit_replay_limit: apb_prdata[7:0] = replay_limit_q;
+        hit_replay_timer: apb_prdata[MCB_REPLAY_TIMER_W-1:0] = replay_timer_q;
+        hit_replay_limit: apb_prdata[MCB_REPLAY_LIMIT_W-1:0] = replay_limit_q;
         hit_credit: apb_prdata = read_credit;
         hit_irq_status: apb_prdata[KINDS-1:0] = irq_status_q;
         hit_irq_enable: apb_prdata[KINDS-1:0] = irq_enable_q;
         hit_err_kind: begin
-          apb_prdata[KIND_W-1:0] = err_kind_q;
-          apb_prdata[5:4] = err_link_q;
-          apb_prdata[31] = err_held;
+          apb_prdata[MCB_ERR_KIND_LSB+:KIND_W] = err_kind_q;
+          apb_prdata[MCB_ERR_LINK_LSB+:MCB_ERR_LINK_W] = err_link_q;
+          apb_prdata[MCB_ERR_VALID_BIT] = err_held;
         end
         hit_err_addr_lo: apb_prdata = err_addr_q[31:0];
         hit_err_addr_hi: apb_prdata[ADDR_W-33:0] = err_addr_q[ADDR_W-1:32];

@@ -23,6 +23,26 @@ localparam [11:0] MCB_CSR_RANGE_BASE = 12'h100;
 localparam integer MCB_CSR_RANGE_STRIDE = 16;
 localparam [11:0] MCB_CSR_RANGE_END = 12'h1FF;
 
+// Register fields, as low bit and width
+localparam integer MCB_SOCKET_ID_LSB = 0;
+localparam integer MCB_SOCKET_ID_W = 2;
+localparam integer MCB_SOCKET_IS_4S_BIT = 8;
+localparam integer MCB_LINK_CTRL_STRIDE = 1;
+localparam integer MCB_LINK_STATUS_STRIDE = 4;
+localparam integer MCB_LINK_STATUS_UP_BIT = 0;
+localparam integer MCB_LINK_STATUS_DOWN_BIT = 1;
+localparam integer MCB_LINK_STATUS_INIT_SEEN_BIT = 2;
+localparam integer MCB_LINK_STATUS_REPLAY_WAIT_BIT = 3;
+localparam integer MCB_REPLAY_TIMER_W = 16;
+localparam integer MCB_REPLAY_LIMIT_W = 8;
+localparam integer MCB_CREDIT_SPLIT_W = 8;
+localparam integer MCB_ERR_KIND_LSB = 0;
+localparam integer MCB_ERR_LINK_LSB = 4;
+localparam integer MCB_ERR_LINK_W = 2;
+localparam integer MCB_ERR_VALID_BIT = 31;
+localparam integer MCB_ERR_ADDR_HI_W = 16;
+localparam integer MCB_ERR_ID_W = 10;
+
 // Identification value
 localparam [31:0] MCB_CSR_ID_VALUE = 32'h4D43_4201;
 
@@ -31,7 +51,10 @@ localparam integer MCB_RANGE_BASE_LO = 0;
 localparam integer MCB_RANGE_BASE_HI = 4;
 localparam integer MCB_RANGE_LIMIT_LO = 8;
 localparam integer MCB_RANGE_LIMIT_HI = 12;
+localparam integer MCB_RANGE_ADDR_LO_LSB = 6;
+localparam integer MCB_RANGE_ADDR_HI_W = 16;
 localparam integer MCB_RANGE_HOME_LSB = 24;
+localparam integer MCB_RANGE_HOME_W = 2;
 localparam integer MCB_RANGE_VALID_BIT = 31;
 
 // Reset values
@@ -52,8 +75,9 @@ localparam [3:0] MCB_ERR_REPLAY_TIMEOUT = 4'd8;
 localparam [3:0] MCB_ERR_PEER_RESET = 4'd9;
 localparam [3:0] MCB_ERR_REPLAY_LIMIT = 4'd10;
 
-// Counters, one word per counter and link at CNT_BASE + 4 * (counter * 4 + link)
+// Counters, one word per counter and link at CNT_BASE + 4 * (counter * CNT_LINK_SLOTS + link)
 localparam integer MCB_CNT_W = 32;
+localparam integer MCB_CNT_LINK_SLOTS = 4;
 localparam integer MCB_CNT_CRC = 0;
 localparam integer MCB_CNT_SEQUENCE = 1;
 localparam integer MCB_CNT_REPLAY = 2;
