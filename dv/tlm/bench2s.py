@@ -167,6 +167,8 @@ class LinkWatch:
         self.last_data_left = 0
         # Edits made by a FlitEditor at the PHY
         self.injected = []
+        # Credit returns above the class size that the receiver must drop, per class
+        self.over_returns = [0] * len(fl.CLASSES)
         self.removed = []
         self.malformed = {}
         self.dropped = []
@@ -275,6 +277,9 @@ class LinkWatch:
         back = self.opposite
         for c in fl.CLASSES:
             back.credit_in[c] += flit.credits[c]
+            if back.credit_in[c] - back.used[c] > LARGEST[c] and back.over_returns[c]:
+                back.over_returns[c] -= 1
+                back.credit_in[c] = back.used[c] + LARGEST[c]
             if back.credit_in[c] - back.used[c] > LARGEST[c]:
                 back.fail(f"{fl.CLASS_NAMES[c]} credits returned to socket {back.sender} exceed {LARGEST[c]} "
                           f"({back.credit_in[c]} returned, {back.used[c]} used) at edge {stamp}")
