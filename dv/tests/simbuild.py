@@ -212,3 +212,42 @@ def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
         run(bridge_2s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
 
     return cases_of_file
+
+
+def bridge_4s():
+    """The 4S testbench of four fully connected sockets, shared by every 4S test file.
+
+    The top has no filter-size parameter, so every socket carries the full 4,096-set filter.
+    """
+    top = ROOT / "rtl" / "mcb_bridge_4s.v"
+    sources, includes = file_list(ROOT / "rtl" / "mcb_4s.f")
+    if top not in sources:
+        sources.append(top)
+    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
+    sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
+    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_4s_tb.sv")
+    includes = list(dict.fromkeys(includes + INCLUDES))
+    return build("bridge_4s", "mcb_bridge_4s_tb", sources, includes)
+
+
+def bridge_4s_cases(test_module, names, seeds=None, known_failures=None):
+    """The 4S counterpart of bridge_2s_cases: one pytest case per cocotb test, on the 4S build."""
+    seeds = seeds or {}
+    known_failures = known_failures or {}
+    unknown = sorted(set(known_failures) - set(names))
+    assert not unknown, f"{test_module}: known failures name no test: {unknown}"
+    cases = []
+    for name in names:
+        for seed in seeds.get(name, (1,)):
+            label = f"{name}-seed{seed}" if name in seeds else name
+            marks = []
+            if name in known_failures:
+                marks.append(pytest.mark.xfail(reason=known_failures[name], strict=True))
+            cases.append(pytest.param(name, seed, id=label, marks=marks))
+
+    @pytest.mark.parametrize("name,seed", cases)
+    def cases_of_file(name, seed):
+        label = f"{name}_seed{seed}" if name in seeds else name
+        run(bridge_4s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
+
+    return cases_of_file
