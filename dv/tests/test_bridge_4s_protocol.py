@@ -588,6 +588,7 @@ async def test_model_unique_bit_every_grant(dut):
 
     bench.info(f"line {other:#x}: socket 3 holds E (U = 1), the local home downgrades CA-B (U = 0); socket 1 ReadShared")
     await bench.operate(3, "read_unique", other)
+    await bench.cycles(4 * bench.half_delay + 20)
     start_probe(bench)
     snoop, answers = await local_snoop(bench, SNP_SHARED, other)
     if len(answers) != 1:
