@@ -434,8 +434,12 @@ async def crossing_writeback_first(bench, requester, line):
                f"answer {seen.op if seen else None} at edge {answer and answer[0]}")
 
 
-async def writeback_meets_two_snoops(bench, requester, victim, fills, newcomer):
-    """A local-home snoop and a back-invalidation both meet one WriteBack at the requesting bridge."""
+async def writeback_meets_two_snoops(bench, requester, victim, fills, newcomer, beat_after_snoop=False):
+    """A local-home snoop and a back-invalidation both meet one WriteBack at the requesting bridge.
+
+    With beat_after_snoop the WriteData beat is held at the die until the local-home snoop has reached
+    the requesting bridge, so the WriteBack cannot reach the home before the snoop leaves it.
+    """
     world = bench.world
     home = peer(requester)
     address = victim << LINE_SHIFT
@@ -463,11 +467,20 @@ async def writeback_meets_two_snoops(bench, requester, victim, fills, newcomer):
         agent.operate("read_unique", line)
     world.agent(requester, newcomer).operate("read_shared", newcomer)
     await bench.cycles(40 + 2 * bench.half_delay)
+    beats = world.env.drivers[(requester, "dat_in")]
+    if beat_after_snoop:
+        beats.gap = 1.0
     if not agent.store(victim) or not agent.operate("write_back", victim):
         bench.fail(f"{label}: socket {requester} could not store and write back the victim in state "
                    f"{'ISEM'[agent.state.get(victim, I)]}")
     value = agent.data[victim]
     acks.gap = 0.0
+    if beat_after_snoop:
+        await bench.wait_until(lambda: first(bench.watches[home].rx_headers, lambda h: h[1].addr == address
+                                             and h[1].opcode in (fl.OP_SNP_UNIQUE, fl.OP_SNP_BACK_INV)),
+                               2000, f"{label}: a snoop of the victim at socket {requester}")
+        await bench.cycles(20)
+        beats.gap = 0.0
     await bench.wait_until(lambda: world.idle(), 5000, f"{label}: all requests to complete")
     bench.info(f"{label}: home core writes a newer value and writes the line back")
     if core.state.get(victim, I) in (E, M):
