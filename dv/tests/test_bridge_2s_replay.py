@@ -25,6 +25,9 @@ CORRUPTION = 1 / 10000
 HALF_DELAY = 50
 REPLAY_MARGIN = 12
 THROUGHPUT_TARGET = 0.68
+# PHY seeds whose corruption falls in both directions within the traffic: the mixed case draws 7 and 6
+# faults in 40,000 flits, and the sequential case 4 in each direction inside its window
+SEEDS = {"test_replay_mixed": (16,), "test_replay_seq_read": (9,)}
 
 
 def counter(socket_counter):
@@ -129,7 +132,7 @@ async def test_replay_mixed(dut):
     start = bench.edge_now()
     while bench.edge_now() < start + edges:
         for agent in agents:
-            if rng.random() < 0.25:
+            if rng.random() < 0.5:
                 agent.random_step()
         await RisingEdge(bench.clk)
         bench.check("mixed traffic under corruption")
@@ -225,4 +228,4 @@ async def test_replay_seq_read(dut):
 TEST_NAMES = ["test_replay_mixed", "test_replay_seq_read"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_replay = bridge_2s_cases(__name__, TEST_NAMES)
+test_bridge_2s_replay = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS)
