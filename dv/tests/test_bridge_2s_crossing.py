@@ -4,6 +4,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
 for _path in (str(DV_DIR), str(DV_DIR / "tests")):
@@ -15,7 +16,8 @@ from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, han
                             link_answer, link_headers, modify, new_bench, peer, start_probe, writeback_meets_two_snoops)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
-from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, I  # noqa: E402
+from tlm.inject import FlitEditor  # noqa: E402
+from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M  # noqa: E402
 
 SNOOP_OPCODES = (fl.OP_SNP_SHARED, fl.OP_SNP_UNIQUE, fl.OP_SNP_BACK_INV)
 HALF_DELAY = 16
@@ -219,8 +221,138 @@ async def test_crossing_two_snoops(dut):
     await finish(bench, "test_crossing_two_snoops")
 
 
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_crossing_backinv_after_proxy_answer(dut):
+    """The WriteBack reaches the home first and answers the local snoop, then the held back-invalidation goes out.
+
+    Socket 1 reads the victim unique and the home core asks for it, so the local-home snoop waits for
+    socket 1's CompAck. Upgrades of the other 15 ways and a 17th read make the victim's
+    back-invalidation wait behind that snoop. Socket 1's link CompAck is held in the PHY model until
+    its WriteBack has reached the home, so the snoop, woken by the CompAck, is answered from the
+    proxy's line buffer and clears socket 1. The home has no RSP credit left, so the WriteBack's Comp
+    waits while the back-invalidation may leave. Socket 1 is no longer present, so no data of the
+    victim may come back to the local home after the home core has written it.
+    """
+    requester, home = 1, 0
+    members = [home_line(home, 0x3A1 + FILTER_SETS * k) for k in range(17)]
+    extra = [home_line(home, 0x800 + k) for k in range(128)]
+    kicks = [home_line(home, 0x40 + k) for k in range(40)]
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0,
+                            lines={home: members + extra + kicks, requester: []})
+    world = bench.world
+    victim, fills, newcomer = members[0], members[1:16], members[16]
+    address = victim << LINE_SHIFT
+    agent = world.agent(requester, victim)
+    core = world.agent(home, victim)
+    label = f"victim {victim:#x}, socket {requester}"
+
+    bench.info(f"{label}: socket {requester} takes 128 lines and evicts them with its RSP credit returns held, so "
+               f"home {home} has no RSP credit")
+    for line in extra:
+        world.agent(requester, line).operate("read_shared", line)
+    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: 128 reads")
+    bench.hold_credits(requester, fl.RSP)
+    for line in extra:
+        world.agent(requester, line).operate("evict", line)
+    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: 128 Evicts")
+    for line in fills:
+        await bench.operate(requester, "read_shared", line)
+    # Let the fills' CompAcks cross before the next one is held
+    await bench.cycles(4 * bench.half_delay + 20)
+    bench.probing = True
+    start_probe(bench)
+
+    bench.info(f"{label}: ReadUnique of the victim; its link CompAck is held at the PHY")
+    back = FlitEditor(bench, requester)
+    back.remove(lambda header: header.opcode == fl.OP_COMP_ACK, after=bench.edge_now())
+    world.homes[home].latency = 120
+    await bench.operate(requester, "read_unique", victim)
+    await bench.wait_until(lambda: not back.pending(), 1000, f"{label}: the link CompAck held at the PHY")
+    held = back.watch.removed[-1].encode()
+    snoops = handshakes(bench, home, "snp_in", SNP_UNIQUE)
+    core.operate("read_unique", victim)
+    await bench.wait_until(lambda: handshakes(bench, home, "snp_in", SNP_UNIQUE) > snoops, 2000, f"{label}: home snoop")
+    for line in fills:
+        world.agent(requester, line).operate("read_unique", line)
+    world.agent(requester, newcomer).operate("read_shared", newcomer)
+    await bench.cycles(40 + 2 * bench.half_delay)
+    if not agent.store(victim) or not agent.operate("write_back", victim):
+        bench.fail(f"{label}: socket {requester} could not store and write back the victim")
+    value = agent.data[victim]
+    await bench.wait_until(lambda: received(bench, home, (fl.OP_WRITE_BACK,), address), 1000, f"{label}: WriteBack at the home")
+    await bench.cycles(20)
+    bench.info(f"{label}: WriteBack at the home; the held CompAck goes on")
+    back.inject(held, after=bench.edge_now())
+    spare = iter(kicks)
+    while back.pending():
+        await bench.cycles(2 * bench.half_delay)
+        if back.pending():
+            line = next(spare)
+            world.agent(requester, line).operate("read_shared", line)
+
+    # Let the home core write the line as soon as it has it
+    await bench.wait_until(lambda: not core.busy(victim), 3000, f"{label}: the home core's ReadUnique")
+    if core.state.get(victim, I) in (E, M):
+        core.store(victim)
+        newer = core.data[victim]
+    else:
+        newer = None
+        bench.fail(f"{label}: home core holds the victim in {'ISEM'[core.state.get(victim, I)]} after its ReadUnique")
+    bench.info(f"{label}: home core wrote a newer value at edge {bench.edge_now()}")
+    # Wait without stopping at the first model fault, so the order of events is reported
+    for _ in range(4 * bench.half_delay + 80):
+        await RisingEdge(bench.clk)
+
+    snoop, answer = home_snoop_answer(bench, home, victim)
+    backinv = [(stamp, header) for stamp, header in link_headers(bench, home, (fl.OP_SNP_BACK_INV,), address)]
+    stale = cab_writebacks_of(bench, home, victim)
+    seen = answer[3] if answer else None
+    bench.info(f"{label}: local snoop answered {seen and (seen.op, seen.dirty)} at edge {answer and answer[0]}, "
+               f"SnpBackInv of the victim at edges {[stamp for stamp, _ in backinv]}, CA-B WriteBacks of the victim at "
+               f"edges {[event[0] for event in stale]}")
+    if seen is None or seen.op != SNP_RESP_DATA or not seen.dirty or seen.data != value:
+        bench.fail(f"{label}: setup did not give the proxy-buffer answer, saw {seen}")
+    late = [stamp for stamp, _ in backinv if answer is not None and stamp > answer[0]]
+    if late:
+        bench.fail(f"{label}: SnpBackInv of the victim sent to socket {requester} at edge {late[0]}, after the local "
+                   f"snoop's answer at edge {answer[0]} cleared that socket's presence")
+    if stale:
+        bench.fail(f"{label}: CA-B WriteBack of the victim at edge {stale[0][0]} after its data answered the local snoop; "
+                   f"it carries socket {requester}'s old value over the home core's newer one")
+    replies = [first(bench.watches[requester].rx_headers, lambda h, header=header: h[1].txnid == header.txnid
+                     and h[1].opcode in (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA) and h[0] > stamp) for stamp, header in backinv]
+    comp = first(bench.watches[home].tx_headers, lambda h: h[1].opcode == fl.OP_COMP)
+    bench.info(f"{label}: SnpBackInv answers at the home {[(reply[0], reply[1].opcode, reply[1].dirty) for reply in replies if reply]}, "
+               f"first Comp sent by home {home} at edge {comp and comp[0]}")
+    bench.check(f"{label}: order of the crossing")
+
+    bench.info(f"{label}: returning the held RSP credits")
+
+    async def kick():
+        line = next(spare)
+        world.agent(requester, line).operate("read_shared", line)
+
+    await bench.give_credits(requester, fl.RSP, None, kick)
+    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: all requests to complete")
+    if newer is not None:
+        await bench.operate(home, "write_back", victim)
+        if world.homes[home].memory.get(victim) != newer:
+            bench.fail(f"{label}: home memory does not hold the home core's newer value")
+    bench.probing = False
+    await finish(bench, "test_crossing_backinv_after_proxy_answer")
+
+
 TEST_NAMES = ["test_crossing_snoop_first", "test_crossing_snoop_before_beat", "test_crossing_writeback_first",
-              "test_crossing_two_snoops"]
+              "test_crossing_two_snoops", "test_crossing_backinv_after_proxy_answer"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_crossing = bridge_2s_cases(__name__, TEST_NAMES)
+test_bridge_2s_crossing = bridge_2s_cases(
+    __name__,
+    TEST_NAMES,
+    known_failures={
+        "test_crossing_backinv_after_proxy_answer": "a back-invalidation held behind a local-home snoop is still sent "
+        "to the requester after that snoop, answered from the requester's unpresented WriteBack, cleared it; with the "
+        "WriteBack's Comp held for RSP credit the requester answers from its writeback buffer and the bridge writes "
+        "the old victim data over the home core's newer value",
+    },
+)
