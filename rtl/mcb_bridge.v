@@ -394,13 +394,20 @@ module mcb_bridge #(
   wire [ 47:0] fab_err_addr;
   wire [  9:0] fab_err_id;
 
+  // Hold a die request at the input while the tracker has its line
+  wire         trk_req_in_hold;
+  wire         fab_req_in_valid = die_req_in_valid && !trk_req_in_hold;
+  wire         fab_req_in_ready;
+
+  assign die_req_in_ready = fab_req_in_ready && !trk_req_in_hold;
+
   mcb_fabric_port #(
       .NUM_LINKS(NUM_LINKS)
   ) u_fabric (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .die_req_in_valid  (die_req_in_valid),
-      .die_req_in_ready  (die_req_in_ready),
+      .die_req_in_valid  (fab_req_in_valid),
+      .die_req_in_ready  (fab_req_in_ready),
       .die_req_in_opcode (die_req_in_opcode),
       .die_req_in_addr   (die_req_in_addr),
       .die_req_in_txnid  (die_req_in_txnid),
@@ -838,6 +845,8 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
+      .trk_req_in_addr   (die_req_in_addr),
+      .trk_req_in_hold   (trk_req_in_hold),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),

@@ -12,6 +12,7 @@ module mcb_out_tracker_sva #(
     // Handshakes
     input logic         trk_req_valid,
     input logic         trk_req_ready,
+    input logic [ 41:0] trk_req_line,
     input logic         ltx_req_valid,
     input logic         ltx_req_ready,
     input logic [641:0] ltx_req_payload,
@@ -71,6 +72,17 @@ module mcb_out_tracker_sva #(
       for (int j = i + 1; j < ENTRIES; j++) begin
         if (valid[i] && valid[j] && (line[i*42+:42] == line[j*42+:42])) found = 1'b1;
       end
+    end
+    return found;
+  endfunction
+
+  // Look for a live entry of one line
+  function automatic logic line_live(input logic [ENTRIES-1:0] valid,
+                                     input logic [ENTRIES*42-1:0] line, input logic [41:0] want);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid[i] && (line[i*42+:42] == want)) found = 1'b1;
     end
     return found;
   endfunction
@@ -141,6 +153,11 @@ module mcb_out_tracker_sva #(
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
 
+  // Hold same-line requests at the die input, so none reaches the tracker
+  a_req_line_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> !line_live(ent_valid, ent_line, trk_req_line));
+
   // Allocate only a free entry
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,6 +219,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .rst_n(rst_n),
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
+    .trk_req_line(trk_req_addr[47:6]),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
     .ltx_req_payload({ltx_req_link, ltx_req_data, ltx_req_hdr}),

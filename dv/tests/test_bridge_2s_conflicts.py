@@ -123,7 +123,4 @@ test_bridge_2s_conflicts = bridge_2s_cases(
     __name__,
     TESTS,
     seeds={"test_same_line_random": RANDOM_SEEDS},
-    known_failures={
-        "test_same_line_requests": "a die request meeting a same-line tracker entry is accepted at once and held inside, not at the REQ input",
-    },
 )

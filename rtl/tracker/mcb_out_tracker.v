@@ -21,6 +21,13 @@ module mcb_out_tracker #(
     input  wire [ 9:0] trk_req_txnid,
     input  wire [ 1:0] trk_req_link,
 
+    // Die REQ input, held while its line is tracked
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [47:0] trk_req_in_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire        trk_req_in_hold,
+
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
     output wire       trk_rsp_in_ready,
@@ -198,17 +205,22 @@ module mcb_out_tracker #(
     end
   end
 
-  // Same-line CAM for die requests
+  // Same-line CAM at the die REQ input
+  // The request at the tracker input is compared too, because it has no entry yet. The fabric
+  // REQ skid is ready only while its second register is empty, so nothing else sits between.
   wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
-  reg               req_hit;
+  wire [LINE_W-1:0] look_line = trk_req_in_addr[MCB_ADDR_W-1:OFFSET_W];
+  reg               look_hit;
 
-  always @* begin : req_cam
+  always @* begin : look_cam
     integer e;
-    req_hit = 1'b0;
+    look_hit = trk_req_valid && (req_line == look_line);
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      req_hit = req_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == req_line));
+      look_hit = look_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == look_line));
     end
   end
+
+  assign trk_req_in_hold = look_hit;
 
   // Free entry, chosen a cycle ahead
   wire          free_valid;
@@ -233,7 +245,7 @@ module mcb_out_tracker #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign trk_req_ready = free_valid && !req_hit && issue_in_ready;
+  assign trk_req_ready = free_valid && issue_in_ready;
   assign alloc_fire = trk_req_valid && trk_req_ready;
   wire               req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
 
