@@ -535,13 +535,17 @@ module mcb_out_tracker #(
     end
   end
 
-  // Entry fields
-  always @(posedge clk) begin
-    if (alloc_fire) begin
-      ent_line_q[free_idx*LINE_W+:LINE_W] <= req_line;
-      ent_op_q[free_idx] <= trk_req_opcode;
-      ent_txnid_q[free_idx*TXNID_W+:TXNID_W] <= trk_req_txnid;
-      ent_link_q[free_idx*2+:2] <= trk_req_link;
+  // Entry fields. Each entry is written under its own enable, because a shifted write of the
+  // whole flattened vector costs a shifter per field.
+  always @(posedge clk) begin : fields
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (alloc_fire && (free_idx == e[EW-1:0])) begin
+        ent_line_q[e*LINE_W+:LINE_W] <= req_line;
+        ent_op_q[e] <= trk_req_opcode;
+        ent_txnid_q[e*TXNID_W+:TXNID_W] <= trk_req_txnid;
+        ent_link_q[e*2+:2] <= trk_req_link;
+      end
     end
   end
 
