@@ -132,6 +132,7 @@ module mcb_out_tracker #(
   `include "mcb_flit.vh"
   `include "mcb_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
   localparam integer LINE_W = MCB_LINE_ADDR_W;
   localparam integer OFFSET_W = MCB_LINE_OFFSET_W;
@@ -142,21 +143,6 @@ module mcb_out_tracker #(
   localparam integer RETIRES = 3;
   localparam integer ISSUE_W = 3 + LINE_W + EW + 2;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
-
-  // Header fields
-  function automatic [HDR_W-1:0] make_hdr;
-    input [4:0] opcode;
-    input [1:0] src;
-    input [9:0] txnid;
-    input [LINE_W-1:0] line;
-    begin
-      make_hdr = {HDR_W{1'b0}};
-      make_hdr[MCB_HDR_OP_LSB+:5] = opcode;
-      make_hdr[MCB_HDR_SRC_LSB+:2] = src;
-      make_hdr[MCB_HDR_TXNID_LSB+:10] = txnid;
-      make_hdr[MCB_HDR_ADDR_LSB+OFFSET_W+:LINE_W] = line;
-    end
-  endfunction
 
   // Link opcode of a die request
   function automatic [4:0] req_lop;
@@ -278,8 +264,18 @@ module mcb_out_tracker #(
   );
 
   assign {issue_op, issue_line, issue_idx, issue_link} = issue_data;
-  wire [HDR_W-1:0] issue_hdr = make_hdr(
-      req_lop(issue_op), cfg_socket_id, {{(TXNID_W - EW) {1'b0}}, issue_idx}, issue_line
+  wire [HDR_W-1:0] issue_hdr = tracker_hdr(
+      req_lop(
+          issue_op
+      ),
+      MCB_STATE_I,
+      1'b0,
+      1'b0,
+      cfg_socket_id,
+      {
+        {(TXNID_W - EW) {1'b0}}, issue_idx
+      },
+      issue_line
   );
 
   // Match WriteData to its WriteBack

@@ -93,7 +93,9 @@ module mcb_out_tracker_comp #(
   `include "mcb_defs.vh"
   `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
+  localparam integer LINE_W = MCB_LINE_ADDR_W;
   localparam integer DATA_W = MCB_LINE_W;
   localparam integer HDR_W = MCB_SLOT_W;
   localparam integer TXNID_W = MCB_TXNID_W;
@@ -258,13 +260,13 @@ module mcb_out_tracker_comp #(
   function automatic [HDR_W+1:0] ack_msg;
     input [ACK_W-1:0] data;
     input [1:0] src;
-    reg [HDR_W-1:0] hdr;
     begin
-      hdr = {HDR_W{1'b0}};
-      hdr[MCB_HDR_OP_LSB+:5] = MCB_LOP_COMP_ACK;
-      hdr[MCB_HDR_SRC_LSB+:2] = src;
-      hdr[MCB_HDR_TXNID_LSB+:10] = data[TXNID_W-1:0];
-      ack_msg = {data[ACK_W-1:TXNID_W], hdr};
+      ack_msg = {
+        data[ACK_W-1:TXNID_W],
+        tracker_hdr(
+            MCB_LOP_COMP_ACK, MCB_STATE_I, 1'b0, 1'b0, src, data[TXNID_W-1:0], {LINE_W{1'b0}}
+        )
+      };
     end
   endfunction
 

@@ -81,6 +81,7 @@ module mcb_out_tracker_rsnp #(
   `include "mcb_defs.vh"
   `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
   localparam integer LINE_W = MCB_LINE_ADDR_W;
   localparam integer DATA_W = MCB_LINE_W;
@@ -92,25 +93,6 @@ module mcb_out_tracker_rsnp #(
   localparam integer PEND_W = RW + 1;
   localparam integer RSP_W = HDR_W + 2;
   localparam integer DAT_W = HDR_W + DATA_W + 2;
-
-  // Header fields
-  function automatic [HDR_W-1:0] make_hdr;
-    input [4:0] opcode;
-    input [1:0] state;
-    input dirty;
-    input fwd;
-    input [1:0] src;
-    input [9:0] txnid;
-    begin
-      make_hdr = {HDR_W{1'b0}};
-      make_hdr[MCB_HDR_OP_LSB+:5] = opcode;
-      make_hdr[MCB_HDR_STATE_LSB+:2] = state;
-      make_hdr[MCB_HDR_DIRTY_BIT] = dirty;
-      make_hdr[MCB_HDR_FWD_BIT] = fwd;
-      make_hdr[MCB_HDR_SRC_LSB+:2] = src;
-      make_hdr[MCB_HDR_TXNID_LSB+:10] = txnid;
-    end
-  endfunction
 
   // Link facing a socket
   function automatic [1:0] socket_link;
@@ -307,13 +289,14 @@ module mcb_out_tracker_rsnp #(
   assign ans_i_push = ans_i_pick_valid && resp_q_ready && !rsp_push;
 
   wire [FW-1:0] resp_flat = rsp_push ? rsp_flat : ans_i_pick_idx;
-  wire [HDR_W-1:0] resp_hdr = make_hdr(
+  wire [HDR_W-1:0] resp_hdr = tracker_hdr(
       MCB_LOP_SNP_RESP,
       rsp_push ? ans_rsp_state : MCB_STATE_I,
       1'b0,
       1'b0,
       cfg_socket_id,
-      rs_txnid_q[resp_flat]
+      rs_txnid_q[resp_flat],
+      {LINE_W{1'b0}}
   );
 
   wire resp_q_valid;
@@ -360,7 +343,7 @@ module mcb_out_tracker_rsnp #(
   reg [HDR_W-1:0] dat_fwd_hdr;
 
   always @* begin
-    dat_fwd_hdr = make_hdr(
+    dat_fwd_hdr = tracker_hdr(
       MCB_LOP_COMP_DATA,
       fwd_state(
         rs_op_q[dat_flat], ans_dat_dirty
@@ -368,7 +351,8 @@ module mcb_out_tracker_rsnp #(
       1'b0,
       1'b1,
       cfg_socket_id,
-      rs_fwd_dbid_q[dat_flat]
+      rs_fwd_dbid_q[dat_flat],
+      {LINE_W{1'b0}}
     );
   end
 
@@ -393,20 +377,27 @@ module mcb_out_tracker_rsnp #(
     if (dat_take) begin
       die_dat_data_q <= ans_dat_data;
       die_cmp_link_q <= link_of(dat_flat);
-      die_cmp_hdr_q <= make_hdr(
-          MCB_LOP_SNP_RESP, ans_dat_state, ans_dat_dirty, 1'b1, cfg_socket_id, rs_txnid_q[dat_flat]
+      die_cmp_hdr_q <= tracker_hdr(
+          MCB_LOP_SNP_RESP,
+          ans_dat_state,
+          ans_dat_dirty,
+          1'b1,
+          cfg_socket_id,
+          rs_txnid_q[dat_flat],
+          {LINE_W{1'b0}}
       );
       if (dat_fwd) begin
         die_dat_hdr_q  <= dat_fwd_hdr;
         die_dat_link_q <= socket_link(rs_fwd_socket_q[dat_flat], cfg_socket_id);
       end else begin
-        die_dat_hdr_q <= make_hdr(
+        die_dat_hdr_q <= tracker_hdr(
             MCB_LOP_SNP_RESP_DATA,
             ans_dat_state,
             ans_dat_dirty,
             1'b0,
             cfg_socket_id,
-            rs_txnid_q[dat_flat]
+            rs_txnid_q[dat_flat],
+            {LINE_W{1'b0}}
         );
         die_dat_link_q <= link_of(dat_flat);
       end
@@ -457,11 +448,17 @@ module mcb_out_tracker_rsnp #(
     if (lb_pend_q) begin
       lb_dat_data_q <= lb_rd_data;
       lb_cmp_link_q <= link_of(lb_pend_flat_q);
-      lb_cmp_hdr_q <= make_hdr(
-          MCB_LOP_SNP_RESP, MCB_STATE_I, 1'b1, 1'b1, cfg_socket_id, rs_txnid_q[lb_pend_flat_q]
+      lb_cmp_hdr_q <= tracker_hdr(
+          MCB_LOP_SNP_RESP,
+          MCB_STATE_I,
+          1'b1,
+          1'b1,
+          cfg_socket_id,
+          rs_txnid_q[lb_pend_flat_q],
+          {LINE_W{1'b0}}
       );
       if (rs_fwd_q[lb_pend_flat_q]) begin
-        lb_dat_hdr_q <= make_hdr(
+        lb_dat_hdr_q <= tracker_hdr(
             MCB_LOP_COMP_DATA,
             fwd_state(
                 rs_op_q[lb_pend_flat_q], 1'b1
@@ -469,17 +466,19 @@ module mcb_out_tracker_rsnp #(
             1'b0,
             1'b1,
             cfg_socket_id,
-            rs_fwd_dbid_q[lb_pend_flat_q]
+            rs_fwd_dbid_q[lb_pend_flat_q],
+            {LINE_W{1'b0}}
         );
         lb_dat_link_q <= socket_link(rs_fwd_socket_q[lb_pend_flat_q], cfg_socket_id);
       end else begin
-        lb_dat_hdr_q <= make_hdr(
+        lb_dat_hdr_q <= tracker_hdr(
             MCB_LOP_SNP_RESP_DATA,
             MCB_STATE_I,
             1'b1,
             1'b0,
             cfg_socket_id,
-            rs_txnid_q[lb_pend_flat_q]
+            rs_txnid_q[lb_pend_flat_q],
+            {LINE_W{1'b0}}
         );
         lb_dat_link_q <= link_of(lb_pend_flat_q);
       end

@@ -43,8 +43,8 @@ module mcb_out_tracker_wb #(
   `include "mcb_defs.vh"
   `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
-  localparam integer OFFSET_W = MCB_LINE_OFFSET_W;
   localparam integer SEND_W = HDR_W + DATA_W + 2;
   localparam integer COUNT_W = $clog2(SEND_DEPTH) + 1;
 
@@ -54,14 +54,21 @@ module mcb_out_tracker_wb #(
     input [1:0] src;
     input [EW-1:0] idx;
     input [LINE_W-1:0] line;
-    reg [HDR_W-1:0] hdr;
     begin
-      hdr = {HDR_W{1'b0}};
-      hdr[MCB_HDR_OP_LSB+:5] = MCB_LOP_WRITE_BACK;
-      hdr[MCB_HDR_SRC_LSB+:2] = src;
-      hdr[MCB_HDR_TXNID_LSB+:10] = {{(MCB_TXNID_W - EW) {1'b0}}, idx};
-      hdr[MCB_HDR_ADDR_LSB+OFFSET_W+:LINE_W] = line;
-      wb_hdr = {link, hdr};
+      wb_hdr = {
+        link,
+        tracker_hdr(
+            MCB_LOP_WRITE_BACK,
+            MCB_STATE_I,
+            1'b0,
+            1'b0,
+            src,
+            {
+              {(MCB_TXNID_W - EW) {1'b0}}, idx
+            },
+            line
+        )
+      };
     end
   endfunction
 
