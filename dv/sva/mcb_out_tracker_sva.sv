@@ -36,6 +36,11 @@ module mcb_out_tracker_sva #(
     input logic [        ENTRIES-1:0] ent_valid,
     input logic [     ENTRIES*42-1:0] ent_line,
     input logic [        ENTRIES-1:0] ent_data,
+    input logic [        ENTRIES-1:0] ent_comp,
+    input logic [        ENTRIES-1:0] ent_fwd,
+    input logic                       ack_retire,
+    input logic                       comp_same,
+    input logic [$clog2(ENTRIES)-1:0] ack_idx,
     input logic [        ENTRIES-1:0] ent_ack,
     input logic [        ENTRIES-1:0] ent_wd,
     input logic [        ENTRIES-1:0] ent_wb,
@@ -174,6 +179,11 @@ module mcb_out_tracker_sva #(
   a_wd_only_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_wd & ~ent_wb) == '0);
 
+  // Retire a read on forwarded data only with the home's Comp
+  a_fwd_read_has_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_retire && ent_fwd[ack_idx] |-> ent_comp[ack_idx] || comp_same);
+
   // Send each WriteBack once, into a queue with room
   a_wb_sent_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,6 +261,11 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ent_valid(ent_valid_q),
     .ent_line(ent_line_q),
     .ent_data(ent_data_q),
+    .ent_comp(ent_comp_q),
+    .ent_fwd(ent_fwd_q),
+    .ack_retire(u_comp.ack_retire),
+    .comp_same(u_comp.comp_same),
+    .ack_idx(ack_idx),
     .ent_ack(ent_ack_q),
     .ent_wd(ent_wd_q),
     .ent_wb(ent_wb),

@@ -176,6 +176,7 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_wb;
   reg [        ENTRIES-1:0] ent_evict;
   reg [        ENTRIES-1:0] ent_down;
+  reg [        ENTRIES-1:0] ent_other_down;
 
   always @* begin : kinds
     integer e;
@@ -185,8 +186,10 @@ module mcb_out_tracker #(
       ent_evict[e] = (ent_op_q[e] == MCB_DREQ_EVICT);
       ent_read[e] = !ent_wb[e] && !ent_evict[e];
       ent_down[e] = 1'b0;
+      ent_other_down[e] = 1'b0;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
         ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
+        ent_other_down[e] = ent_other_down[e] || (link_down[l] && (ent_link_q[e*2+:2] != l[1:0]));
       end
     end
   end
@@ -363,15 +366,18 @@ module mcb_out_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Link-down completion needs
+  // A read that has the home's Comp waits for data forwarded by another socket, and the Comp
+  // does not name it. So any DOWN link other than the home's completes such a read.
   reg [ENTRIES-1:0] down_need;
 
   always @* begin : down_scan
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      down_need[e] = ent_valid_q[e] && ent_down[e] && (
+      down_need[e] = ent_valid_q[e] && ((ent_down[e] && (
           (ent_read[e] && !ent_data_q[e]) ||
           (ent_read[e] && ent_fwd_q[e] && !ent_comp_q[e]) ||
-          (ent_wb[e] && ent_wd_q[e]) || ent_evict[e]);
+          (ent_wb[e] && ent_wd_q[e]) || ent_evict[e])) ||
+          (ent_other_down[e] && ent_read[e] && ent_comp_q[e] && !ent_data_q[e]));
     end
   end
 
