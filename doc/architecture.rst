@@ -342,8 +342,7 @@ The fabric port has a ``mcb_skid`` on each of the eight die channels. The
 heads of the input skids are the ``_s1`` stage. ``mcb_fabric_decode`` compares
 the REQ line address with all 16 range entries in the ``_s1`` cycle and picks
 the lowest match. It returns the home socket and the link (home when home <
-own socket, else home − 1), and the tracker runs its same-line CAM on the same
-head in parallel. A request whose home is the own socket, or that matches no
+own socket, else home − 1). A request whose home is the own socket, or that matches no
 range, or whose home has no link in the build, is a decode error.
 
 ``mcb_fabric_error`` completes decode errors without a tracker entry. It keeps
@@ -361,9 +360,14 @@ link events and keeps the first error by a fixed source priority.
 Outbound tracker
 ================
 
-A die request takes an entry in the ``_s1`` cycle of the fabric port if no
-live entry holds its line, an entry is free and the issue queue has room.
-Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
+The same-line CAM compares the line offered on ``die_req_in`` with every live
+entry and with the request at the tracker input, and a match holds
+``die_req_in_ready`` low, so the request waits at the REQ input until the
+entry retires. This is a combinational path from ``die_req_in_addr`` to
+``die_req_in_ready``. The REQ skid is ready only while its second register is
+empty, so no other request can sit between the input and the tracker. A die
+request takes an entry in the ``_s1`` cycle of the fabric port if an entry is
+free and the issue queue has room. Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
 ``mcb_rr_pick``, in rotating order. Requests without data go through a
 four-entry issue queue to the link. A WriteBack waits for its WriteData, which
 is written to the 128 × 512-bit line buffer in the cycle it arrives, so the die
