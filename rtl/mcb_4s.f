@@ -5,6 +5,8 @@ rtl/common/mcb_skid.v
 rtl/common/mcb_rr_arb.v
 rtl/common/mcb_rr_pick.v
 rtl/common/mcb_rr_merge.v
+rtl/common/mcb_decode.v
+rtl/common/mcb_onehot_mux.v
 rtl/common/mcb_crc32.v
 rtl/common/mcb_crc32_slots.v
 rtl/common/mcb_crc32_ctrl.v

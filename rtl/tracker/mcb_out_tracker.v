@@ -284,6 +284,7 @@ module mcb_out_tracker #(
   // Match WriteData to its WriteBack
   wire in_wd = (trk_dat_in_opcode == MCB_DDAT_WRITE_DATA);
   wire in_srd = (trk_dat_in_opcode == MCB_DDAT_SNP_RESP_DATA);
+  reg [ENTRIES-1:0] wd_match;
   reg wd_hit;
   reg [EW-1:0] wd_idx;
 
@@ -292,11 +293,10 @@ module mcb_out_tracker #(
     wd_hit = 1'b0;
     wd_idx = {EW{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] &&
-          (ent_txnid_q[e*TXNID_W+:TXNID_W] == trk_dat_in_txnid)) begin
-        wd_hit = 1'b1;
-        wd_idx = wd_idx | e[EW-1:0];
-      end
+      wd_match[e] = ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] &&
+          (ent_txnid_q[e*TXNID_W+:TXNID_W] == trk_dat_in_txnid);
+      wd_hit = wd_hit || wd_match[e];
+      wd_idx = wd_idx | (wd_match[e] ? e[EW-1:0] : {EW{1'b0}});
     end
   end
 
@@ -333,6 +333,7 @@ module mcb_out_tracker #(
       .ent_link     (ent_link_q),
       .wd_fire      (wd_fire),
       .wd_idx       (wd_idx),
+      .wd_match     (wd_match),
       .wd_data      (trk_dat_in_data),
       .lb_rd_req    (lb_rd_req),
       .lb_rd_idx    (lb_rd_idx),

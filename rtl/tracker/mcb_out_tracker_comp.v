@@ -105,15 +105,53 @@ module mcb_out_tracker_comp #(
   localparam integer CDAT_W = 2 + 2 * TXNID_W + 2 + 2 + DATA_W;
 
   // DBID of each read, from its CompData or Comp
-  reg  [TXNID_W-1:0] ent_dbid_q    [0:ENTRIES-1];
+  reg [ENTRIES*TXNID_W-1:0] ent_dbid_q;
+
+  // Entry selects of the message indices
+  wire [ENTRIES-1:0] ldat_sel;
+  wire [ENTRIES-1:0] lrsp_sel;
+  wire [ENTRIES-1:0] ack_sel;
+  wire [ENTRIES-1:0] down_sel;
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_ldat_decode (
+      .index (ldat_idx),
+      .onehot(ldat_sel)
+  );
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_lrsp_decode (
+      .index (lrsp_idx),
+      .onehot(lrsp_sel)
+  );
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_ack_decode (
+      .index (ack_idx),
+      .onehot(ack_sel)
+  );
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_down_decode (
+      .index (down_idx),
+      .onehot(down_sel)
+  );
 
   // Die output registers
-  wire               cdat_in_valid;
-  wire               cdat_in_ready;
-  wire [ CDAT_W-1:0] cdat_in_data;
-  wire               cmp_in_valid;
-  wire               cmp_in_ready;
-  wire [  CMP_W-1:0] cmp_in_data;
+  wire              cdat_in_valid;
+  wire              cdat_in_ready;
+  wire [CDAT_W-1:0] cdat_in_data;
+  wire              cmp_in_valid;
+  wire              cmp_in_ready;
+  wire [ CMP_W-1:0] cmp_in_data;
 
   mcb_skid #(
       .WIDTH(CDAT_W)
@@ -168,7 +206,7 @@ module mcb_out_tracker_comp #(
   end
 
   wire ldat_ok = (ldat_op == MCB_LOP_COMP_DATA) && ({1'b0, ldat_txnid} < ENTRIES_ID) &&
-      ent_valid[ldat_idx] && ent_read[ldat_idx] && !ent_data[ldat_idx];
+      (|(ent_valid & ldat_sel)) && (|(ent_read & ldat_sel)) && !(|(ent_data & ldat_sel));
   assign ldat_fire = lrx_dat_valid && !ldat_drop && ldat_ok && cdat_in_ready;
   assign ldat_bad = lrx_dat_valid && !ldat_drop && !ldat_ok;
   assign lrx_dat_ready = ldat_drop || !ldat_ok || cdat_in_ready;
@@ -190,32 +228,62 @@ module mcb_out_tracker_comp #(
     end
   end
 
-  wire lrsp_read_ok = ent_read[lrsp_idx] && !ent_comp[lrsp_idx] &&
-      !(ent_data[lrsp_idx] && !ent_fwd[lrsp_idx]);
-  wire lrsp_wbev_ok = (ent_wb[lrsp_idx] && ent_sent[lrsp_idx]) ||
-      (!ent_read[lrsp_idx] && !ent_wb[lrsp_idx]);
+  wire lrsp_read_ok = (|(ent_read & lrsp_sel)) && !(|(ent_comp & lrsp_sel)) &&
+      !((|(ent_data & lrsp_sel)) && !(|(ent_fwd & lrsp_sel)));
+  wire lrsp_wbev_ok = ((|(ent_wb & lrsp_sel)) && (|(ent_sent & lrsp_sel))) ||
+      (!(|(ent_read & lrsp_sel)) && !(|(ent_wb & lrsp_sel)));
   wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) &&
-      ent_valid[lrsp_idx] && (lrsp_read_ok || lrsp_wbev_ok);
+      (|(ent_valid & lrsp_sel)) && (lrsp_read_ok || lrsp_wbev_ok);
   wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok && cmp_in_ready && ackb_in_ready;
   assign lrsp_bad = lrx_rsp_valid && !lrsp_drop && !lrsp_ok;
   assign lrx_rsp_ready = lrsp_drop || !lrsp_ok || (cmp_in_ready && ackb_in_ready);
-  assign comp_read = lrsp_fire && ent_read[lrsp_idx];
-  wire comp_wbev = lrsp_fire && !ent_read[lrsp_idx];
+  assign comp_read = lrsp_fire && (|(ent_read & lrsp_sel));
+  wire comp_wbev = lrsp_fire && !(|(ent_read & lrsp_sel));
 
   // The die CompAck path retires an entry whose Comp arrives in the same cycle
-  wire comp_retire = comp_read && ent_ack[lrsp_idx];
+  wire comp_retire = comp_read && (|(ent_ack & lrsp_sel));
 
   // Die CompAck
   wire acka_in_ready;
-  wire ack_ok = ({1'b0, ack_txnid} < ENTRIES_ID) && ent_valid[ack_idx] && ent_read[ack_idx] &&
-      ent_data[ack_idx] && !ent_ack[ack_idx];
+  wire ack_ok = ({1'b0, ack_txnid} < ENTRIES_ID) && (|(ent_valid & ack_sel)) && (|(ent_read & ack_sel)) &&
+      (|(ent_data & ack_sel)) && !(|(ent_ack & ack_sel));
   assign ack_idx   = ack_txnid[EW-1:0];
   assign ack_fire  = ack_valid && ack_ok && acka_in_ready;
   assign ack_bad   = ack_valid && !ack_ok;
   assign ack_ready = !ack_ok || acka_in_ready;
-  wire               comp_same = comp_read && (lrsp_idx == ack_idx);
-  wire               ack_retire = ack_fire && (!ent_fwd[ack_idx] || ent_comp[ack_idx] || comp_same);
-  wire [TXNID_W-1:0] ack_dbid = comp_same ? lrsp_dbid : ent_dbid_q[ack_idx];
+  wire comp_same = comp_read && (lrsp_idx == ack_idx);
+  wire ack_retire = ack_fire && (!(|(ent_fwd & ack_sel)) || (|(ent_comp & ack_sel)) || comp_same);
+  wire [1:0] ack_link;
+  wire [TXNID_W-1:0] ack_dbid_q;
+  wire [1:0] lrsp_link;
+  reg [ENTRIES*(TXNID_W+2)-1:0] ack_view;
+
+  always @* begin : ack_fields
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      ack_view[e*(TXNID_W+2)+:TXNID_W+2] = {ent_link[e*2+:2], ent_dbid_q[e*TXNID_W+:TXNID_W]};
+    end
+  end
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(TXNID_W + 2)
+  ) u_ack_mux (
+      .select  (ack_sel),
+      .in_data (ack_view),
+      .out_data({ack_link, ack_dbid_q})
+  );
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(2)
+  ) u_lrsp_link_mux (
+      .select  (lrsp_sel),
+      .in_data (ent_link),
+      .out_data(lrsp_link)
+  );
+
+  wire [TXNID_W-1:0] ack_dbid = comp_same ? lrsp_dbid : ack_dbid_q;
 
   // CompAck queues to the homes
   wire [  ACK_W-1:0] acka_data;
@@ -234,7 +302,7 @@ module mcb_out_tracker_comp #(
       .rst_n    (rst_n),
       .in_valid (ack_retire),
       .in_ready (acka_in_ready),
-      .in_data  ({ent_link[ack_idx*2+:2], ack_dbid}),
+      .in_data  ({ack_link, ack_dbid}),
       .out_valid(acka_valid),
       .out_ready(acka_ready),
       .out_data (acka_data),
@@ -249,7 +317,7 @@ module mcb_out_tracker_comp #(
       .rst_n    (rst_n),
       .in_valid (comp_retire),
       .in_ready (ackb_in_ready),
-      .in_data  ({ent_link[lrsp_idx*2+:2], lrsp_dbid}),
+      .in_data  ({lrsp_link, lrsp_dbid}),
       .out_valid(ackb_valid),
       .out_ready(ackb_ready),
       .out_data (ackb_data),
@@ -275,13 +343,13 @@ module mcb_out_tracker_comp #(
 
   // Link-down completion. Other events can finish a picked entry, so the held pick is checked again.
   wire down_held;
-  wire down_valid = down_held && down_need[down_idx];
+  wire down_valid = down_held && (|(down_need & down_sel));
   wire down_take = down_valid && !ldat_fire && !lrsp_fire && cdat_in_ready && cmp_in_ready &&
       !(ack_fire && (ack_idx == down_idx));
-  wire down_read_data = down_take && ent_read[down_idx] && !ent_data[down_idx];
-  wire down_read_fwd = down_take && ent_read[down_idx] && ent_data[down_idx];
-  wire down_comp = down_take && !ent_read[down_idx];
-  wire down_retire = down_comp || (down_read_fwd && ent_ack[down_idx]);
+  wire down_read_data = down_take && (|(ent_read & down_sel)) && !(|(ent_data & down_sel));
+  wire down_read_fwd = down_take && (|(ent_read & down_sel)) && (|(ent_data & down_sel));
+  wire down_comp = down_take && !(|(ent_read & down_sel));
+  wire down_retire = down_comp || (down_read_fwd && (|(ent_ack & down_sel)));
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The load outputs are for callers that act in the pick cycle
@@ -306,8 +374,28 @@ module mcb_out_tracker_comp #(
   // One txnid select serves each die output, because its two sources never share a cycle
   wire [     EW-1:0] cdat_idx = ldat_fire ? ldat_idx : down_idx;
   wire [     EW-1:0] cmp_idx = comp_wbev ? lrsp_idx : down_idx;
-  wire [TXNID_W-1:0] cdat_txnid = ent_txnid[cdat_idx*TXNID_W+:TXNID_W];
-  wire [TXNID_W-1:0] cmp_txnid = ent_txnid[cmp_idx*TXNID_W+:TXNID_W];
+  wire [ENTRIES-1:0] cdat_sel = ldat_fire ? ldat_sel : down_sel;
+  wire [ENTRIES-1:0] cmp_sel = comp_wbev ? lrsp_sel : down_sel;
+  wire [TXNID_W-1:0] cdat_txnid;
+  wire [TXNID_W-1:0] cmp_txnid;
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(TXNID_W)
+  ) u_cdat_mux (
+      .select  (cdat_sel),
+      .in_data (ent_txnid),
+      .out_data(cdat_txnid)
+  );
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(TXNID_W)
+  ) u_cmp_mux (
+      .select  (cmp_sel),
+      .in_data (ent_txnid),
+      .out_data(cmp_txnid)
+  );
 
   // CompData to the die, from the link or an error completion
   assign cdat_in_valid = ldat_fire || down_read_data;
@@ -336,12 +424,14 @@ module mcb_out_tracker_comp #(
   assign retire_idx = {down_idx, lrsp_idx, ack_idx};
 
   // Keep each read's DBID for its CompAck
-  always @(posedge clk) begin
-    if (ldat_fire && !ldat_fwd) begin
-      ent_dbid_q[ldat_idx] <= lrx_dat_hdr[MCB_HDR_DBID_LSB+:10];
-    end
-    if (comp_read) begin
-      ent_dbid_q[lrsp_idx] <= lrsp_dbid;
+  always @(posedge clk) begin : dbids
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (comp_read && lrsp_sel[e]) begin
+        ent_dbid_q[e*TXNID_W+:TXNID_W] <= lrsp_dbid;
+      end else if (ldat_fire && !ldat_fwd && ldat_sel[e]) begin
+        ent_dbid_q[e*TXNID_W+:TXNID_W] <= lrx_dat_hdr[MCB_HDR_DBID_LSB+:10];
+      end
     end
   end
 

@@ -93,6 +93,8 @@ module mcb_out_tracker_rsnp #(
   localparam integer PEND_W = RW + 1;
   localparam integer RSP_W = HDR_W + 2;
   localparam integer DAT_W = HDR_W + DATA_W + 2;
+  localparam integer ANS_W = 25;
+  localparam integer SNP_W = LINE_W + 2;
 
   // Link facing a socket
   function automatic [1:0] socket_link;
@@ -139,13 +141,9 @@ module mcb_out_tracker_rsnp #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Fields of each entry
-  reg [LINE_W-1:0] rs_line_q[0:TOTAL-1];
-  reg [1:0] rs_op_q[0:TOTAL-1];
-  reg [9:0] rs_txnid_q[0:TOTAL-1];
-  reg rs_fwd_q[0:TOTAL-1];
-  reg [1:0] rs_fwd_socket_q[0:TOTAL-1];
-  reg [9:0] rs_fwd_dbid_q[0:TOTAL-1];
+  // Fields of each entry, the line and the answer fields (opcode, txnid, fwd, fwd socket, dbid)
+  reg [TOTAL*LINE_W-1:0] rs_line_q;
+  reg [TOTAL*ANS_W-1:0] rs_ans_q;
 
   // Intake
   wire [4:0] in_opcode = lrx_snp_hdr[MCB_HDR_OP_LSB+:5];
@@ -175,18 +173,45 @@ module mcb_out_tracker_rsnp #(
   end
 
   assign lrx_snp_ready = !in_ok || in_free_valid;
-  wire          alloc_fire = lrx_snp_valid && in_ok && in_free_valid;
-  wire          in_bad = lrx_snp_valid && !in_ok;
-  wire [FW-1:0] alloc_flat = flat_of(lrx_snp_link, in_free_idx);
+  wire             alloc_fire = lrx_snp_valid && in_ok && in_free_valid;
+  wire             in_bad = lrx_snp_valid && !in_ok;
+  wire [   FW-1:0] alloc_flat = flat_of(lrx_snp_link, in_free_idx);
 
-  always @(posedge clk) begin
-    if (alloc_fire) begin
-      rs_line_q[alloc_flat]       <= in_line;
-      rs_op_q[alloc_flat]         <= in_die_op;
-      rs_txnid_q[alloc_flat]      <= lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10];
-      rs_fwd_q[alloc_flat]        <= lrx_snp_hdr[MCB_HDR_FWD_BIT];
-      rs_fwd_socket_q[alloc_flat] <= lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2];
-      rs_fwd_dbid_q[alloc_flat]   <= lrx_snp_hdr[MCB_HDR_DBID_LSB+:10];
+  wire [TOTAL-1:0] alloc_sel;
+
+  mcb_decode #(
+      .N      (TOTAL),
+      .INDEX_W(FW)
+  ) u_alloc_decode (
+      .index (alloc_flat),
+      .onehot(alloc_sel)
+  );
+
+  always @(posedge clk) begin : fields
+    integer t;
+    for (t = 0; t < TOTAL; t = t + 1) begin
+      if (alloc_fire && alloc_sel[t]) begin
+        rs_line_q[t*LINE_W+:LINE_W] <= in_line;
+        rs_ans_q[t*ANS_W+:ANS_W] <= {
+          in_die_op,
+          lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10],
+          lrx_snp_hdr[MCB_HDR_FWD_BIT],
+          lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2],
+          lrx_snp_hdr[MCB_HDR_DBID_LSB+:10]
+        };
+      end
+    end
+  end
+
+  // Field views for the read selects
+  reg [TOTAL*SNP_W-1:0] rs_snp_view;
+  reg [TOTAL*10-1:0] rs_txnid_view;
+
+  always @* begin : views
+    integer t;
+    for (t = 0; t < TOTAL; t = t + 1) begin
+      rs_snp_view[t*SNP_W+:SNP_W] = {rs_ans_q[t*ANS_W+23+:2], rs_line_q[t*LINE_W+:LINE_W]};
+      rs_txnid_view[t*10+:10] = rs_ans_q[t*ANS_W+13+:10];
     end
   end
 
@@ -257,6 +282,26 @@ module mcb_out_tracker_rsnp #(
   );
 
   // Send snoops to the die
+  wire [TOTAL-1:0] die_sel;
+  wire [SNP_W-1:0] die_fields;
+
+  mcb_decode #(
+      .N      (TOTAL),
+      .INDEX_W(FW)
+  ) u_die_decode (
+      .index (die_pick_idx),
+      .onehot(die_sel)
+  );
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(SNP_W)
+  ) u_die_mux (
+      .select  (die_sel),
+      .in_data (rs_snp_view),
+      .out_data(die_fields)
+  );
+
   assign die_load = die_pick_valid && (!trk_snp_out_valid || trk_snp_out_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -271,8 +316,8 @@ module mcb_out_tracker_rsnp #(
 
   always @(posedge clk) begin
     if (die_load) begin
-      trk_snp_out_opcode <= rs_op_q[die_pick_idx];
-      trk_snp_out_addr   <= {rs_line_q[die_pick_idx], {MCB_LINE_OFFSET_W{1'b0}}};
+      trk_snp_out_opcode <= die_fields[LINE_W+:2];
+      trk_snp_out_addr   <= {die_fields[LINE_W-1:0], {MCB_LINE_OFFSET_W{1'b0}}};
       trk_snp_out_txnid  <= {{(10 - FW) {1'b0}}, die_pick_idx};
     end
   end
@@ -289,13 +334,33 @@ module mcb_out_tracker_rsnp #(
   assign ans_i_push = ans_i_pick_valid && resp_q_ready && !rsp_push;
 
   wire [FW-1:0] resp_flat = rsp_push ? rsp_flat : ans_i_pick_idx;
+  wire [TOTAL-1:0] resp_sel;
+  wire [9:0] resp_txnid;
+
+  mcb_decode #(
+      .N      (TOTAL),
+      .INDEX_W(FW)
+  ) u_resp_decode (
+      .index (resp_flat),
+      .onehot(resp_sel)
+  );
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(10)
+  ) u_resp_mux (
+      .select  (resp_sel),
+      .in_data (rs_txnid_view),
+      .out_data(resp_txnid)
+  );
+
   wire [HDR_W-1:0] resp_hdr = tracker_hdr(
       MCB_LOP_SNP_RESP,
       rsp_push ? ans_rsp_state : MCB_STATE_I,
       1'b0,
       1'b0,
       cfg_socket_id,
-      rs_txnid_q[resp_flat],
+      resp_txnid,
       {LINE_W{1'b0}}
   );
 
@@ -339,19 +404,41 @@ module mcb_out_tracker_rsnp #(
   wire dat_bad = ans_dat_valid && !dat_ok;
   assign ans_dat_ready = !dat_ok || die_free;
 
-  wire dat_fwd = rs_fwd_q[dat_flat];
+  wire [TOTAL-1:0] dat_sel;
+  wire [1:0] dat_op;
+  wire [9:0] dat_txnid;
+  wire dat_fwd;
+  wire [1:0] dat_fwd_socket;
+  wire [9:0] dat_fwd_dbid;
+
+  mcb_decode #(
+      .N      (TOTAL),
+      .INDEX_W(FW)
+  ) u_dat_decode (
+      .index (dat_flat),
+      .onehot(dat_sel)
+  );
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(ANS_W)
+  ) u_dat_mux (
+      .select  (dat_sel),
+      .in_data (rs_ans_q),
+      .out_data({dat_op, dat_txnid, dat_fwd, dat_fwd_socket, dat_fwd_dbid})
+  );
   reg [HDR_W-1:0] dat_fwd_hdr;
 
   always @* begin
     dat_fwd_hdr = tracker_hdr(
       MCB_LOP_COMP_DATA,
       fwd_state(
-        rs_op_q[dat_flat], ans_dat_dirty
+        dat_op, ans_dat_dirty
       ),
       1'b0,
       1'b1,
       cfg_socket_id,
-      rs_fwd_dbid_q[dat_flat],
+      dat_fwd_dbid,
       {LINE_W{1'b0}}
     );
   end
@@ -383,12 +470,12 @@ module mcb_out_tracker_rsnp #(
           ans_dat_dirty,
           1'b1,
           cfg_socket_id,
-          rs_txnid_q[dat_flat],
+          dat_txnid,
           {LINE_W{1'b0}}
       );
       if (dat_fwd) begin
         die_dat_hdr_q  <= dat_fwd_hdr;
-        die_dat_link_q <= socket_link(rs_fwd_socket_q[dat_flat], cfg_socket_id);
+        die_dat_link_q <= socket_link(dat_fwd_socket, cfg_socket_id);
       end else begin
         die_dat_hdr_q <= tracker_hdr(
             MCB_LOP_SNP_RESP_DATA,
@@ -396,7 +483,7 @@ module mcb_out_tracker_rsnp #(
             ans_dat_dirty,
             1'b0,
             cfg_socket_id,
-            rs_txnid_q[dat_flat],
+            dat_txnid,
             {LINE_W{1'b0}}
         );
         die_dat_link_q <= link_of(dat_flat);
@@ -419,6 +506,30 @@ module mcb_out_tracker_rsnp #(
 
   assign lb_rd_req = lb_pick_valid && !lb_pend_q && !lb_dat_valid_q && !lb_cmp_valid_q;
 
+  wire [TOTAL-1:0] lb_sel;
+  wire [1:0] lb_op;
+  wire [9:0] lb_txnid;
+  wire lb_fwd;
+  wire [1:0] lb_fwd_socket;
+  wire [9:0] lb_fwd_dbid;
+
+  mcb_decode #(
+      .N      (TOTAL),
+      .INDEX_W(FW)
+  ) u_lb_decode (
+      .index (lb_pend_flat_q),
+      .onehot(lb_sel)
+  );
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(ANS_W)
+  ) u_lb_mux (
+      .select  (lb_sel),
+      .in_data (rs_ans_q),
+      .out_data({lb_op, lb_txnid, lb_fwd, lb_fwd_socket, lb_fwd_dbid})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_pend_q <= 1'b0;
@@ -428,7 +539,7 @@ module mcb_out_tracker_rsnp #(
       lb_pend_q <= lb_rd_grant;
       if (lb_pend_q) begin
         lb_dat_valid_q <= 1'b1;
-        lb_cmp_valid_q <= rs_fwd_q[lb_pend_flat_q];
+        lb_cmp_valid_q <= lb_fwd;
       end else begin
         if (lb_dat_pop) begin
           lb_dat_valid_q <= 1'b0;
@@ -449,36 +560,24 @@ module mcb_out_tracker_rsnp #(
       lb_dat_data_q <= lb_rd_data;
       lb_cmp_link_q <= link_of(lb_pend_flat_q);
       lb_cmp_hdr_q <= tracker_hdr(
-          MCB_LOP_SNP_RESP,
-          MCB_STATE_I,
-          1'b1,
-          1'b1,
-          cfg_socket_id,
-          rs_txnid_q[lb_pend_flat_q],
-          {LINE_W{1'b0}}
+          MCB_LOP_SNP_RESP, MCB_STATE_I, 1'b1, 1'b1, cfg_socket_id, lb_txnid, {LINE_W{1'b0}}
       );
-      if (rs_fwd_q[lb_pend_flat_q]) begin
+      if (lb_fwd) begin
         lb_dat_hdr_q <= tracker_hdr(
             MCB_LOP_COMP_DATA,
             fwd_state(
-                rs_op_q[lb_pend_flat_q], 1'b1
+                lb_op, 1'b1
             ),
             1'b0,
             1'b1,
             cfg_socket_id,
-            rs_fwd_dbid_q[lb_pend_flat_q],
+            lb_fwd_dbid,
             {LINE_W{1'b0}}
         );
-        lb_dat_link_q <= socket_link(rs_fwd_socket_q[lb_pend_flat_q], cfg_socket_id);
+        lb_dat_link_q <= socket_link(lb_fwd_socket, cfg_socket_id);
       end else begin
         lb_dat_hdr_q <= tracker_hdr(
-            MCB_LOP_SNP_RESP_DATA,
-            MCB_STATE_I,
-            1'b1,
-            1'b0,
-            cfg_socket_id,
-            rs_txnid_q[lb_pend_flat_q],
-            {LINE_W{1'b0}}
+            MCB_LOP_SNP_RESP_DATA, MCB_STATE_I, 1'b1, 1'b0, cfg_socket_id, lb_txnid, {LINE_W{1'b0}}
         );
         lb_dat_link_q <= link_of(lb_pend_flat_q);
       end

@@ -18,9 +18,10 @@ module mcb_out_tracker_wb #(
     input wire [     ENTRIES*2-1:0] ent_link,
 
     // WriteData beats
-    input wire              wd_fire,
-    input wire [    EW-1:0] wd_idx,
-    input wire [DATA_W-1:0] wd_data,
+    input wire               wd_fire,
+    input wire [     EW-1:0] wd_idx,
+    input wire [ENTRIES-1:0] wd_match,
+    input wire [ DATA_W-1:0] wd_data,
 
     // Line buffer reads for snoop answers
     input  wire              lb_rd_req,
@@ -162,8 +163,38 @@ module mcb_out_tracker_wb #(
   end
 
   // A beat and a read never share a cycle, so one field select serves both
+  wire [ENTRIES-1:0] pick_sel;
+  reg [ENTRIES-1:0] port_sel;
+  reg [ENTRIES*(LINE_W+2)-1:0] port_view;
+  wire [LINE_W+1:0] port_fields;
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_pick_decode (
+      .index (pick_idx),
+      .onehot(pick_sel)
+  );
+
+  always @* begin : port_select
+    integer e;
+    port_sel = wd_fire ? wd_match : pick_sel;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      port_view[e*(LINE_W+2)+:LINE_W+2] = {ent_link[e*2+:2], ent_line[e*LINE_W+:LINE_W]};
+    end
+  end
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(LINE_W + 2)
+  ) u_port_mux (
+      .select  (port_sel),
+      .in_data (port_view),
+      .out_data(port_fields)
+  );
+
   wire [HDR_W+1:0] port_hdr = wb_hdr(
-      ent_link[ram_addr*2+:2], cfg_socket_id, ram_addr, ent_line[ram_addr*LINE_W+:LINE_W]
+      port_fields[LINE_W+:2], cfg_socket_id, ram_addr, port_fields[LINE_W-1:0]
   );
 
   always @(posedge clk) begin
