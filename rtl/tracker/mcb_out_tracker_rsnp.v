@@ -508,7 +508,7 @@ module mcb_out_tracker_rsnp #(
 
   wire [TOTAL-1:0] lb_sel;
   wire [1:0] lb_op;
-  wire [9:0] lb_txnid;
+  wire [9:0] lb_snoop_txnid;
   wire lb_fwd;
   wire [1:0] lb_fwd_socket;
   wire [9:0] lb_fwd_dbid;
@@ -527,7 +527,7 @@ module mcb_out_tracker_rsnp #(
   ) u_lb_mux (
       .select  (lb_sel),
       .in_data (rs_ans_q),
-      .out_data({lb_op, lb_txnid, lb_fwd, lb_fwd_socket, lb_fwd_dbid})
+      .out_data({lb_op, lb_snoop_txnid, lb_fwd, lb_fwd_socket, lb_fwd_dbid})
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -560,7 +560,7 @@ module mcb_out_tracker_rsnp #(
       lb_dat_data_q <= lb_rd_data;
       lb_cmp_link_q <= link_of(lb_pend_flat_q);
       lb_cmp_hdr_q <= tracker_hdr(
-          MCB_LOP_SNP_RESP, MCB_STATE_I, 1'b1, 1'b1, cfg_socket_id, lb_txnid, {LINE_W{1'b0}}
+          MCB_LOP_SNP_RESP, MCB_STATE_I, 1'b1, 1'b1, cfg_socket_id, lb_snoop_txnid, {LINE_W{1'b0}}
       );
       if (lb_fwd) begin
         lb_dat_hdr_q <= tracker_hdr(
@@ -577,7 +577,13 @@ module mcb_out_tracker_rsnp #(
         lb_dat_link_q <= socket_link(lb_fwd_socket, cfg_socket_id);
       end else begin
         lb_dat_hdr_q <= tracker_hdr(
-            MCB_LOP_SNP_RESP_DATA, MCB_STATE_I, 1'b1, 1'b0, cfg_socket_id, lb_txnid, {LINE_W{1'b0}}
+            MCB_LOP_SNP_RESP_DATA,
+            MCB_STATE_I,
+            1'b1,
+            1'b0,
+            cfg_socket_id,
+            lb_snoop_txnid,
+            {LINE_W{1'b0}}
         );
         lb_dat_link_q <= link_of(lb_pend_flat_q);
       end
