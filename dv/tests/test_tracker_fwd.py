@@ -1,0 +1,244 @@
+# Outbound tracker three-hop completion tests
+
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+DV_DIR = Path(__file__).resolve().parents[1]
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+import simbuild  # noqa: E402
+from tlm import flit as fl  # noqa: E402
+
+ROOT = simbuild.ROOT
+LINKS = 3
+HOME_LINK = 0
+OWNER_LINK = 1
+
+# Die opcodes and states, as in mcb_defs.vh
+DREQ_READ_SHARED = 0
+DRSP_COMP_ACK = 2
+DDAT_COMP_DATA = 0
+STATE_I = 0
+STATE_S = 1
+STATE_M = 3
+
+TESTS = ["test_fwd_data_first", "test_comp_first", "test_owner_link_down"]
+
+
+class Tracker:
+    """Drives the tracker's inputs and records what it sends."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.req_headers = []
+        self.rsp_headers = []
+        self.die_data = []
+        self.die_comps = []
+
+    def log(self, text):
+        self.dut._log.info(text)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
+                "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
+                "trk_req_in_addr", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
+                "trk_rsp_in_state", "trk_dat_in_opcode", "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
+                "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
+                "lrx_dat_hdr", "lrx_dat_data", "lrx_dat_link", "lrx_snp_hdr", "lrx_snp_link", "link_down",
+                "cfg_socket_id"]
+        for name in idle:
+            getattr(dut, name).value = 0
+        for name in ("ltx_req_ready", "ltx_rsp_ready", "ltx_dat_ready", "trk_rsp_out_ready", "trk_dat_out_ready",
+                     "trk_snp_out_ready"):
+            getattr(dut, name).value = 1
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.watch())
+        await self.cycles(4)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def watch(self):
+        # Every ready input is high, so a valid output is taken at the next edge
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.ltx_req_valid.value):
+                self.req_headers.append((fl.Header.decode(int(dut.ltx_req_hdr.value)), int(dut.ltx_req_link.value)))
+            if int(dut.ltx_rsp_valid.value):
+                self.rsp_headers.append((fl.Header.decode(int(dut.ltx_rsp_hdr.value)), int(dut.ltx_rsp_link.value)))
+            if int(dut.trk_dat_out_valid.value):
+                self.die_data.append({name: int(getattr(dut, f"trk_dat_out_{name}").value)
+                                      for name in ("opcode", "txnid", "dbid", "state", "err", "data")})
+            if int(dut.trk_rsp_out_valid.value):
+                self.die_comps.append(int(dut.trk_rsp_out_txnid.value))
+
+    async def offer(self, valid, ready, fields):
+        """Hold one transfer on a valid/ready input until it is taken."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+        getattr(dut, valid).value = 1
+        for _ in range(50):
+            await ReadOnly()
+            taken = int(getattr(dut, ready).value)
+            await RisingEdge(dut.clk)
+            if taken:
+                await FallingEdge(dut.clk)
+                getattr(dut, valid).value = 0
+                return
+        raise AssertionError(f"{valid} not taken in 50 cycles")
+
+    async def read(self, txnid, line):
+        """Issue a ReadShared to the home on link 0 and return its tracker entry."""
+        sent = len(self.req_headers)
+        await self.offer("trk_req_valid", "trk_req_ready", {
+            "trk_req_opcode": DREQ_READ_SHARED, "trk_req_addr": line << 6, "trk_req_txnid": txnid,
+            "trk_req_link": HOME_LINK})
+        await self.until(lambda: len(self.req_headers) > sent, 20, "ReadShared on the link")
+        header, link = self.req_headers[sent]
+        assert header.opcode == fl.OP_READ_SHARED and link == HOME_LINK and header.addr == line << 6, \
+            f"sent {header} on link {link}"
+        self.log(f"read of line {line:#x} took tracker entry {header.txnid}")
+        return header.txnid
+
+    async def link_data(self, entry, state, data, link, fwd=1):
+        header = fl.Header(opcode=fl.OP_COMP_DATA, state=state, fwd=fwd, src=2 if fwd else 1, txnid=entry)
+        await self.offer("lrx_dat_valid", "lrx_dat_ready", {
+            "lrx_dat_hdr": header.encode(), "lrx_dat_data": data, "lrx_dat_link": link})
+
+    async def link_comp(self, entry, state, dbid):
+        header = fl.Header(opcode=fl.OP_COMP, state=state, src=1, txnid=entry, dbid=dbid)
+        await self.offer("lrx_rsp_valid", "lrx_rsp_ready", {
+            "lrx_rsp_hdr": header.encode(), "lrx_rsp_link": HOME_LINK})
+
+    async def die_ack(self, entry):
+        await self.offer("trk_rsp_in_valid", "trk_rsp_in_ready", {
+            "trk_rsp_in_opcode": DRSP_COMP_ACK, "trk_rsp_in_txnid": entry})
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"{what} not seen in {limit} cycles")
+
+    def acks(self):
+        return [(header.txnid, link) for header, link in self.rsp_headers if header.opcode == fl.OP_COMP_ACK]
+
+    async def line_held(self, line):
+        """Whether the tracker would hold a die request for the line at the REQ input."""
+        await FallingEdge(self.dut.clk)
+        self.dut.trk_req_in_addr.value = line << 6
+        await ReadOnly()
+        held = int(self.dut.trk_req_in_hold.value)
+        await RisingEdge(self.dut.clk)
+        return held
+
+    async def expect_die_data(self, txnid, state, err, data, entry):
+        await self.until(lambda: self.die_data, 30, f"CompData to the die for txnid {txnid:#x}")
+        beat = self.die_data.pop(0)
+        expected = {"opcode": DDAT_COMP_DATA, "txnid": txnid, "dbid": entry, "state": state, "err": err, "data": data}
+        assert beat == expected, f"die CompData {beat}, expected {expected}"
+        self.log(f"die CompData for txnid {txnid:#x}: state {state}, err {err}")
+
+    async def expect_no_ack(self, cycles):
+        await self.cycles(cycles)
+        assert not self.acks(), f"CompAck {self.acks()} sent before the entry had both answers"
+
+    async def expect_ack(self, dbid):
+        await self.until(lambda: self.acks(), 30, f"CompAck with txnid {dbid:#x}")
+        await self.cycles(4)
+        assert self.acks() == [(dbid, HOME_LINK)], f"CompAcks {self.acks()}, expected [({dbid:#x}, {HOME_LINK})]"
+        self.log(f"CompAck to the home with txnid {dbid:#x}")
+        self.rsp_headers.clear()
+
+
+def pattern(seed):
+    return sum(((seed * 0x9E3779B1 + word) & 0xFFFFFFFF) << (32 * word) for word in range(16))
+
+
+@cocotb.test()
+async def test_fwd_data_first(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    line = 0x1234
+    entry = await bench.read(0x15, line)
+    await bench.link_data(entry, STATE_S, pattern(1), OWNER_LINK)
+    await bench.expect_die_data(0x15, STATE_S, 0, pattern(1), entry)
+    await bench.die_ack(entry)
+    await bench.expect_no_ack(20)
+    assert await bench.line_held(line), "the entry retired on the die's CompAck before the home's Comp"
+    await bench.link_comp(entry, STATE_S, 0x2A)
+    await bench.expect_ack(0x2A)
+    assert not await bench.line_held(line), "the entry did not retire on the home's Comp"
+    assert not bench.die_comps, f"a read's Comp reached the die: {bench.die_comps}"
+
+
+@cocotb.test()
+async def test_comp_first(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    line = 0x2345
+    entry = await bench.read(0x26, line)
+    await bench.link_comp(entry, STATE_M, 0x3B)
+    await bench.cycles(20)
+    assert not bench.die_data and not bench.die_comps, "the die got an answer before the forwarded data"
+    await bench.link_data(entry, STATE_M, pattern(2), OWNER_LINK)
+    await bench.expect_die_data(0x26, STATE_M, 0, pattern(2), entry)
+    await bench.expect_no_ack(10)
+    await bench.die_ack(entry)
+    await bench.expect_ack(0x3B)
+    assert not await bench.line_held(line), "the entry did not retire on the die's CompAck"
+
+
+@cocotb.test()
+async def test_owner_link_down(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    line, other = 0x3456, 0x4567
+    entry = await bench.read(0x37, line)
+    waiting = await bench.read(0x38, other)
+    await bench.link_comp(entry, STATE_S, 0x4C)
+    await bench.cycles(10)
+    assert not bench.die_data, "a read completed before any link went DOWN"
+    dut.link_down.value = 1 << OWNER_LINK
+    bench.log(f"link {OWNER_LINK} DOWN")
+    await bench.expect_die_data(0x37, STATE_I, 1, 0, entry)
+    await bench.die_ack(entry)
+    await bench.expect_ack(0x4C)
+    await bench.cycles(20)
+    assert not bench.die_data, "a read without the home's Comp completed although its home link is up"
+    await bench.link_data(waiting, STATE_S, pattern(3), HOME_LINK, fwd=0)
+    await bench.expect_die_data(0x38, STATE_S, 0, pattern(3), waiting)
+    await bench.die_ack(waiting)
+    await bench.expect_ack(0)
+
+
+def tracker_sources():
+    sources = sorted((ROOT / "rtl" / "common").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "tracker").glob("*.v"))
+    sources += [ROOT / "dv" / "sva" / name for name in
+                ("mcb_sva_start.sv", "mcb_fifo_sva.sv", "mcb_skid_sva.sv", "mcb_out_tracker_sva.sv")]
+    return sources
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_tracker_fwd(name):
+    build = simbuild.build("tracker_4s", "mcb_out_tracker", tracker_sources(), parameters={"NUM_LINKS": LINKS})
+    simbuild.run(build, "test_tracker_fwd", name)
