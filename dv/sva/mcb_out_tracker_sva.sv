@@ -12,6 +12,7 @@ module mcb_out_tracker_sva #(
     // Handshakes
     input logic         trk_req_valid,
     input logic         trk_req_ready,
+    input logic [ 41:0] trk_req_line,
     input logic         ltx_req_valid,
     input logic         ltx_req_ready,
     input logic [641:0] ltx_req_payload,
@@ -35,6 +36,11 @@ module mcb_out_tracker_sva #(
     input logic [        ENTRIES-1:0] ent_valid,
     input logic [     ENTRIES*42-1:0] ent_line,
     input logic [        ENTRIES-1:0] ent_data,
+    input logic [        ENTRIES-1:0] ent_comp,
+    input logic [        ENTRIES-1:0] ent_fwd,
+    input logic                       ack_retire,
+    input logic                       comp_same,
+    input logic [$clog2(ENTRIES)-1:0] ack_idx,
     input logic [        ENTRIES-1:0] ent_ack,
     input logic [        ENTRIES-1:0] ent_wd,
     input logic [        ENTRIES-1:0] ent_wb,
@@ -71,6 +77,17 @@ module mcb_out_tracker_sva #(
       for (int j = i + 1; j < ENTRIES; j++) begin
         if (valid[i] && valid[j] && (line[i*42+:42] == line[j*42+:42])) found = 1'b1;
       end
+    end
+    return found;
+  endfunction
+
+  // Look for a live entry of one line
+  function automatic logic line_live(input logic [ENTRIES-1:0] valid,
+                                     input logic [ENTRIES*42-1:0] line, input logic [41:0] want);
+    logic found;
+    found = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid[i] && (line[i*42+:42] == want)) found = 1'b1;
     end
     return found;
   endfunction
@@ -141,6 +158,11 @@ module mcb_out_tracker_sva #(
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
 
+  // Hold same-line requests at the die input, so none reaches the tracker
+  a_req_line_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid |-> !line_live(ent_valid, ent_line, trk_req_line));
+
   // Allocate only a free entry
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,6 +178,11 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_ack & ~ent_data) == '0);
   a_wd_only_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) (ent_valid & ent_wd & ~ent_wb) == '0);
+
+  // Retire a read on forwarded data only with the home's Comp
+  a_fwd_read_has_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_retire && ent_fwd[ack_idx] |-> ent_comp[ack_idx] || comp_same);
 
   // Send each WriteBack once, into a queue with room
   a_wb_sent_once :
@@ -202,6 +229,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .rst_n(rst_n),
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
+    .trk_req_line(trk_req_addr[47:6]),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
     .ltx_req_payload({ltx_req_link, ltx_req_data, ltx_req_hdr}),
@@ -233,6 +261,11 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ent_valid(ent_valid_q),
     .ent_line(ent_line_q),
     .ent_data(ent_data_q),
+    .ent_comp(ent_comp_q),
+    .ent_fwd(ent_fwd_q),
+    .ack_retire(u_comp.ack_retire),
+    .comp_same(u_comp.comp_same),
+    .ack_idx(ack_idx),
     .ent_ack(ent_ack_q),
     .ent_wd(ent_wd_q),
     .ent_wb(ent_wb),

@@ -21,6 +21,13 @@ module mcb_out_tracker #(
     input  wire [ 9:0] trk_req_txnid,
     input  wire [ 1:0] trk_req_link,
 
+    // Die REQ input, held while its line is tracked
+    // Line offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [47:0] trk_req_in_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire        trk_req_in_hold,
+
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
     output wire       trk_rsp_in_ready,
@@ -125,6 +132,7 @@ module mcb_out_tracker #(
   `include "mcb_flit.vh"
   `include "mcb_csr_map.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
   localparam integer LINE_W = MCB_LINE_ADDR_W;
   localparam integer OFFSET_W = MCB_LINE_OFFSET_W;
@@ -135,21 +143,6 @@ module mcb_out_tracker #(
   localparam integer RETIRES = 3;
   localparam integer ISSUE_W = 3 + LINE_W + EW + 2;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
-
-  // Header fields
-  function automatic [HDR_W-1:0] make_hdr;
-    input [4:0] opcode;
-    input [1:0] src;
-    input [9:0] txnid;
-    input [LINE_W-1:0] line;
-    begin
-      make_hdr = {HDR_W{1'b0}};
-      make_hdr[MCB_HDR_OP_LSB+:5] = opcode;
-      make_hdr[MCB_HDR_SRC_LSB+:2] = src;
-      make_hdr[MCB_HDR_TXNID_LSB+:10] = txnid;
-      make_hdr[MCB_HDR_ADDR_LSB+OFFSET_W+:LINE_W] = line;
-    end
-  endfunction
 
   // Link opcode of a die request
   function automatic [4:0] req_lop;
@@ -183,6 +176,7 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_wb;
   reg [        ENTRIES-1:0] ent_evict;
   reg [        ENTRIES-1:0] ent_down;
+  reg [        ENTRIES-1:0] ent_other_down;
 
   always @* begin : kinds
     integer e;
@@ -192,23 +186,30 @@ module mcb_out_tracker #(
       ent_evict[e] = (ent_op_q[e] == MCB_DREQ_EVICT);
       ent_read[e] = !ent_wb[e] && !ent_evict[e];
       ent_down[e] = 1'b0;
+      ent_other_down[e] = 1'b0;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
         ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
+        ent_other_down[e] = ent_other_down[e] || (link_down[l] && (ent_link_q[e*2+:2] != l[1:0]));
       end
     end
   end
 
-  // Same-line CAM for die requests
+  // Same-line CAM at the die REQ input
+  // The request at the tracker input is compared too, because it has no entry yet. The fabric
+  // REQ skid is ready only while its second register is empty, so nothing else sits between.
   wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
-  reg               req_hit;
+  wire [LINE_W-1:0] look_line = trk_req_in_addr[MCB_ADDR_W-1:OFFSET_W];
+  reg               look_hit;
 
-  always @* begin : req_cam
+  always @* begin : look_cam
     integer e;
-    req_hit = 1'b0;
+    look_hit = trk_req_valid && (req_line == look_line);
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      req_hit = req_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == req_line));
+      look_hit = look_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == look_line));
     end
   end
+
+  assign trk_req_in_hold = look_hit;
 
   // Free entry, chosen a cycle ahead
   wire          free_valid;
@@ -233,7 +234,7 @@ module mcb_out_tracker #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign trk_req_ready = free_valid && !req_hit && issue_in_ready;
+  assign trk_req_ready = free_valid && issue_in_ready;
   assign alloc_fire = trk_req_valid && trk_req_ready;
   wire               req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
 
@@ -266,13 +267,24 @@ module mcb_out_tracker #(
   );
 
   assign {issue_op, issue_line, issue_idx, issue_link} = issue_data;
-  wire [HDR_W-1:0] issue_hdr = make_hdr(
-      req_lop(issue_op), cfg_socket_id, {{(TXNID_W - EW) {1'b0}}, issue_idx}, issue_line
+  wire [HDR_W-1:0] issue_hdr = tracker_hdr(
+      req_lop(
+          issue_op
+      ),
+      MCB_STATE_I,
+      1'b0,
+      1'b0,
+      cfg_socket_id,
+      {
+        {(TXNID_W - EW) {1'b0}}, issue_idx
+      },
+      issue_line
   );
 
   // Match WriteData to its WriteBack
   wire in_wd = (trk_dat_in_opcode == MCB_DDAT_WRITE_DATA);
   wire in_srd = (trk_dat_in_opcode == MCB_DDAT_SNP_RESP_DATA);
+  reg [ENTRIES-1:0] wd_match;
   reg wd_hit;
   reg [EW-1:0] wd_idx;
 
@@ -281,11 +293,10 @@ module mcb_out_tracker #(
     wd_hit = 1'b0;
     wd_idx = {EW{1'b0}};
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      if (ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] &&
-          (ent_txnid_q[e*TXNID_W+:TXNID_W] == trk_dat_in_txnid)) begin
-        wd_hit = 1'b1;
-        wd_idx = wd_idx | e[EW-1:0];
-      end
+      wd_match[e] = ent_valid_q[e] && ent_wb[e] && !ent_wd_q[e] &&
+          (ent_txnid_q[e*TXNID_W+:TXNID_W] == trk_dat_in_txnid);
+      wd_hit = wd_hit || wd_match[e];
+      wd_idx = wd_idx | (wd_match[e] ? e[EW-1:0] : {EW{1'b0}});
     end
   end
 
@@ -322,6 +333,7 @@ module mcb_out_tracker #(
       .ent_link     (ent_link_q),
       .wd_fire      (wd_fire),
       .wd_idx       (wd_idx),
+      .wd_match     (wd_match),
       .wd_data      (trk_dat_in_data),
       .lb_rd_req    (lb_rd_req),
       .lb_rd_idx    (lb_rd_idx),
@@ -355,15 +367,18 @@ module mcb_out_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Link-down completion needs
+  // A read that has the home's Comp waits for data forwarded by another socket, and the Comp
+  // does not name it. So any DOWN link other than the home's completes such a read.
   reg [ENTRIES-1:0] down_need;
 
   always @* begin : down_scan
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      down_need[e] = ent_valid_q[e] && ent_down[e] && (
+      down_need[e] = ent_valid_q[e] && ((ent_down[e] && (
           (ent_read[e] && !ent_data_q[e]) ||
           (ent_read[e] && ent_fwd_q[e] && !ent_comp_q[e]) ||
-          (ent_wb[e] && ent_wd_q[e]) || ent_evict[e]);
+          (ent_wb[e] && ent_wd_q[e]) || ent_evict[e])) ||
+          (ent_other_down[e] && ent_read[e] && ent_comp_q[e] && !ent_data_q[e]));
     end
   end
 
@@ -523,13 +538,17 @@ module mcb_out_tracker #(
     end
   end
 
-  // Entry fields
-  always @(posedge clk) begin
-    if (alloc_fire) begin
-      ent_line_q[free_idx*LINE_W+:LINE_W] <= req_line;
-      ent_op_q[free_idx] <= trk_req_opcode;
-      ent_txnid_q[free_idx*TXNID_W+:TXNID_W] <= trk_req_txnid;
-      ent_link_q[free_idx*2+:2] <= trk_req_link;
+  // Entry fields. Each entry is written under its own enable, because a shifted write of the
+  // whole flattened vector costs a shifter per field.
+  always @(posedge clk) begin : fields
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (alloc_fire && (free_idx == e[EW-1:0])) begin
+        ent_line_q[e*LINE_W+:LINE_W] <= req_line;
+        ent_op_q[e] <= trk_req_opcode;
+        ent_txnid_q[e*TXNID_W+:TXNID_W] <= trk_req_txnid;
+        ent_link_q[e*2+:2] <= trk_req_link;
+      end
     end
   end
 

@@ -18,9 +18,10 @@ module mcb_out_tracker_wb #(
     input wire [     ENTRIES*2-1:0] ent_link,
 
     // WriteData beats
-    input wire              wd_fire,
-    input wire [    EW-1:0] wd_idx,
-    input wire [DATA_W-1:0] wd_data,
+    input wire               wd_fire,
+    input wire [     EW-1:0] wd_idx,
+    input wire [ENTRIES-1:0] wd_match,
+    input wire [ DATA_W-1:0] wd_data,
 
     // Line buffer reads for snoop answers
     input  wire              lb_rd_req,
@@ -43,8 +44,8 @@ module mcb_out_tracker_wb #(
   `include "mcb_defs.vh"
   `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "mcb_out_tracker_hdr.vh"
 
-  localparam integer OFFSET_W = MCB_LINE_OFFSET_W;
   localparam integer SEND_W = HDR_W + DATA_W + 2;
   localparam integer COUNT_W = $clog2(SEND_DEPTH) + 1;
 
@@ -54,14 +55,21 @@ module mcb_out_tracker_wb #(
     input [1:0] src;
     input [EW-1:0] idx;
     input [LINE_W-1:0] line;
-    reg [HDR_W-1:0] hdr;
     begin
-      hdr = {HDR_W{1'b0}};
-      hdr[MCB_HDR_OP_LSB+:5] = MCB_LOP_WRITE_BACK;
-      hdr[MCB_HDR_SRC_LSB+:2] = src;
-      hdr[MCB_HDR_TXNID_LSB+:10] = {{(MCB_TXNID_W - EW) {1'b0}}, idx};
-      hdr[MCB_HDR_ADDR_LSB+OFFSET_W+:LINE_W] = line;
-      wb_hdr = {link, hdr};
+      wb_hdr = {
+        link,
+        tracker_hdr(
+            MCB_LOP_WRITE_BACK,
+            MCB_STATE_I,
+            1'b0,
+            1'b0,
+            src,
+            {
+              {(MCB_TXNID_W - EW) {1'b0}}, idx
+            },
+            line
+        )
+      };
     end
   endfunction
 
@@ -155,8 +163,38 @@ module mcb_out_tracker_wb #(
   end
 
   // A beat and a read never share a cycle, so one field select serves both
+  wire [ENTRIES-1:0] pick_sel;
+  reg [ENTRIES-1:0] port_sel;
+  reg [ENTRIES*(LINE_W+2)-1:0] port_view;
+  wire [LINE_W+1:0] port_fields;
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_pick_decode (
+      .index (pick_idx),
+      .onehot(pick_sel)
+  );
+
+  always @* begin : port_select
+    integer e;
+    port_sel = wd_fire ? wd_match : pick_sel;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      port_view[e*(LINE_W+2)+:LINE_W+2] = {ent_link[e*2+:2], ent_line[e*LINE_W+:LINE_W]};
+    end
+  end
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(LINE_W + 2)
+  ) u_port_mux (
+      .select  (port_sel),
+      .in_data (port_view),
+      .out_data(port_fields)
+  );
+
   wire [HDR_W+1:0] port_hdr = wb_hdr(
-      ent_link[ram_addr*2+:2], cfg_socket_id, ram_addr, ent_line[ram_addr*LINE_W+:LINE_W]
+      port_fields[LINE_W+:2], cfg_socket_id, ram_addr, port_fields[LINE_W-1:0]
   );
 
   always @(posedge clk) begin
