@@ -1674,24 +1674,24 @@ Filter operations under snoop lookups
 
 A snoop lookup has priority at its filter bank and is never stalled, which is
 how a filter-miss snoop keeps its 4-cycle answer. A stream of lookups would
-then hold off the inbound proxy's filter operations (allocation, update and
-release), so the filter pauses the lookups when a proxy operation has waited
-long enough.
+then hold off the filter's three other requesters: the inbound proxy's
+operations (allocation, update and release), the snoop engine's filter updates
+and the link-drop sweep. The filter therefore pauses the lookups when one of
+them has waited long enough.
 
-The filter counts the cycles with a lookup, to any bank, in which the proxy
-operation is offered and not taken. After seven such cycles it raises
-``flt_lk_pause`` for one cycle. The snoop engine presents no lookup in the
-cycle after ``flt_lk_pause`` is high. It keeps ``die_snp_in_ready`` low in that
-cycle and holds back its lookup retries, so every snoop it accepts still gets
-its answer in time. In the lookup-free cycle the proxy operation goes ahead of
-the snoop engine's filter updates and the link-drop sweep, and the count starts
-again.
+The filter counts the cycles with a lookup, to any bank, in which a requester
+is offered and not taken. After seven such cycles it raises ``flt_lk_pause``
+for one cycle. The snoop engine presents no lookup in the cycle after
+``flt_lk_pause`` is high. It keeps ``die_snp_in_ready`` low in that cycle and
+holds back its lookup retries, so every snoop it accepts still gets its answer
+in time. The lookup-free cycle goes to one waiting requester, chosen in
+round-robin order, and the count starts again.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 12 38
 
-   * - Wait of a proxy operation
+   * - Wait of a requester
      - Bound
      - Condition
    * - Cycles with a lookup before a lookup-free cycle
@@ -1699,22 +1699,27 @@ again.
      - always
    * - From the cycle it is offered to the cycle it is taken
      - 8 cycles
-     - no write to its set pending and room in the write buffer
+     - no write to its set pending, room in the write buffer and no other
+       requester waiting
    * - From the cycle it is offered to the cycle it is taken
      - 53 cycles
+     - a lookup in every cycle that the pause allows and no other requester
+       waiting
+   * - From the cycle it is offered to the cycle it is taken
+     - 161 cycles
      - a lookup in every cycle that the pause allows
 
-In the lookup-free cycle the proxy operation is taken unless a write to its
+In its lookup-free cycle the chosen requester is taken unless a write to its
 own set is still pending or the five-entry write buffer has no room for its
 write. It then keeps priority over the other two requesters until it is taken,
 and each later lookup-free cycle lets every bank take one pending write. No
-more than five writes can be pending, so the operation is taken in the sixth
+more than five writes can be pending, so the requester is taken in the sixth
 lookup-free cycle at the latest. Lookup-free cycles come every 9 cycles under
-a lookup in every cycle, which gives the 53-cycle bound. The clearing after
-reset adds up to FILTER_SETS / 4 cycles, because no operation is taken during
-it.
+a lookup in every cycle, which gives the 53-cycle bound. With the other two
+requesters waiting as well, each can be chosen first and hold six lookup-free
+cycles, so a requester is taken in the eighteenth lookup-free cycle at the
+latest, which gives the 161-cycle bound. The clearing after reset adds up to
+FILTER_SETS / 4 cycles, because no requester is taken during it.
 
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
-only while a proxy operation waits. The snoop engine's filter updates and the
-link-drop sweep are not counted, so a lookup stream to their bank can still
-hold them off without a bound.
+only while a requester waits.

@@ -36,8 +36,8 @@ module mcb_filter_sva #(
     input logic lk_active,
     input logic lk_valid_s2,
     input logic [WAYS-1:0] lk_match_s2,
-    input logic [2:0] req_ok,
-    input logic issue_valid,
+    input logic [2:0] req_valid,
+    input logic [2:0] grant,
     input logic a_valid,
     input logic [$clog2(SETS)-1:0] a_set,
     input logic c_valid,
@@ -166,35 +166,45 @@ module mcb_filter_sva #(
   a_pause_single :
   assert property (@(posedge clk) disable iff (!checking) flt_lk_pause |=> !flt_lk_pause);
 
-  // A proxy request waits at most LookupWaitMax cycles with a lookup, counted from its arrival
-  // or from the last lookup-free cycle after a pause
+  // A requester waits at most LookupWaitMax cycles with a lookup, counted from the first cycle
+  // that one waits or from the last lookup-free cycle after a pause
   localparam int LookupWaitMax = 8;
-  localparam int FreeRoundsMax = WbDepth + 1;
-  wire  lk_refused = req_held && se_lk_valid && !init_q;
+  localparam int Requesters = 3;
+  localparam int FreeRoundsMax = Requesters * (WbDepth + 1);
+  logic [Requesters-1:0] waiting;
+  assign waiting = req_valid & ~grant;
+  wire lk_refused = (waiting != '0) && se_lk_valid && !init_q;
   int   refusals;
-  int   free_rounds;
+  int   free_rounds [Requesters];
   logic pause_last;
-  logic proxy_first;
+  logic [Requesters-1:0] held_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pause_last <= 1'b0;
       refusals <= 0;
-      free_rounds <= 0;
-      proxy_first <= 1'b0;
+      held_first_q <= '0;
+      for (int r = 0; r < Requesters; r++) begin
+        free_rounds[r] <= 0;
+      end
     end else begin
       pause_last <= flt_lk_pause;
-      if (!flt_req_valid || flt_req_ready || pause_last) begin
+      if (grant != '0) begin
+        held_first_q <= '0;
+      end else if (pause_last && (held_first_q == '0)) begin
+        held_first_q <= req_valid;
+      end
+      if ((waiting == '0) || pause_last) begin
         refusals <= 0;
       end else if (lk_refused) begin
         refusals <= refusals + 1;
       end
-      if (!flt_req_valid || flt_req_ready) begin
-        free_rounds <= 0;
-        proxy_first <= 1'b0;
-      end else if (pause_last) begin
-        free_rounds <= free_rounds + 1;
-        proxy_first <= 1'b1;
+      for (int r = 0; r < Requesters; r++) begin
+        if (!req_valid[r] || grant[r]) begin
+          free_rounds[r] <= 0;
+        end else if (pause_last) begin
+          free_rounds[r] <= free_rounds[r] + 1;
+        end
       end
     end
   end
@@ -202,20 +212,17 @@ module mcb_filter_sva #(
   a_lookup_wait_bound :
   assert property (@(posedge clk) disable iff (!checking) lk_refused |-> refusals < LookupWaitMax);
 
-  // The lookup-free cycle after a pause goes to the waiting proxy request, which is taken if it
-  // can be admitted and otherwise keeps priority over the other requesters
-  a_pause_proxy_first :
+  // A lookup-free cycle lets one requester in alone, which then keeps priority until taken, so
+  // every other requester is taken within three owners' worth of lookup-free cycles: each owner
+  // is taken by the lookup-free cycle after the last of the five writes that can be pending
+  a_held_first :
   assert property (@(posedge clk) disable iff (!checking)
-      pause_last && flt_req_valid |-> !se_up_ready && (flt_req_ready || !req_ok[0]));
-  a_proxy_priority :
-  assert property (@(posedge clk) disable iff (!checking)
-      proxy_first && flt_req_valid |-> !se_up_ready && !issue_valid || flt_req_ready);
-
-  // Every lookup-free cycle retires a pending write of each bank, so a held request is taken by
-  // the lookup-free cycle after the last of the five writes that can be pending
-  a_free_rounds_bound :
-  assert property (@(posedge clk) disable iff (!checking)
-      pause_last && flt_req_valid && free_rounds == FreeRoundsMax - 1 |-> flt_req_ready);
+      (held_first_q != '0) && (grant != '0) |-> (grant & held_first_q) != '0);
+  for (genvar r = 0; r < Requesters; r++) begin : g_free_rounds
+    a_free_rounds_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+        pause_last && req_valid[r] && free_rounds[r] == FreeRoundsMax - 1 |-> grant[r]);
+  end
 
   // The write buffer keeps room for every write in flight
   a_wb_room :
@@ -442,8 +449,8 @@ bind mcb_filter mcb_filter_sva #(
     .lk_active         (lk_active),
     .lk_valid_s2       (lk_valid_s2),
     .lk_match_s2       (lk_match_s2),
-    .req_ok            (req_ok),
-    .issue_valid       (issue_valid),
+    .req_valid         (req_valid),
+    .grant             (grant),
     .a_valid           (a_valid),
     .a_set             (a_set),
     .c_valid           (c_valid),

@@ -2050,9 +2050,7 @@ CONFIGS = {
 }
 # Cases that fail on the design today, as listed in the README's known issues. Each is a strict
 # expected failure, so a fixed case fails the run until its entry is removed.
-KNOWN_FAILURES = {
-    "test_lookup_pause_updates": "snoop-engine updates get no lookup-free cycle, so a same-bank lookup stream holds them unbounded",
-}
+KNOWN_FAILURES = {}
 CASES = [
     pytest.param(config, name, id=f"{config}-{name}",
                  marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=True)] if name in KNOWN_FAILURES else [])

@@ -132,12 +132,15 @@ module mcb_filter #(
   wire [           Requesters-1:0] req_open;
   wire [           Requesters-1:0] grant;
 
-  // Proxy wait behind lookups
-  wire                             proxy_lk_held;
+  // Requester wait behind lookups
+  wire [           Requesters-1:0] req_waiting;
+  wire                             lk_held;
   reg  [          LookupWaitW-1:0] lk_wait_q;
   reg                              lk_free_q;
-  reg                              proxy_first_q;
-  wire                             proxy_first;
+  reg  [           Requesters-1:0] owner_q;
+  wire [           Requesters-1:0] owner_pick;
+  wire [           Requesters-1:0] owner_first;
+  wire                             owner_active;
 
   // Issue, the read of the set
   reg  [                 SetW-1:0] issue_set;
@@ -282,21 +285,23 @@ module mcb_filter #(
     end
   end
 
-  // Give the lookup-free cycle after a pause to the waiting proxy request alone. A request that
-  // is still held then keeps this priority until taken, so no other requester adds writes that
-  // it would have to wait for.
-  assign proxy_first = flt_req_valid && (lk_free_q || proxy_first_q);
+  // Give the lookup-free cycle after a pause to one requester alone, in rotation. A requester
+  // that is still held then keeps this priority until taken, so no other requester adds writes
+  // that it would have to wait for.
+  mcb_rr_arb #(
+      .N(Requesters)
+  ) u_owner (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (req_valid),
+      .advance(lk_free_q && (owner_q == {Requesters{1'b0}})),
+      .grant  (owner_pick)
+  );
 
-  genvar requester;
-  generate
-    for (requester = 0; requester < Requesters; requester = requester + 1) begin : g_open
-      if (requester == ReqProxy) begin : g_proxy
-        assign req_open[requester] = req_ok[requester];
-      end else begin : g_other
-        assign req_open[requester] = req_ok[requester] && !proxy_first;
-      end
-    end
-  endgenerate
+  assign owner_first = req_valid & ((owner_q != {Requesters{1'b0}}) ? owner_q :
+      lk_free_q ? owner_pick : {Requesters{1'b0}});
+  assign owner_active = owner_first != {Requesters{1'b0}};
+  assign req_open = owner_active ? (req_ok & owner_first) : req_ok;
 
   mcb_rr_arb #(
       .N(Requesters)
@@ -337,25 +342,26 @@ module mcb_filter #(
   assign issue_valid = |grant;
   assign issue_bank = issue_set[BankW-1:0];
 
-  // Count the cycles with a lookup in which the proxy request is not taken. Lookups to any
-  // bank count, because one that holds a bank also holds that bank's buffered writes.
-  assign proxy_lk_held = flt_req_valid && lk_active && !grant[ReqProxy];
+  // Count the cycles with a lookup in which a requester is not taken. Lookups to any bank
+  // count, because one that holds a bank also holds that bank's buffered writes.
+  assign req_waiting = req_valid & ~grant;
+  assign lk_held = lk_active && (req_waiting != {Requesters{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_wait_q <= {LookupWaitW{1'b0}};
       flt_lk_pause <= 1'b0;
       lk_free_q <= 1'b0;
-      proxy_first_q <= 1'b0;
+      owner_q <= {Requesters{1'b0}};
     end else begin
-      if (!flt_req_valid || grant[ReqProxy] || lk_free_q) begin
+      if ((req_waiting == {Requesters{1'b0}}) || lk_free_q) begin
         lk_wait_q <= {LookupWaitW{1'b0}};
-      end else if (proxy_lk_held && !flt_lk_pause) begin
+      end else if (lk_held && !flt_lk_pause) begin
         lk_wait_q <= lk_wait_q + 1'b1;
       end
-      flt_lk_pause <= proxy_lk_held && !flt_lk_pause && !lk_free_q && (lk_wait_q == PauseCount);
+      flt_lk_pause <= lk_held && !flt_lk_pause && !lk_free_q && (lk_wait_q == PauseCount);
       lk_free_q <= flt_lk_pause;
-      proxy_first_q <= proxy_first && !grant[ReqProxy];
+      owner_q <= owner_first & ~grant;
     end
   end
 
