@@ -369,7 +369,4 @@ TEST_NAMES = ["test_snoop_behind_partial_read", "test_hold_release", "test_write
 test_bridge_2s_release = bridge_2s_cases(
     __name__,
     TEST_NAMES,
-    known_failures={
-        "test_hold_release": "a snoop held by a back-invalidation is answered 14 cycles after its hold ends, bound 13",
-    },
 )

@@ -186,9 +186,13 @@ module mcb_snoop_engine_table #(
           ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q)) ||
           ((hold_kind_q == HoldTake) && take_free);
 
-      // Gathering ends when every snoop is out and answered
+      // Gathering ends when every snoop is out and answered, already in the cycle of the last
+      // answer, so a finished back-invalidation releases its held snoops a cycle sooner
+      wire [PW-1:0] answered_bits = (hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) |
+          (hit_ans_dat ? ans_dat_bit : {PW{1'b0}});
+      wire [PW-1:0] pending_left = pending_q & ~answered_bits;
       wire gathered = (state_q == StOut) && (send_left_q == {PW{1'b0}}) &&
-          (pending_q == {PW{1'b0}});
+          (pending_left == {PW{1'b0}});
 
       // Control state
       always @(posedge clk or negedge rst_n) begin
@@ -254,8 +258,7 @@ module mcb_snoop_engine_table #(
             send_left_q <= send_left_q & ~send_bit;
           end
           if (hit_ans_rsp || hit_ans_dat) begin
-            pending_q <= pending_q & ~(hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) &
-                ~(hit_ans_dat ? ans_dat_bit : {PW{1'b0}});
+            pending_q <= pending_left;
             kept_q <= kept_q | ((hit_ans_rsp && ans_rsp_kept) ? ans_rsp_bit : {PW{1'b0}}) |
                 ((hit_ans_dat && ans_dat_kept) ? ans_dat_bit : {PW{1'b0}});
             any_dirty_q <= any_dirty_q || (hit_ans_rsp && ans_rsp_dirty) ||
