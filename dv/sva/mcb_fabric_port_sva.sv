@@ -32,7 +32,9 @@ module mcb_fabric_port_sva #(
     input logic [  3:0] fab_err_kind,
     input logic         shadow_push,
     input logic         shadow_pop,
-    input logic [  1:0] shadow_valid
+    input logic [  1:0] shadow_valid,
+    input logic [  3:0] report_want,
+    input logic [  3:0] report_grant
 );
 
   localparam logic [3:0] KindDecodeMiss = 4'd1;
@@ -113,6 +115,14 @@ module mcb_fabric_port_sva #(
   a_shadow_pop :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_pop |-> (shadow_valid != 2'b00));
 
+  // Heads that need an error report take turns, so none waits more than three cycles
+  for (genvar k = 0; k < 4; k++) begin : g_report
+    a_report_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        report_want[k] && !report_grant[k] ##1 report_want[k] && !report_grant[k]
+        ##1 report_want[k] && !report_grant[k] |=> !report_want[k] || report_grant[k]);
+  end
+
 endmodule
 
 bind mcb_fabric_port mcb_fabric_port_sva #(
@@ -157,5 +167,7 @@ bind mcb_fabric_port mcb_fabric_port_sva #(
     .fab_err_kind(fab_err_kind),
     .shadow_push(die_req_in_valid && die_req_in_ready),
     .shadow_pop(u_die_in.req_valid_s1 && u_die_in.req_ready_s1),
-    .shadow_valid(u_die_in.u_error.shadow_valid_q)
+    .shadow_valid(u_die_in.u_error.shadow_valid_q),
+    .report_want(u_die_in.report_want_s1),
+    .report_grant(u_die_in.report_grant_s1)
 );

@@ -287,11 +287,24 @@ module mcb_fabric_die_in #(
   wire         rsp_bad_s1 = rsp_valid_s1 && (rsp_opcode_s1 == UNUSED_OP);
   wire         dat_bad_s1 = dat_valid_s1 && (dat_opcode_s1 == UNUSED_OP);
 
-  // Arbitrate the error report
-  wire         report_rsp_s1 = rsp_bad_s1;
-  wire         report_dat_s1 = dat_bad_s1 && !rsp_bad_s1;
-  wire         report_snp_s1 = snp_bad_s1 && !rsp_bad_s1 && !dat_bad_s1;
-  wire         report_free_req_s1 = !rsp_bad_s1 && !dat_bad_s1 && !snp_bad_s1;
+  // Pick the error report in rotation among the heads that need one
+  wire [  3:0] report_want_s1 = {req_valid_s1 && !req_to_trk_s1, snp_bad_s1, dat_bad_s1, rsp_bad_s1};
+  wire [  3:0] report_grant_s1;
+
+  mcb_rr_arb #(
+      .N(4)
+  ) u_report_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (report_want_s1),
+      .advance(1'b1),
+      .grant  (report_grant_s1)
+  );
+
+  wire         report_rsp_s1 = report_grant_s1[0];
+  wire         report_dat_s1 = report_grant_s1[1];
+  wire         report_snp_s1 = report_grant_s1[2];
+  wire         report_free_req_s1 = report_grant_s1[3];
 
   // Decode-error completion
   wire         err_req_ready_s1;
@@ -370,7 +383,8 @@ module mcb_fabric_die_in #(
 
   assign prx_rsp_in_valid = rsp_valid_s1 && rsp_to_prx_s1;
   assign trk_rsp_in_valid = rsp_valid_s1 && rsp_to_trk_s1;
-  assign rsp_ready_s1 = rsp_to_prx_s1 ? prx_rsp_in_ready : rsp_to_trk_s1 ? trk_rsp_in_ready : 1'b1;
+  assign rsp_ready_s1 = rsp_to_prx_s1 ? prx_rsp_in_ready : rsp_to_trk_s1 ? trk_rsp_in_ready :
+      !rsp_bad_s1 || report_rsp_s1;
 
   assign prx_rsp_in_opcode = rsp_opcode_s1;
   assign prx_rsp_in_txnid = rsp_txnid_s1;
