@@ -353,7 +353,13 @@ that arrives before its WriteBack, then queues the completions in four-entry
 FIFOs. RSP and DAT inputs are routed by opcode. These input paths are
 ``mcb_fabric_die_in``. In ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances
 merge the tracker, snoop engine, proxy and error completions onto the RSP and
-DAT output skids.
+DAT output skids. Filter-miss answers come from the snoop engine on a port of
+their own and go into the RSP skid ahead of the merge. The engine sends one
+only when the skid has room. When one holds back the merged message, the port
+raises ``fab_rsp_pause`` and the engine starts no local lookup in the next
+cycle, which frees the answer stage three cycles after the ask. Unused opcodes
+on the die inputs and REQ decode errors take turns at the error report through
+an ``mcb_rr_arb``.
 
 The CSR block holds the registers of the interface specification, counts the
 link events and keeps the first error by a fixed source priority.
@@ -490,10 +496,11 @@ A snoop lookup has priority at its bank and never waits. It reads in the first
 cycle, compares in the second and takes the newest contents from the write
 stage, then the write buffer, then the RAM, so its answer is ready two cycles
 after the request. A bypass covers a write that waits in the bank registers.
-Lookups would otherwise hold off a proxy operation at its bank for ever, so
-after 7 cycles with a lookup in which the proxy operation waited, the filter
-raises ``flt_lk_pause`` and the snoop engine starts no lookup in the next
-cycle, which goes to the proxy operation. After reset the filter clears one row of every bank per
+Lookups would otherwise hold off a requester at its bank for ever, so after 7
+cycles with a lookup in which a proxy operation, a snoop-engine update or the
+link-drop sweep waited, the filter raises ``flt_lk_pause`` and the snoop engine
+starts no lookup in the next cycle. An ``mcb_rr_arb`` gives that cycle to one
+waiting requester in rotation, which keeps priority until it is taken. After reset the filter clears one row of every bank per
 cycle. It takes no request until that is done, and lookups in that time
 miss. When a link goes DOWN, the
 sweep clears that link's presence in every set, and the dropped link never
@@ -520,7 +527,7 @@ requests, so local-home snoops use at most 56.
        line, and a back-invalidation behind an active local snoop.
    * - ``s3``
      - Decision on the filter and proxy results. A filter miss is answered I
-       from this stage if the output register is free.
+       from this stage if the fabric port's RSP skid has room.
 
 A snoop that must wait is held with its reason. One waiting behind another
 snoop-table entry wakes when that entry finishes, one waiting for an open grant
@@ -534,7 +541,8 @@ it to a new snoop or proxy request. A local-home snoop leaves the table
 through a retire pick, one a cycle, which broadcasts its line so that proxy
 entries waiting for it retry. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
-filter and sends one combined answer. An unpresented WriteBack in the proxy can
+filter and sends one combined answer. The entry leaves gathering in the cycle
+of its last answer. An unpresented WriteBack in the proxy can
 be taken as the snoop's data.
 
 Memories

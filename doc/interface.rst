@@ -1094,6 +1094,19 @@ not reserved, looks up the filter and the proxy, and is handled as follows.
   SnpResp otherwise.
 * A SnpShared downgrades CA-B, so U is cleared.
 
+A filter-miss answer goes to ``die_rsp_out`` ahead of the bridge's other RSP
+messages (the tracker's Comp, the proxy's CompAck, combined snoop answers and
+decode-error completions), which share the output in round-robin order. The
+snoop engine sends the answer only when the output skid has room, so with
+``die_rsp_out_ready`` high it never waits. When a filter-miss answer holds back
+the message that the round-robin merge has picked, the fabric port asks the
+snoop engine for one lookup-free cycle, which the snoop engine takes like a
+filter pause. With ``die_rsp_out_ready`` high, the picked message is then sent
+within 4 cycles, and every RSP message of another source waits at most 19
+cycles from the cycle it is offered to the merge, 4 behind filter-miss answers
+and 15 behind the three other sources. Each such ask costs the snoop engine
+one lookup slot.
+
 Holds on one line
 -----------------
 
@@ -1195,7 +1208,8 @@ A held snoop starts its next lookup at most 3 cycles after the releasing
 event reaches the snoop engine, when no other woken entry is ahead of it. Every
 other woken entry that the rotating retry pick serves first adds at most 2
 cycles, because a retry that loses the lookup stage to a new snoop or proxy
-request takes the next cycle. A filter pause (``flt_lk_pause``) holds back a
+request takes the next cycle. A lookup-free cycle (a filter pause,
+``flt_lk_pause``, or one asked for by the die RSP output) holds back a
 local-home snoop's retry for one more cycle per pause. A held remote request
 takes the proxy's input stage 2 cycles after the event when the link input is
 idle, and at most 5 cycles after it under steady link input, because at most

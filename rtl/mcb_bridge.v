@@ -366,10 +366,15 @@ module mcb_bridge #(
   // Fabric port to the snoop engine
   wire         se_snp_in_valid;
   wire         se_snp_in_ready;
+  wire         se_snp_hold;
   wire [  1:0] se_snp_in_opcode;
   wire [ 47:0] se_snp_in_addr;
   wire [  9:0] se_snp_in_txnid;
 
+  wire         se_miss_valid;
+  wire [  9:0] se_miss_txnid;
+  wire         fab_miss_room;
+  wire         fab_rsp_pause;
   wire         se_rsp_out_valid;
   wire         se_rsp_out_ready;
   wire [  1:0] se_rsp_out_opcode;
@@ -496,6 +501,7 @@ module mcb_bridge #(
       .prx_dat_in_data   (prx_dat_in_data),
       .se_snp_in_valid   (se_snp_in_valid),
       .se_snp_in_ready   (se_snp_in_ready),
+      .se_snp_hold       (se_snp_hold),
       .se_snp_in_opcode  (se_snp_in_opcode),
       .se_snp_in_addr    (se_snp_in_addr),
       .se_snp_in_txnid   (se_snp_in_txnid),
@@ -516,6 +522,10 @@ module mcb_bridge #(
       .trk_rsp_out_dbid  (trk_rsp_out_dbid),
       .trk_rsp_out_state (trk_rsp_out_state),
       .trk_rsp_out_err   (trk_rsp_out_err),
+      .se_miss_valid     (se_miss_valid),
+      .se_miss_txnid     (se_miss_txnid),
+      .fab_miss_room     (fab_miss_room),
+      .fab_rsp_pause     (fab_rsp_pause),
       .se_rsp_out_valid  (se_rsp_out_valid),
       .se_rsp_out_ready  (se_rsp_out_ready),
       .se_rsp_out_opcode (se_rsp_out_opcode),
@@ -1098,9 +1108,14 @@ module mcb_bridge #(
       .link_down           (link_down),
       .se_snp_in_valid     (se_snp_in_valid),
       .se_snp_in_ready     (se_snp_in_ready),
+      .se_snp_hold         (se_snp_hold),
       .se_snp_in_opcode    (se_snp_in_opcode),
       .se_snp_in_addr      (se_snp_in_addr),
       .se_snp_in_txnid     (se_snp_in_txnid),
+      .se_miss_valid       (se_miss_valid),
+      .se_miss_txnid       (se_miss_txnid),
+      .fab_miss_room       (fab_miss_room),
+      .fab_rsp_pause       (fab_rsp_pause),
       .se_rsp_out_valid    (se_rsp_out_valid),
       .se_rsp_out_ready    (se_rsp_out_ready),
       .se_rsp_out_opcode   (se_rsp_out_opcode),

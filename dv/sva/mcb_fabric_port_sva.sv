@@ -33,6 +33,8 @@ module mcb_fabric_port_sva #(
     input logic         shadow_push,
     input logic         shadow_pop,
     input logic [  1:0] shadow_valid,
+    input logic         rsp_merge_blocked,
+    input logic         se_snp_hold,
     input logic [  3:0] report_want,
     input logic [  3:0] report_grant
 );
@@ -115,6 +117,18 @@ module mcb_fabric_port_sva #(
   a_shadow_pop :
   assert property (@(posedge clk) disable iff (!rst_n) shadow_pop |-> (shadow_valid != 2'b00));
 
+  // A message held back by filter-miss answers is taken within four cycles while the die is ready
+  logic [2:0] rsp_blocked_run_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_blocked_run_q <= '0;
+    end else if (rsp_merge_blocked && die_rsp_out_ready) begin
+      rsp_blocked_run_q <= (rsp_blocked_run_q == 3'd7) ? rsp_blocked_run_q : rsp_blocked_run_q + 3'd1;
+    end else begin
+      rsp_blocked_run_q <= '0;
+    end
+  end
+
   // Heads that need an error report take turns, so none waits more than three cycles
   for (genvar k = 0; k < 4; k++) begin : g_report
     a_report_turn :
@@ -122,6 +136,13 @@ module mcb_fabric_port_sva #(
         report_want[k] && !report_grant[k] ##1 report_want[k] && !report_grant[k]
         ##1 report_want[k] && !report_grant[k] |=> !report_want[k] || report_grant[k]);
   end
+
+  // No die snoop is taken while the snoop engine skips a lookup
+  a_snp_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) se_snp_hold |-> !die_snp_in_ready);
+
+  a_rsp_merge_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_blocked_run_q <= 3'd4);
 
 endmodule
 
@@ -168,6 +189,8 @@ bind mcb_fabric_port mcb_fabric_port_sva #(
     .shadow_push(die_req_in_valid && die_req_in_ready),
     .shadow_pop(u_die_in.req_valid_s1 && u_die_in.req_ready_s1),
     .shadow_valid(u_die_in.u_error.shadow_valid_q),
+    .rsp_merge_blocked(u_die_out.rsp_merge_blocked),
+    .se_snp_hold(se_snp_hold),
     .report_want(u_die_in.report_want_s1),
     .report_grant(u_die_in.report_grant_s1)
 );

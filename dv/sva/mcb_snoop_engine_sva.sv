@@ -45,6 +45,9 @@ module mcb_snoop_engine_sva #(
     input logic                        snp_back_inv,
     input logic [                41:0] snp_line,
     input logic                        flt_lk_pause,
+    input logic                        fab_rsp_pause,
+    input logic                        se_miss_valid,
+    input logic                        fab_miss_room,
     input logic                        se_lk_valid,
     input logic                        pause_q,
     input logic                        retry_pick_valid,
@@ -198,6 +201,12 @@ module mcb_snoop_engine_sva #(
   a_snp_ready_pause :
   assert property (@(posedge clk) seen && flt_lk_pause |=> !se_snp_in_ready);
 
+  // The same for a pause asked by the fabric port, and miss answers only into room
+  a_lk_rsp_pause :
+  assert property (@(posedge clk) seen && fab_rsp_pause |=> !se_lk_valid && !se_snp_in_ready);
+  a_miss_room :
+  assert property (@(posedge clk) seen && se_miss_valid |-> fab_miss_room);
+
   // A retry waiting behind an allocation takes the next cycle, unless the filter pauses
   a_retry_turn :
   assert property (@(posedge clk)
@@ -285,6 +294,9 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .snp_back_inv(ltx_snp_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W] == MCB_LOP_SNP_BACK_INV),
     .snp_line(ltx_snp_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W]),
     .flt_lk_pause(flt_lk_pause),
+    .fab_rsp_pause(fab_rsp_pause),
+    .se_miss_valid(se_miss_valid),
+    .fab_miss_room(fab_miss_room),
     .se_lk_valid(se_lk_valid),
     .pause_q(pause_q),
     .retry_pick_valid(retry_pick_valid),

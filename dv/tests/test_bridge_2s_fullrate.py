@@ -317,7 +317,4 @@ TESTS = ["test_full_rate", "test_snoop_miss_during_update"]
 test_bridge_2s_fullrate = bridge_2s_cases(
     __name__,
     TESTS,
-    known_failures={
-        "test_full_rate": "filter-miss snoop answers wait behind other die RSP traffic, up to 9 cycles against 4",
-    },
 )

@@ -102,6 +102,7 @@ module mcb_fabric_die_in #(
     // Snoop engine SNP in
     output wire        se_snp_in_valid,
     input  wire        se_snp_in_ready,
+    input  wire        se_snp_hold,
     output wire [ 1:0] se_snp_in_opcode,
     output wire [47:0] se_snp_in_addr,
     output wire [ 9:0] se_snp_in_txnid,
@@ -195,13 +196,18 @@ module mcb_fabric_die_in #(
       .out_data (req_data_s1)
   );
 
+  // Take no die snoop while the snoop engine skips a lookup, because a snoop taken in that cycle
+  // would wait a cycle in the skid and miss its 4-cycle answer
+  wire snp_in_ready_skid;
+  assign die_snp_in_ready = snp_in_ready_skid && !se_snp_hold;
+
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (die_snp_in_valid),
-      .in_ready (die_snp_in_ready),
+      .in_valid (die_snp_in_valid && !se_snp_hold),
+      .in_ready (snp_in_ready_skid),
       .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
       .out_valid(snp_valid_s1),
       .out_ready(snp_ready_s1),

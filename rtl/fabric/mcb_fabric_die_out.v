@@ -61,6 +61,11 @@ module mcb_fabric_die_out (
     input  wire [1:0] trk_rsp_out_state,
     input  wire       trk_rsp_out_err,
 
+    input  wire       se_miss_valid,
+    input  wire [9:0] se_miss_txnid,
+    output wire       fab_miss_room,
+    output reg        fab_rsp_pause,
+
     input  wire       se_rsp_out_valid,
     output wire       se_rsp_out_ready,
     input  wire [1:0] se_rsp_out_opcode,
@@ -167,9 +172,9 @@ module mcb_fabric_die_out (
   );
 
   // Merge RSP sources: tracker, snoop engine, proxy, then error completions
-  wire                   rsp_out_valid_s0;
-  wire                   rsp_out_ready_s0;
-  wire [      RSP_W-1:0] rsp_out_data_s0;
+  wire                   rsp_merge_valid;
+  wire                   rsp_merge_ready;
+  wire [      RSP_W-1:0] rsp_merge_data;
   wire [OUT_SOURCES-1:0] rsp_out_source_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -205,9 +210,9 @@ module mcb_fabric_die_out (
         trk_rsp_out_state,
         trk_rsp_out_err
       }),
-      .out_valid(rsp_out_valid_s0),
-      .out_ready(rsp_out_ready_s0),
-      .out_data(rsp_out_data_s0),
+      .out_valid(rsp_merge_valid),
+      .out_ready(rsp_merge_ready),
+      .out_data(rsp_merge_data),
       .out_source()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -216,6 +221,33 @@ module mcb_fabric_die_out (
   assign se_rsp_out_ready  = rsp_out_source_ready[1];
   assign prx_rsp_out_ready = rsp_out_source_ready[2];
   assign cmp_rsp_ready     = rsp_out_source_ready[3];
+
+  // Put filter-miss answers ahead of the merged stream. The snoop engine sends one only when the
+  // skid has room, so it never waits and keeps its 4-cycle answer.
+  wire             rsp_out_valid_s0 = se_miss_valid || rsp_merge_valid;
+  wire             rsp_out_ready_s0;
+  wire [RSP_W-1:0] rsp_out_data_s0 = se_miss_valid ?
+      {MCB_DRSP_SNP_RESP, se_miss_txnid, {TXNID_W{1'b0}}, MCB_STATE_I, 1'b0} : rsp_merge_data;
+
+  assign fab_miss_room   = rsp_out_ready_s0;
+  assign rsp_merge_ready = rsp_out_ready_s0 && !se_miss_valid;
+
+  // Ask for a lookup-free cycle when a miss answer holds back the merged message and no earlier
+  // ask is on its way. A pause reaches the snoop engine's answer stage three cycles after it is
+  // raised, so the merged message waits at most four cycles behind miss answers.
+  reg  [1:0] rsp_pause_age_q;
+  wire       rsp_merge_blocked = rsp_merge_valid && se_miss_valid;
+  wire       rsp_pause_flight = fab_rsp_pause || (rsp_pause_age_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_rsp_pause   <= 1'b0;
+      rsp_pause_age_q <= 2'd0;
+    end else begin
+      fab_rsp_pause   <= rsp_merge_blocked && !rsp_pause_flight;
+      rsp_pause_age_q <= {rsp_pause_age_q[0], fab_rsp_pause};
+    end
+  end
 
   mcb_skid #(
       .WIDTH(RSP_W)

@@ -130,6 +130,7 @@ module mcb_fabric_port #(
     // Snoop engine SNP in
     output wire        se_snp_in_valid,
     input  wire        se_snp_in_ready,
+    input  wire        se_snp_hold,
     output wire [ 1:0] se_snp_in_opcode,
     output wire [47:0] se_snp_in_addr,
     output wire [ 9:0] se_snp_in_txnid,
@@ -156,6 +157,11 @@ module mcb_fabric_port #(
     input  wire [9:0] trk_rsp_out_dbid,
     input  wire [1:0] trk_rsp_out_state,
     input  wire       trk_rsp_out_err,
+
+    input  wire       se_miss_valid,
+    input  wire [9:0] se_miss_txnid,
+    output wire       fab_miss_room,
+    output wire       fab_rsp_pause,
 
     input  wire       se_rsp_out_valid,
     output wire       se_rsp_out_ready,
@@ -296,6 +302,7 @@ module mcb_fabric_port #(
       .prx_dat_in_data  (prx_dat_in_data),
       .se_snp_in_valid  (se_snp_in_valid),
       .se_snp_in_ready  (se_snp_in_ready),
+      .se_snp_hold      (se_snp_hold),
       .se_snp_in_opcode (se_snp_in_opcode),
       .se_snp_in_addr   (se_snp_in_addr),
       .se_snp_in_txnid  (se_snp_in_txnid),
@@ -358,6 +365,10 @@ module mcb_fabric_port #(
       .trk_rsp_out_dbid  (trk_rsp_out_dbid),
       .trk_rsp_out_state (trk_rsp_out_state),
       .trk_rsp_out_err   (trk_rsp_out_err),
+      .se_miss_valid     (se_miss_valid),
+      .se_miss_txnid     (se_miss_txnid),
+      .fab_miss_room     (fab_miss_room),
+      .fab_rsp_pause     (fab_rsp_pause),
       .se_rsp_out_valid  (se_rsp_out_valid),
       .se_rsp_out_ready  (se_rsp_out_ready),
       .se_rsp_out_opcode (se_rsp_out_opcode),

@@ -20,12 +20,19 @@ module mcb_snoop_engine #(
     // Local-home snoops from the fabric port
     input  wire        se_snp_in_valid,
     output wire        se_snp_in_ready,
+    output wire        se_snp_hold,
     input  wire [ 1:0] se_snp_in_opcode,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [47:0] se_snp_in_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 9:0] se_snp_in_txnid,
+
+    // Filter-miss SnpResp to the local home
+    output wire       se_miss_valid,
+    output wire [9:0] se_miss_txnid,
+    input  wire       fab_miss_room,
+    input  wire       fab_rsp_pause,
 
     // SnpResp to the local home
     output wire       se_rsp_out_valid,
@@ -271,7 +278,7 @@ module mcb_snoop_engine #(
   wire local_fire = se_snp_in_valid && se_snp_in_ready;
   wire proxy_fire = se_req_valid && se_req_ready;
   // A retry waiting behind an allocation has the next cycle to itself. A local retry is held
-  // back in the cycle after a filter pause, when no lookup may start.
+  // back in the cycle after a lookup pause, when no lookup may start.
   wire retry_local = ent_local[retry_pick_idx];
   wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire && !(pause_q && retry_local);
   wire alloc_fire = local_fire || proxy_fire;
@@ -410,7 +417,6 @@ module mcb_snoop_engine #(
     end
   end
 
-  wire r_valid_q;
   reg [TakeCountW-1:0] take_count_q;
 
   wire [PW-1:0] targets_s3 = ent_targets[s3_idx_q*PW+:PW];
@@ -436,8 +442,8 @@ module mcb_snoop_engine #(
   wire grant_local_s3 = pass_s3 && !miss_s3 && !take_match_s3 &&
       ((prx_cam_grant & presence_s3) != {PW{1'b0}});
 
-  // The fast answer leaves straight from this stage when the output register is empty
-  wire fast_s3 = local_s3 && miss_s3 && !r_valid_q;
+  // The fast answer leaves straight from this stage when the fabric port has room for it
+  wire fast_s3 = local_s3 && miss_s3 && fab_miss_room;
 
   // Proxy request outcomes
   wire bi_wait_s3 = s3_bi_q && s3_own_hit_q;
@@ -460,7 +466,7 @@ module mcb_snoop_engine #(
         dec_state = StHold;
         dec_hold_kind = HoldWb;
       end else if (miss_s3) begin
-        dec_state = r_valid_q ? StAnsRsp : StRetire;
+        dec_state = fab_miss_room ? StRetire : StAnsRsp;
       end else if (take_s3) begin
         dec_state   = StTake;
         dec_targets = wb_bit_s3;
@@ -540,7 +546,10 @@ module mcb_snoop_engine #(
     end
   end
 
-  // Admission and the snoop-table check
+  // Admission and the snoop-table check. The fabric port asks for a lookup-free cycle, like a
+  // filter pause, when a filter-miss answer keeps another die RSP source waiting.
+  wire lookup_pause = flt_lk_pause || fab_rsp_pause;
+  assign se_snp_hold = lookup_pause;
   wire block_local_next = (se_req_valid && local_fire) || (retry_pick_valid && alloc_fire);
   wire [CountW-1:0] local_count_next = local_count_q + {{(CountW - 1) {1'b0}}, local_fire} -
       {{(CountW - 1) {1'b0}}, retire_pick_valid};
@@ -562,8 +571,8 @@ module mcb_snoop_engine #(
       local_count_q <= {CountW{1'b0}};
       sq_hit_q      <= 1'b0;
     end else begin
-      snp_ready_q <= (local_count_next < LocalMax) && !block_local_next && !flt_lk_pause;
-      pause_q <= flt_lk_pause;
+      snp_ready_q <= (local_count_next < LocalMax) && !block_local_next && !lookup_pause;
+      pause_q <= lookup_pause;
       retry_turn_q <= retry_pick_valid && alloc_fire;
       local_count_q <= local_count_next;
       sq_hit_q <= (|sq_vec) ||
@@ -640,7 +649,6 @@ module mcb_snoop_engine #(
       .ent_fwd_txnid     (ent_fwd_txnid),
       .fast_valid        (fast_s3),
       .fast_idx          (s3_idx_q),
-      .r_valid_q         (r_valid_q),
       .take_pop          (take_pop),
       .take_head_idx     (take_head_idx),
       .take_bad          (take_bad),
@@ -690,6 +698,8 @@ module mcb_snoop_engine #(
       .se_up_set_mask    (se_up_set_mask),
       .se_up_u_write     (se_up_u_write),
       .se_up_u_value     (se_up_u_value),
+      .se_miss_valid     (se_miss_valid),
+      .se_miss_txnid     (se_miss_txnid),
       .se_rsp_out_valid  (se_rsp_out_valid),
       .se_rsp_out_ready  (se_rsp_out_ready),
       .se_rsp_out_opcode (se_rsp_out_opcode),

@@ -27,9 +27,8 @@ module mcb_snoop_engine_answer #(
     input wire [       ENTRIES*10-1:0] ent_fwd_txnid,
 
     // Filter-miss answer straight from the lookup
-    input  wire                       fast_valid,
-    input  wire [$clog2(ENTRIES)-1:0] fast_idx,
-    output reg                        r_valid_q,
+    input wire                       fast_valid,
+    input wire [$clog2(ENTRIES)-1:0] fast_idx,
 
     // Taken WriteBack data
     input wire                       take_pop,
@@ -92,6 +91,10 @@ module mcb_snoop_engine_answer #(
     output wire [NUM_LINKS-1:0] se_up_set_mask,
     output wire                 se_up_u_write,
     output wire                 se_up_u_value,
+
+    // Filter-miss SnpResp to the local home, taken whenever sent
+    output wire       se_miss_valid,
+    output wire [9:0] se_miss_txnid,
 
     // SnpResp to the local home
     output wire       se_rsp_out_valid,
@@ -332,34 +335,29 @@ module mcb_snoop_engine_answer #(
   assign se_up_u_write = 1'b1;
   assign se_up_u_value = 1'b0;
 
+  // Filter-miss answer, sent only when the fabric port has room
+  assign se_miss_valid = fast_valid;
+  assign se_miss_txnid = ent_txnid[fast_idx*10+:10];
+
   // SnpResp to the local home
-  reg r_entry_q;
+  reg r_valid_q;
   reg [9:0] r_txnid_q;
   reg [1:0] r_state_q;
 
-  wire [9:0] fast_txnid = ent_txnid[fast_idx*10+:10];
   wire rsp_fire = se_rsp_out_valid && se_rsp_out_ready;
-  wire r_free_next = !r_valid_q ? !(fast_valid && !se_rsp_out_ready) : se_rsp_out_ready;
-  assign rsp_load = rsp_pick_valid && r_free_next;
+  assign rsp_load = rsp_pick_valid && (!r_valid_q || se_rsp_out_ready);
   wire [1:0] rsp_pick_state = (ent_kept[rsp_pick_idx*PW+:PW] != {PW{1'b0}}) ?
       MCB_STATE_S : MCB_STATE_I;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_q <= 1'b0;
-      r_entry_q <= 1'b0;
       r_idx_q   <= {IdxW{1'b0}};
       r_txnid_q <= 10'd0;
       r_state_q <= MCB_STATE_I;
     end else begin
-      if (!r_valid_q && fast_valid && !se_rsp_out_ready) begin
+      if (rsp_load) begin
         r_valid_q <= 1'b1;
-        r_entry_q <= 1'b0;
-        r_txnid_q <= fast_txnid;
-        r_state_q <= MCB_STATE_I;
-      end else if (rsp_load) begin
-        r_valid_q <= 1'b1;
-        r_entry_q <= 1'b1;
         r_idx_q   <= rsp_pick_idx;
         r_txnid_q <= ent_txnid[rsp_pick_idx*10+:10];
         r_state_q <= rsp_pick_state;
@@ -369,14 +367,14 @@ module mcb_snoop_engine_answer #(
     end
   end
 
-  assign se_rsp_out_valid = r_valid_q || fast_valid;
+  assign se_rsp_out_valid = r_valid_q;
   assign se_rsp_out_opcode = MCB_DRSP_SNP_RESP;
-  assign se_rsp_out_txnid = r_valid_q ? r_txnid_q : fast_txnid;
+  assign se_rsp_out_txnid = r_txnid_q;
   assign se_rsp_out_dbid = 10'd0;
-  assign se_rsp_out_state = r_valid_q ? r_state_q : MCB_STATE_I;
+  assign se_rsp_out_state = r_state_q;
   assign se_rsp_out_err = 1'b0;
 
-  assign free_rsp_valid = r_valid_q && r_entry_q && se_rsp_out_ready;
+  assign free_rsp_valid = rsp_fire;
 
   // Line buffer reads: SnpRespData to the local home and completions to the proxy
   reg fb_valid_q;
