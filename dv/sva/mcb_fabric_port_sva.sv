@@ -34,6 +34,8 @@ module mcb_fabric_port_sva #(
     input logic         shadow_pop,
     input logic [  1:0] shadow_valid,
     input logic         rsp_merge_blocked,
+    input logic [  3:0] rsp_source_valid,
+    input logic [  3:0] rsp_source_ready,
     input logic         se_snp_hold,
     input logic [  3:0] report_want,
     input logic [  3:0] report_grant
@@ -144,6 +146,36 @@ module mcb_fabric_port_sva #(
   a_rsp_merge_wait :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_blocked_run_q <= 3'd4);
 
+  // Every other RSP source waits at most 19 cycles while the die is ready: 4 behind miss
+  // answers and 5 for each of the three other sources ahead of it. A cycle after a die stall is
+  // not counted, because the output skid may still be full in it.
+  localparam int RspSourceWaitMax = 19;
+  logic die_rsp_ready_last_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_rsp_ready_last_q <= 1'b0;
+    end else begin
+      die_rsp_ready_last_q <= die_rsp_out_ready;
+    end
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_rsp_source
+    int wait_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= 0;
+      end else if (rsp_source_valid[k] && !rsp_source_ready[k] && die_rsp_out_ready &&
+                   die_rsp_ready_last_q) begin
+        wait_q <= wait_q + 1;
+      end else begin
+        wait_q <= 0;
+      end
+    end
+
+    a_rsp_source_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= RspSourceWaitMax);
+  end
+
 endmodule
 
 bind mcb_fabric_port mcb_fabric_port_sva #(
@@ -190,6 +222,12 @@ bind mcb_fabric_port mcb_fabric_port_sva #(
     .shadow_pop(u_die_in.req_valid_s1 && u_die_in.req_ready_s1),
     .shadow_valid(u_die_in.u_error.shadow_valid_q),
     .rsp_merge_blocked(u_die_out.rsp_merge_blocked),
+    .rsp_source_valid({
+      u_die_out.cmp_rsp_valid, prx_rsp_out_valid, se_rsp_out_valid, trk_rsp_out_valid
+    }),
+    .rsp_source_ready({
+      u_die_out.cmp_rsp_ready, prx_rsp_out_ready, se_rsp_out_ready, trk_rsp_out_ready
+    }),
     .se_snp_hold(se_snp_hold),
     .report_want(u_die_in.report_want_s1),
     .report_grant(u_die_in.report_grant_s1)
