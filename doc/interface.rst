@@ -1094,6 +1094,19 @@ not reserved, looks up the filter and the proxy, and is handled as follows.
   SnpResp otherwise.
 * A SnpShared downgrades CA-B, so U is cleared.
 
+A filter-miss answer goes to ``die_rsp_out`` ahead of the bridge's other RSP
+messages (the tracker's Comp, the proxy's CompAck, combined snoop answers and
+decode-error completions), which share the output in round-robin order. The
+snoop engine sends the answer only when the output skid has room, so with
+``die_rsp_out_ready`` high it never waits. When a filter-miss answer holds back
+the message that the round-robin merge has picked, the fabric port asks the
+snoop engine for one lookup-free cycle, which the snoop engine takes like a
+filter pause. With ``die_rsp_out_ready`` high, the picked message is then sent
+within 4 cycles, and every RSP message of another source waits at most 19
+cycles from the cycle it is offered to the merge, 4 behind filter-miss answers
+and 15 behind the three other sources. Each such ask costs the snoop engine
+one lookup slot.
+
 Holds on one line
 -----------------
 
@@ -1195,7 +1208,8 @@ A held snoop starts its next lookup at most 3 cycles after the releasing
 event reaches the snoop engine, when no other woken entry is ahead of it. Every
 other woken entry that the rotating retry pick serves first adds at most 2
 cycles, because a retry that loses the lookup stage to a new snoop or proxy
-request takes the next cycle. A filter pause (``flt_lk_pause``) holds back a
+request takes the next cycle. A lookup-free cycle (a filter pause,
+``flt_lk_pause``, or one asked for by the die RSP output) holds back a
 local-home snoop's retry for one more cycle per pause. A held remote request
 takes the proxy's input stage 2 cycles after the event when the link input is
 idle, and at most 5 cycles after it under steady link input, because at most
@@ -1679,24 +1693,24 @@ Filter operations under snoop lookups
 
 A snoop lookup has priority at its filter bank and is never stalled, which is
 how a filter-miss snoop keeps its 4-cycle answer. A stream of lookups would
-then hold off the inbound proxy's filter operations (allocation, update and
-release), so the filter pauses the lookups when a proxy operation has waited
-long enough.
+then hold off the filter's three other requesters: the inbound proxy's
+operations (allocation, update and release), the snoop engine's filter updates
+and the link-drop sweep. The filter therefore pauses the lookups when one of
+them has waited long enough.
 
-The filter counts the cycles with a lookup, to any bank, in which the proxy
-operation is offered and not taken. After seven such cycles it raises
-``flt_lk_pause`` for one cycle. The snoop engine presents no lookup in the
-cycle after ``flt_lk_pause`` is high. It keeps ``die_snp_in_ready`` low in that
-cycle and holds back its lookup retries, so every snoop it accepts still gets
-its answer in time. In the lookup-free cycle the proxy operation goes ahead of
-the snoop engine's filter updates and the link-drop sweep, and the count starts
-again.
+The filter counts the cycles with a lookup, to any bank, in which a requester
+is offered and not taken. After seven such cycles it raises ``flt_lk_pause``
+for one cycle. The snoop engine presents no lookup in the cycle after
+``flt_lk_pause`` is high. It keeps ``die_snp_in_ready`` low in that cycle and
+holds back its lookup retries, so every snoop it accepts still gets its answer
+in time. The lookup-free cycle goes to one waiting requester, chosen in
+round-robin order, and the count starts again.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 12 38
 
-   * - Wait of a proxy operation
+   * - Wait of a requester
      - Bound
      - Condition
    * - Cycles with a lookup before a lookup-free cycle
@@ -1704,22 +1718,27 @@ again.
      - always
    * - From the cycle it is offered to the cycle it is taken
      - 8 cycles
-     - no write to its set pending and room in the write buffer
+     - no write to its set pending, room in the write buffer and no other
+       requester waiting
    * - From the cycle it is offered to the cycle it is taken
      - 53 cycles
+     - a lookup in every cycle that the pause allows and no other requester
+       waiting
+   * - From the cycle it is offered to the cycle it is taken
+     - 161 cycles
      - a lookup in every cycle that the pause allows
 
-In the lookup-free cycle the proxy operation is taken unless a write to its
+In its lookup-free cycle the chosen requester is taken unless a write to its
 own set is still pending or the five-entry write buffer has no room for its
 write. It then keeps priority over the other two requesters until it is taken,
 and each later lookup-free cycle lets every bank take one pending write. No
-more than five writes can be pending, so the operation is taken in the sixth
+more than five writes can be pending, so the requester is taken in the sixth
 lookup-free cycle at the latest. Lookup-free cycles come every 9 cycles under
-a lookup in every cycle, which gives the 53-cycle bound. The clearing after
-reset adds up to FILTER_SETS / 4 cycles, because no operation is taken during
-it.
+a lookup in every cycle, which gives the 53-cycle bound. With the other two
+requesters waiting as well, each can be chosen first and hold six lookup-free
+cycles, so a requester is taken in the eighteenth lookup-free cycle at the
+latest, which gives the 161-cycle bound. The clearing after reset adds up to
+FILTER_SETS / 4 cycles, because no requester is taken during it.
 
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
-only while a proxy operation waits. The snoop engine's filter updates and the
-link-drop sweep are not counted, so a lookup stream to their bank can still
-hold them off without a bound.
+only while a requester waits.

@@ -102,6 +102,7 @@ module mcb_fabric_die_in #(
     // Snoop engine SNP in
     output wire        se_snp_in_valid,
     input  wire        se_snp_in_ready,
+    input  wire        se_snp_hold,
     output wire [ 1:0] se_snp_in_opcode,
     output wire [47:0] se_snp_in_addr,
     output wire [ 9:0] se_snp_in_txnid,
@@ -195,13 +196,18 @@ module mcb_fabric_die_in #(
       .out_data (req_data_s1)
   );
 
+  // Take no die snoop while the snoop engine skips a lookup, because a snoop taken in that cycle
+  // would wait a cycle in the skid and miss its 4-cycle answer
+  wire snp_in_ready_skid;
+  assign die_snp_in_ready = snp_in_ready_skid && !se_snp_hold;
+
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (die_snp_in_valid),
-      .in_ready (die_snp_in_ready),
+      .in_valid (die_snp_in_valid && !se_snp_hold),
+      .in_ready (snp_in_ready_skid),
       .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
       .out_valid(snp_valid_s1),
       .out_ready(snp_ready_s1),
@@ -287,11 +293,24 @@ module mcb_fabric_die_in #(
   wire         rsp_bad_s1 = rsp_valid_s1 && (rsp_opcode_s1 == UNUSED_OP);
   wire         dat_bad_s1 = dat_valid_s1 && (dat_opcode_s1 == UNUSED_OP);
 
-  // Arbitrate the error report
-  wire         report_rsp_s1 = rsp_bad_s1;
-  wire         report_dat_s1 = dat_bad_s1 && !rsp_bad_s1;
-  wire         report_snp_s1 = snp_bad_s1 && !rsp_bad_s1 && !dat_bad_s1;
-  wire         report_free_req_s1 = !rsp_bad_s1 && !dat_bad_s1 && !snp_bad_s1;
+  // Pick the error report in rotation among the heads that need one
+  wire [  3:0] report_want_s1 = {req_valid_s1 && !req_to_trk_s1, snp_bad_s1, dat_bad_s1, rsp_bad_s1};
+  wire [  3:0] report_grant_s1;
+
+  mcb_rr_arb #(
+      .N(4)
+  ) u_report_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (report_want_s1),
+      .advance(1'b1),
+      .grant  (report_grant_s1)
+  );
+
+  wire         report_rsp_s1 = report_grant_s1[0];
+  wire         report_dat_s1 = report_grant_s1[1];
+  wire         report_snp_s1 = report_grant_s1[2];
+  wire         report_free_req_s1 = report_grant_s1[3];
 
   // Decode-error completion
   wire         err_req_ready_s1;
@@ -370,7 +389,8 @@ module mcb_fabric_die_in #(
 
   assign prx_rsp_in_valid = rsp_valid_s1 && rsp_to_prx_s1;
   assign trk_rsp_in_valid = rsp_valid_s1 && rsp_to_trk_s1;
-  assign rsp_ready_s1 = rsp_to_prx_s1 ? prx_rsp_in_ready : rsp_to_trk_s1 ? trk_rsp_in_ready : 1'b1;
+  assign rsp_ready_s1 = rsp_to_prx_s1 ? prx_rsp_in_ready : rsp_to_trk_s1 ? trk_rsp_in_ready :
+      !rsp_bad_s1 || report_rsp_s1;
 
   assign prx_rsp_in_opcode = rsp_opcode_s1;
   assign prx_rsp_in_txnid = rsp_txnid_s1;
