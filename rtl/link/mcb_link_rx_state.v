@@ -60,10 +60,12 @@ module mcb_link_rx_state #(
   wire init_s2 = good_s2 && (kind_s2 == MCB_KIND_INIT);
   wire seq_kind_s2 = good_s2 && (kind_s2 == MCB_KIND_SEQ);
   wire link_kind_s2 = good_s2 && ((kind_s2 == MCB_KIND_SEQ) || (kind_s2 == MCB_KIND_IDLE));
+  wire other_s2 = good_s2 && (kind_s2 != MCB_KIND_INIT);
 
-  // Bring the link up on an init with init-seen, or on any flit after an init
+  // Bring the link up on an init with init-seen, or on any non-init flit after an init
+  // A flit of the unused kind also starts the link, and is then dropped as a protocol error.
   wire start_init_s2 = (state_q == StateInit) && init_s2 && flag_s2;
-  wire start_flit_s2 = (state_q == StateInit) && init_seen_q && link_kind_s2;
+  wire start_flit_s2 = (state_q == StateInit) && init_seen_q && other_s2;
   wire up_s2 = (state_q == StateUp) || start_flit_s2;
 
   // Treat an init after the peer started sequencing as a peer reset
@@ -120,7 +122,7 @@ module mcb_link_rx_state #(
       if ((state_q == StateInit) && init_s2) begin
         init_seen_q <= 1'b1;
       end
-      if (up_s2 && link_kind_s2) begin
+      if (up_s2 && other_s2) begin
         peer_started_q <= 1'b1;
       end
     end

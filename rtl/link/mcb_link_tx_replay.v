@@ -45,7 +45,7 @@ module mcb_link_tx_replay #(
   localparam [SEQ_W-1:0] Window = Depth[SEQ_W-1:0];
   localparam [SEQ_W-1:0] SeqOne = 1;
   localparam integer TimerW = 16;
-  localparam integer StreakW = 8;
+  localparam integer StreakW = 9;
 
   reg  [  SEQ_W-1:0] seq_next_q;
   reg  [  SEQ_W-1:0] peer_ack_q;
@@ -89,7 +89,7 @@ module mcb_link_tx_replay #(
 
   assign request_start = peer_seen && rx_peer_replay_req &&
       (rx_peer_replay_epoch != epoch_served_q);
-  assign timer_expired = link_active && (outstanding != {SEQ_W{1'b0}}) &&
+  assign timer_expired = link_active && (outstanding != {SEQ_W{1'b0}}) && !ack_progress &&
       (timer_q >= cfg_replay_timer);
   assign timer_start = timer_expired && !request_start;
   assign replay_start = request_start || timer_expired;
@@ -215,7 +215,7 @@ module mcb_link_tx_replay #(
         timer_q <= timer_q + {{(TimerW - 1) {1'b0}}, 1'b1};
       end
       streak_q <= streak_new;
-      if (streak_new > cfg_replay_limit) begin
+      if (streak_new > {1'b0, cfg_replay_limit}) begin
         limit_hit_q <= 1'b1;
       end
       stat_replay_q  <= replay_start;
