@@ -83,6 +83,7 @@ module mcb_link_rx_sva #(
     input logic stat_crc_error,
     input logic stat_seq_error,
     input logic stat_peer_reset,
+    input logic tx_replay_limit_hit,
     input logic stat_proto_error,
     input logic malformed_s2,
     input logic [2:0] drop_req_s3,
@@ -178,6 +179,15 @@ module mcb_link_rx_sva #(
       link_down |=> !peer_valid && !peer_credit_valid && !replay_req);
   a_peer_up :
   assert property (@(posedge clk) disable iff (!rst_n) peer_valid |-> link_up || link_down);
+
+  // Go down only on a peer reset or the replay limit
+  a_down_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_down && !$past(link_down) |-> stat_peer_reset || $past(tx_replay_limit_hit));
+
+  // Request a replay in every flit while waiting for the expected sequence number
+  a_wait_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> replay_req);
 
   // Toggle the epoch exactly when a replay request starts from the idle state
   wire replay_start = replay_req && !waiting_q;

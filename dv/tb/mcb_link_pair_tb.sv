@@ -109,7 +109,8 @@ module mcb_link_pair_tb #(
     output wire b_stat_credit_error,
     output wire b_replay_limit_hit,
     output wire [SEQ_W-1:0] b_ack_seq,
-    output wire [10:0] b_status
+    output wire [10:0] b_status,
+    input wire order_unchecked
 );
 
   // Side A link
@@ -265,5 +266,137 @@ module mcb_link_pair_tb #(
     b_link_down,
     b_link_up
   };
+
+  // End-to-end order checks
+  // Each direction is checked from a fresh link formation to the next reset of either side. Tests
+  // that alter flits on the wire raise order_unchecked.
+  localparam integer Directions = 2;
+  localparam integer Classes = 4;
+  localparam integer MsgW = 640;
+  localparam integer KeepW = 34;
+  localparam logic [SEQ_W-1:0] Window = SEQ_W'(1 << (SEQ_W - 1));
+
+  wire [Directions-1:0] sender_up = {b_link_up && !b_link_down, a_link_up && !a_link_down};
+  wire [Directions-1:0] sender_down = {b_link_down, a_link_down};
+  wire [Directions-1:0] receiver_up = {a_link_up && !a_link_down, b_link_up && !b_link_down};
+  wire [Directions-1:0] receiver_fresh = {!a_link_up && !a_link_down, !b_link_up && !b_link_down};
+  wire [Directions-1:0][SEQ_W-1:0] receiver_ack = {a_ack_seq, b_ack_seq};
+  wire [Directions-1:0] sender_valid = {b_phy_tx_valid, a_phy_tx_valid};
+  wire [Directions-1:0][31:0] sender_ctrl = {b_phy_tx_flit[31:0], a_phy_tx_flit[31:0]};
+  wire both_running = a_rst_n && b_rst_n;
+
+  wire [Directions-1:0][Classes-1:0] offer_taken = {
+    b_tx_dat_valid && b_tx_dat_ready,
+    b_tx_rsp_valid && b_tx_rsp_ready,
+    b_tx_snp_valid && b_tx_snp_ready,
+    b_tx_req_valid && b_tx_req_ready,
+    a_tx_dat_valid && a_tx_dat_ready,
+    a_tx_rsp_valid && a_tx_rsp_ready,
+    a_tx_snp_valid && a_tx_snp_ready,
+    a_tx_req_valid && a_tx_req_ready
+  };
+  wire [Directions-1:0][Classes-1:0] delivered = {
+    a_rx_dat_valid && a_rx_dat_ready,
+    a_rx_rsp_valid && a_rx_rsp_ready,
+    a_rx_snp_valid && a_rx_snp_ready,
+    a_rx_req_valid && a_rx_req_ready,
+    b_rx_dat_valid && b_rx_dat_ready,
+    b_rx_rsp_valid && b_rx_rsp_ready,
+    b_rx_snp_valid && b_rx_snp_ready,
+    b_rx_req_valid && b_rx_req_ready
+  };
+
+  // Keep the fields the receiver delivers: a line only with WriteBack and DAT, and the low
+  // header fields of RSP and DAT
+  function automatic logic [MsgW-1:0] message(input int cls, input logic [127:0] hdr,
+                                              input logic [511:0] data);
+    logic line;
+    line = (cls == 3) || ((cls == 0) && (hdr[4:0] == 5'd4));
+    if (cls >= 2) hdr = {{(128 - KeepW) {1'b0}}, hdr[KeepW-1:0]};
+    return {line ? data : 512'd0, hdr};
+  endfunction
+
+  wire [Directions-1:0][Classes-1:0][MsgW-1:0] offer_message = {
+    message(3, b_tx_dat_hdr, b_tx_dat_data),
+    message(2, b_tx_rsp_hdr, 512'd0),
+    message(1, b_tx_snp_hdr, 512'd0),
+    message(0, b_tx_req_hdr, b_tx_req_data),
+    message(3, a_tx_dat_hdr, a_tx_dat_data),
+    message(2, a_tx_rsp_hdr, 512'd0),
+    message(1, a_tx_snp_hdr, 512'd0),
+    message(0, a_tx_req_hdr, a_tx_req_data)
+  };
+  wire [Directions-1:0][Classes-1:0][MsgW-1:0] delivered_message = {
+    message(3, a_rx_dat_hdr, a_rx_dat_data),
+    message(2, a_rx_rsp_hdr, 512'd0),
+    message(1, a_rx_snp_hdr, 512'd0),
+    message(0, a_rx_req_hdr, a_rx_req_data),
+    message(3, b_rx_dat_hdr, b_rx_dat_data),
+    message(2, b_rx_rsp_hdr, 512'd0),
+    message(1, b_rx_snp_hdr, 512'd0),
+    message(0, b_rx_req_hdr, b_rx_req_data)
+  };
+
+  logic [Directions-1:0] armed = '0;
+  logic [Directions-1:0][SEQ_W-1:0] wire_next;
+
+  // Arm a direction once both sides run with the receiver not yet up
+  always_ff @(posedge clk) begin
+    for (int direction = 0; direction < Directions; direction++) begin
+      if (!both_running) begin
+        armed[direction] <= 1'b0;
+      end else if (receiver_fresh[direction]) begin
+        armed[direction] <= 1'b1;
+      end
+    end
+  end
+
+  // Follow the newest sequence number each sender has put on the wire
+  always_ff @(posedge clk) begin
+    for (int direction = 0; direction < Directions; direction++) begin
+      if (!armed[direction]) begin
+        wire_next[direction] <= '0;
+      end else if (sender_valid[direction] && (sender_ctrl[direction][29:28] == 2'd1) &&
+                   (sender_ctrl[direction][SEQ_W-1:0] == wire_next[direction])) begin
+        wire_next[direction] <= wire_next[direction] + 1'b1;
+      end
+    end
+  end
+
+  // Compare every delivered message with the oldest offered one of its class
+  for (genvar direction = 0; direction < Directions; direction++) begin : g_order
+    for (genvar cls = 0; cls < Classes; cls++) begin : g_class
+      logic [MsgW-1:0] sent[$];
+      logic order_ok = 1'b1;
+      logic order_checked = 1'b0;
+
+      always_ff @(posedge clk) begin
+        order_ok <= 1'b1;
+        order_checked <= 1'b0;
+        if (!armed[direction] || order_unchecked) begin
+          sent.delete();
+        end else begin
+          if (delivered[direction][cls]) begin
+            order_checked <= 1'b1;
+            order_ok <= (sent.size() != 0) && (sent[0] == delivered_message[direction][cls]);
+            if (sent.size() != 0) void'(sent.pop_front());
+          end
+          if (offer_taken[direction][cls] && !sender_down[direction]) begin
+            sent.push_back(offer_message[direction][cls]);
+          end
+        end
+      end
+
+      // Every delivered message is the next one offered in its class
+      a_in_order :
+      assert property (@(posedge clk) disable iff (!both_running) order_checked |-> order_ok);
+    end
+
+    // The receiver acknowledges only flits the sender has sent, at most a window behind the newest
+    a_ack_sent :
+    assert property (@(posedge clk) disable iff (!both_running)
+        armed[direction] && !order_unchecked && sender_up[direction] && receiver_up[direction] |->
+        SEQ_W'(wire_next[direction] - 1'b1 - receiver_ack[direction]) <= Window);
+  end
 
 endmodule

@@ -51,6 +51,9 @@ STAT_NAMES = {
     ST_PROTO_ERROR: "proto_error",
 }
 
+# Cycles from a class handshake to its flit at the PHY, idle link
+TX_LATENCY = 3
+
 # Lag allowed between the reference receiver and the design's own view
 STATE_LAG = 12
 
@@ -229,6 +232,7 @@ class ReceiverModel:
         self.credits = [0] * 4
         self.accepted_messages = [0] * 4
         self.peer_ack = None
+        self.peer_ack_cycle = None
         self.peer_ack_history = deque(maxlen=STATE_LAG + 4)
         self.view_history = deque(maxlen=STATE_LAG + 4)
         self.init_seen_history = deque(maxlen=STATE_LAG + 4)
@@ -666,8 +670,6 @@ class Env:
                 rx.error()
             return
         flit = fl.Flit.decode(value)
-        if flit.kind not in fl.KIND_NAMES:
-            return
         if flit.kind == fl.KIND_INIT:
             if rx.state == "init":
                 if flit.flag:
@@ -679,11 +681,16 @@ class Env:
                 rx.down_reason = "peer_reset"
                 self.info(f"{direction.receiver.upper} saw an init flit after traffic: peer reset")
             return
+        # Any good non-init flit after an init takes the link up, the undefined kind included
         if rx.state == "init":
             if not rx.had_init:
                 return
             self.link_formed(direction, cycle)
         rx.peer_noninit = True
+        if flit.kind not in fl.KIND_NAMES:
+            return
+        if flit.ack != rx.peer_ack:
+            rx.peer_ack_cycle = cycle
         rx.peer_ack = flit.ack
         if flit.kind != fl.KIND_SEQ:
             return
@@ -1342,6 +1349,11 @@ async def test_corruption(dut):
     env.credits_conserved()
     for name, values in times.items():
         env.info(f"figure: replay time ({name}): {summary(values)} cycles, L={loop}")
+    single = [value for name in ("single", "mid-line", "random") for value in times[name]]
+    every = [value for values in times.values() for value in values]
+    env.info(f"figure: worst replay time of a single corrupted flit: {max(single)} cycles over {len(single)} replays, "
+             f"target L + 12 = {bound}")
+    env.info(f"figure: worst replay time of every replay: {max(every)} cycles over {len(every)} replays")
     env.info(f"stats A {env.a.stats} B {env.b.stats}")
     env.check("corruption")
 
@@ -1430,6 +1442,62 @@ async def test_replay_timer(dut):
     await env.cycles(timer + 4 * half + 100)
     env.credits_conserved()
     env.check("replay timer")
+
+
+@cocotb.test()
+async def test_request_keeps_timer(dut):
+    await start_clock(dut)
+    half = 20
+    timer = 300
+    env = await new_env(dut, 818, half_delay=half, replay_timer=timer, replay_limit=20)
+    await env.link_up(300)
+    set_consumers(env, ready=1.0, lifetime=(1, 10))
+    await env.cycles(100)
+    # A snoop takes one slot, so the lost flit is the only one sent
+    source = env.a.sources[fl.SNP]
+
+    env.info("A sends one SNP whose flit is dropped, so its ack never comes")
+    await env.quiesce(settle=50)
+    lost = env.ab.next_new
+    env.ab.channel.add_rule(seq_rule(env.ab), action="drop", count=1)
+    timeouts = env.a.stats["replay_timeout"]
+    source.rate = 1.0
+    source.budget = 1
+    await wait_rule_used(env, env.ab.channel, 200, "the dropped flit")
+    sent = env.cycle
+    env.info(f"seq {lost} dropped on its way to B in cycle {sent}")
+
+    env.info("100 cycles later A sends a second SNP, corrupted; B requests a replay, which is corrupted too")
+    await env.cycles(100)
+    env.ab.channel.add_rule(lambda f, i, c: f.kind == fl.KIND_SEQ, count=10 ** 6)
+    source.budget = 1
+    await env.wait_until(lambda: any(cycle > sent + 100 for cycle, _ in env.ab.replays), 4 * half + 100, "A replay by request")
+    requested = min(cycle for cycle, _ in env.ab.replays if cycle > sent + 100)
+    env.info(f"A replays by request from seq {lost} in cycle {requested}, {requested - sent} cycles after the lost flit")
+    await env.wait_until(lambda: env.a.stats["replay_timeout"] > timeouts, timer + 2 * half + 100, "A replay timeout")
+    expired = env.cycle
+    env.ab.channel.clear_faults()
+    ack_cycle = env.ba.rx.peer_ack_cycle
+    env.info(f"A replay timeout in cycle {expired}: {expired - sent} cycles after the lost flit was sent, "
+             f"{expired - requested} after the replay by request, last ack change at A in cycle {ack_cycle}")
+    if ack_cycle is not None and ack_cycle > sent:
+        env.error(f"the ack at A moved in cycle {ack_cycle}, after the lost flit")
+    # The timer counts from the allocation of the lost flit, the oldest unacknowledged one, which precedes
+    # the wire by the transmit latency. A restart by the request would push the expiry past requested + timer.
+    if expired - sent > timer + 12:
+        env.error(f"replay timeout {expired - sent} cycles after the lost flit was sent, timer {timer}")
+    if expired - sent < timer - TX_LATENCY:
+        env.error(f"replay timeout only {expired - sent} cycles after the lost flit was sent, timer {timer}")
+    if expired >= requested + timer:
+        env.error(f"the replay by request restarted the timer: timeout {expired - requested} cycles after it")
+    env.info(f"figure: timeout {expired - sent} cycles after the oldest unacknowledged flit, timer {timer}; "
+             f"replay by request {requested - sent} cycles after it")
+
+    env.info("the next timer expiry recovers both flits")
+    await env.quiesce(limit=3 * timer + 500)
+    env.credits_conserved()
+    env.info(f"stats A {env.a.stats} B {env.b.stats}")
+    env.check("request keeps timer")
 
 
 @cocotb.test()
@@ -1644,6 +1712,8 @@ async def adjust_credit(env, c, delta, what):
 async def test_malformed(dut):
     await start_clock(dut)
     half = 8
+    # Forged flits drop messages on purpose, so the testbench order assertions stand aside
+    dut.order_unchecked.value = 1
     env = await new_env(dut, 1717, half_delay=half)
     await env.link_up(200)
     set_consumers(env, ready=1.0, lifetime=(1, 10))
@@ -1852,6 +1922,8 @@ async def test_random_soak(dut):
 async def test_checker_sensitivity(dut):
     """A flit altered in the PHY with its CRC rewritten must be caught by the scoreboard."""
     await start_clock(dut)
+    # The altered message would stop the run at the testbench order assertion before the scoreboard sees it
+    dut.order_unchecked.value = 1
     env = await new_env(dut, 1111, half_delay=4)
     await env.link_up(100)
     set_consumers(env, ready=1.0, lifetime=(1, 4))
@@ -2128,6 +2200,7 @@ TEST_NAMES = [
     "test_corruption",
     "test_idle_ack_lost",
     "test_replay_timer",
+    "test_request_keeps_timer",
     "test_replay_limit",
     "test_peer_reset",
     "test_credit_overflow",
