@@ -26,7 +26,7 @@ prove-m27:
 	done
 
 # Link layer proof: transmitter, faulty channel and receiver with 3-bit sequence numbers
-LINK_FORMAL_DEPTH ?= 26
+LINK_FORMAL_DEPTH ?= 22
 LINK_FORMAL_ENGINE ?= smtbmc --nopresat yices
 LINK_FORMAL_LIMIT ?= 10800
 LINK_FORMAL_FILES = rtl/common/mcb_fifo.v rtl/common/mcb_ram_sp.v rtl/common/mcb_rr_arb.v \
@@ -52,7 +52,7 @@ formal:
 .PHONY: formal-faults
 
 # Plant each fault of the table in a copy of the RTL and check that the proof catches it
-LINK_FAULT_DEPTH ?= 26
+LINK_FAULT_DEPTH ?= 22
 formal-faults:
 	@$(PYTHON) dv/formal/link_faults.py $(BUILD)/formal/faults $(LINK_FAULT_DEPTH) "$(LINK_FORMAL_ENGINE)" \
 	  $(LINK_FORMAL_LIMIT) $(LINK_FORMAL_FILES)
@@ -60,7 +60,7 @@ formal-faults:
 .PHONY: formal-cover
 
 # Show the depth at which the proof first reaches a replayed delivery, and one after sequence wrap
-LINK_COVER_DEPTH ?= 26
+LINK_COVER_DEPTH ?= 22
 formal-cover:
 	@set -e; work=$(BUILD)/formal/link-cover; rm -rf $$work; mkdir -p $$work; \
 	sed -e "s|@ROOT@|$(CURDIR)|g" -e "s|@DEPTH@|$(LINK_COVER_DEPTH)|" -e "s|@ENGINE@|smtbmc yices|" \

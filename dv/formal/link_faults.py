@@ -51,16 +51,19 @@ def main():
     for line in (ROOT / "dv" / "formal" / "link_faults.tsv").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             rows.append(line.split("\t"))
+    # Run only the rows listed in LINK_FAULT_ROWS, for example 2,5
+    chosen = os.environ.get("LINK_FAULT_ROWS")
+    numbers = [int(text) for text in chosen.split(",")] if chosen else range(1, len(rows) + 1)
     jobs = int(os.environ.get("LINK_FAULT_JOBS", "4"))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_fault, number, row, build, depth, engine, limit, files)
-                   for number, row in enumerate(rows, 1)]
+        futures = [pool.submit(run_fault, number, rows[number - 1], build, depth, engine, limit, files)
+                   for number in numbers]
         results = []
         for future in futures:
             caught, text = future.result()
             print(f"link-faults: {text}", flush=True)
             results.append(caught)
-    print(f"link-faults: {sum(results)} of {len(rows)} faults caught")
+    print(f"link-faults: {sum(results)} of {len(results)} faults caught")
     return 0 if all(results) else 1
 
 
