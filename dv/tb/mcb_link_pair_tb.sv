@@ -268,14 +268,16 @@ module mcb_link_pair_tb #(
   };
 
   // End-to-end order checks
-  // Each direction is checked from a fresh link formation to the next reset of either side. Tests
-  // that alter flits on the wire raise order_unchecked.
+  // A direction goes stale when its sender is reset while the receiver is up or down. Its deliveries
+  // are not compared until the receiver has been reset too, because they may come from before the
+  // sender's reset. Tests that alter flits on the wire raise order_unchecked.
   localparam integer Directions = 2;
   localparam integer Classes = 4;
   localparam integer MsgW = 640;
   localparam integer KeepW = 34;
   localparam logic [SEQ_W-1:0] Window = SEQ_W'(1 << (SEQ_W - 1));
 
+  wire [Directions-1:0] sender_running = {b_rst_n, a_rst_n};
   wire [Directions-1:0] sender_up = {b_link_up && !b_link_down, a_link_up && !a_link_down};
   wire [Directions-1:0] sender_down = {b_link_down, a_link_down};
   wire [Directions-1:0] receiver_up = {a_link_up && !a_link_down, b_link_up && !b_link_down};
@@ -283,7 +285,6 @@ module mcb_link_pair_tb #(
   wire [Directions-1:0][SEQ_W-1:0] receiver_ack = {a_ack_seq, b_ack_seq};
   wire [Directions-1:0] sender_valid = {b_phy_tx_valid, a_phy_tx_valid};
   wire [Directions-1:0][31:0] sender_ctrl = {b_phy_tx_flit[31:0], a_phy_tx_flit[31:0]};
-  wire both_running = a_rst_n && b_rst_n;
 
   wire [Directions-1:0][Classes-1:0] offer_taken = {
     b_tx_dat_valid && b_tx_dat_ready,
@@ -337,16 +338,17 @@ module mcb_link_pair_tb #(
     message(0, b_rx_req_hdr, b_rx_req_data)
   };
 
-  logic [Directions-1:0] armed = '0;
+  logic [Directions-1:0] stale = '0;
   logic [Directions-1:0][SEQ_W-1:0] wire_next;
+  wire [Directions-1:0] armed = sender_running & ~stale;
 
-  // Arm a direction once both sides run with the receiver not yet up
+  // Mark a direction stale when its sender alone is reset
   always_ff @(posedge clk) begin
     for (int direction = 0; direction < Directions; direction++) begin
-      if (!both_running) begin
-        armed[direction] <= 1'b0;
-      end else if (receiver_fresh[direction]) begin
-        armed[direction] <= 1'b1;
+      if (receiver_fresh[direction]) begin
+        stale[direction] <= 1'b0;
+      end else if (!sender_running[direction]) begin
+        stale[direction] <= 1'b1;
       end
     end
   end
@@ -373,10 +375,10 @@ module mcb_link_pair_tb #(
       always_ff @(posedge clk) begin
         order_ok <= 1'b1;
         order_checked <= 1'b0;
-        if (!armed[direction] || order_unchecked) begin
+        if (!sender_running[direction] || order_unchecked) begin
           sent.delete();
         end else begin
-          if (delivered[direction][cls]) begin
+          if (delivered[direction][cls] && !stale[direction]) begin
             order_checked <= 1'b1;
             order_ok <= (sent.size() != 0) && (sent[0] == delivered_message[direction][cls]);
             if (sent.size() != 0) void'(sent.pop_front());
@@ -389,12 +391,12 @@ module mcb_link_pair_tb #(
 
       // Every delivered message is the next one offered in its class
       a_in_order :
-      assert property (@(posedge clk) disable iff (!both_running) order_checked |-> order_ok);
+      assert property (@(posedge clk) order_checked |-> order_ok);
     end
 
     // The receiver acknowledges only flits the sender has sent, at most a window behind the newest
     a_ack_sent :
-    assert property (@(posedge clk) disable iff (!both_running)
+    assert property (@(posedge clk)
         armed[direction] && !order_unchecked && sender_up[direction] && receiver_up[direction] |->
         SEQ_W'(wire_next[direction] - 1'b1 - receiver_ack[direction]) <= Window);
   end

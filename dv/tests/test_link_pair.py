@@ -970,7 +970,9 @@ async def start_clock(dut):
     cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
 
 
-async def new_env(dut, seed, stagger=0, first=("a", "b"), prepare=None, enable=True, **options):
+async def new_env(dut, seed, stagger=0, first=("a", "b"), prepare=None, enable=True, order_check=True, **options):
+    # Drive the order check input, which would otherwise start at a random value
+    dut.order_unchecked.value = 0 if order_check else 1
     previous = _active.get("env")
     if previous is not None and previous.loop_task is not None:
         previous.loop_task.cancel()
@@ -1713,8 +1715,7 @@ async def test_malformed(dut):
     await start_clock(dut)
     half = 8
     # Forged flits drop messages on purpose, so the testbench order assertions stand aside
-    dut.order_unchecked.value = 1
-    env = await new_env(dut, 1717, half_delay=half)
+    env = await new_env(dut, 1717, half_delay=half, order_check=False)
     await env.link_up(200)
     set_consumers(env, ready=1.0, lifetime=(1, 10))
     set_traffic(env, {fl.REQ: 0.5, fl.SNP: 0.3, fl.RSP: 0.5, fl.DAT: 0.3})
@@ -1923,8 +1924,7 @@ async def test_checker_sensitivity(dut):
     """A flit altered in the PHY with its CRC rewritten must be caught by the scoreboard."""
     await start_clock(dut)
     # The altered message would stop the run at the testbench order assertion before the scoreboard sees it
-    dut.order_unchecked.value = 1
-    env = await new_env(dut, 1111, half_delay=4)
+    env = await new_env(dut, 1111, half_delay=4, order_check=False)
     await env.link_up(100)
     set_consumers(env, ready=1.0, lifetime=(1, 4))
     await env.cycles(50)
