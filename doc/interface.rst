@@ -1154,11 +1154,14 @@ every hold ends when RSP and DAT traffic drains.
 
 Every hold is released by the event that ends it, never by a timer. The event
 is broadcast with its line, and every entry held on that line for that reason
-is woken. The proxy wakes all its waiting requests when a grant retires, when a
-victim is done with, or when a freed line and a finished local-home snoop
-arrive in the same cycle, which costs only extra retries. An event that arrives
-while the snoop or request is still being looked up is remembered, so the
-lookup's hold decision cannot lose it.
+is woken. The proxy compares the lines of its waiting requests with one event
+of its own (a freed entry, a retired grant, the end of a back-invalidation or a
+victim's Comp) and one finished local-home snoop in every cycle. A CompAck, a
+local-home Comp or an entry free that would meet an earlier event of the proxy
+waits one cycle, so it adds one cycle to the hold it ends. A retired grant also
+wakes every request that waits for a free grant-table entry. An event that
+arrives while the snoop or request is still being looked up is remembered, so
+the lookup's hold decision cannot lose it.
 
 .. list-table::
    :header-rows: 1

@@ -921,6 +921,7 @@ module mcb_bridge #(
       .rst_n                  (rst_sync_n),
       .cfg_socket_id          (cfg_socket_id),
       .link_down              (link_down),
+      .die_req_out_taken      (die_req_out_valid && die_req_out_ready),
       .lrx_req_valid          (prx_lrx_req_valid),
       .lrx_req_ready          (prx_lrx_req_ready),
       .lrx_req_hdr            (prx_lrx_req_hdr),

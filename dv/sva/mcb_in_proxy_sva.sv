@@ -62,6 +62,9 @@ module mcb_in_proxy_sva #(
     input logic [        ENTRIES-1:0] ent_reserved,
     input logic [        ENTRIES-1:0] ent_released,
     input logic [     ENTRIES*42-1:0] ent_line,
+    input logic [        ENTRIES-1:0] ent_taken,
+    input logic [        ENTRIES-1:0] ent_takeable,
+    input logic                       take_ok,
     input logic                       entry_pop,
     input logic                       entry_available,
     input logic [$clog2(ENTRIES)-1:0] entry_index,
@@ -252,6 +255,15 @@ module mcb_in_proxy_sva #(
       se_wb_take_valid, 2
   ));
 
+  // A snoop takes only a WriteBack that is not presented, and a taken one is never presented
+  a_take_finds_writeback :
+  assert property (@(posedge clk) disable iff (!checking) se_wb_take_valid |-> take_ok);
+  a_taken_not_presented :
+  assert property (@(posedge clk) disable iff (!checking)
+      prx_req_out_valid && (prx_req_out_opcode == 3'd3) && !prx_req_out_txnid[7] |->
+      !ent_taken[prx_req_out_txnid[$clog2(ENTRIES)-1:0]] &&
+      !ent_takeable[prx_req_out_txnid[$clog2(ENTRIES)-1:0]]);
+
   // Victim WriteBacks carry 128 plus the entry, own requests the entry
   a_req_txnid :
   assert property (@(posedge clk) disable iff (!checking)
@@ -317,6 +329,9 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .ent_reserved      (ent_reserved_q),
     .ent_released      (ent_released_q),
     .ent_line          (ent_line),
+    .ent_taken         (ent_taken_q),
+    .ent_takeable      (ent_takeable),
+    .take_ok           (take_ok),
     .entry_pop         (s0_new),
     .entry_available   (entry_available),
     .entry_index       (entry_index),

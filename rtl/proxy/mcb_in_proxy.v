@@ -10,6 +10,8 @@ module mcb_in_proxy #(
     input  wire                  rst_n,
     input  wire [           1:0] cfg_socket_id,
     input  wire [ NUM_LINKS-1:0] link_down,
+    // CA-B request leaving the die REQ output skid
+    input  wire                  die_req_out_taken,
     // Remote requests and CompAcks from the links
     input  wire                  lrx_req_valid,
     output wire                  lrx_req_ready,
@@ -147,7 +149,6 @@ module mcb_in_proxy #(
   localparam integer GrantW = $clog2(GRANT_ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer RetryPass = 3;
-  localparam [1:0] FltVictim = 2'd2;
 
   // Entry fields
   wire [      ENTRIES*LineW-1:0] ent_line;
@@ -173,9 +174,11 @@ module mcb_in_proxy #(
   wire [            ENTRIES-1:0] ent_reserved_q;
   wire [            ENTRIES-1:0] ent_released_q;
   wire [            ENTRIES-1:0] ent_err_q;
+  wire [            ENTRIES-1:0] ent_presented_q;
+  wire [            ENTRIES-1:0] ent_checked_q;
+  wire [            ENTRIES-1:0] ent_takeable;
   wire [            ENTRIES-1:0] ent_read;
   wire [            ENTRIES-1:0] ent_wb;
-  wire [            ENTRIES-1:0] ent_waiting;
   wire [            ENTRIES-1:0] retry_request;
 
   // Work waiting for a shared output
@@ -206,6 +209,14 @@ module mcb_in_proxy #(
   wire                           s1_activate;
   wire                           s1_direct;
   wire                           s1_grant_hold;
+  wire                           s1_grant_wait;
+  wire                           grant_retire;
+  wire                           rsp_in_take;
+  wire                           ack_take;
+  wire                           line_read_err;
+  wire [             IndexW-1:0] line_read_err_index;
+  wire [             IndexW-1:0] line_read_index;
+  wire [              LineW-1:0] line_read;
   wire                           grant_available;
   wire [             GrantW-1:0] grant_index;
   wire                           req_out_free;
@@ -215,6 +226,13 @@ module mcb_in_proxy #(
   wire [               IndexW:0] req_load_index;
   wire                           req_fire_wd;
   wire [               IndexW:0] req_fire_index;
+  wire                           req_offer;
+  wire [             IndexW-1:0] req_offer_index;
+  wire                           req_recheck;
+  wire [             IndexW-1:0] req_pick_entry;
+  wire                           offer_clear;
+  wire [              LineW-1:0] offer_line;
+  wire                           offer_lookup_hit;
   wire                           flt_load;
   wire [             IndexW-1:0] flt_load_index;
   wire                           se_load;
@@ -241,6 +259,7 @@ module mcb_in_proxy #(
   wire [             IndexW-1:0] flt_entry;
   wire                           flt_answer;
   wire                           victim_new_valid;
+  wire                           victim_backinv_valid;
   wire [             IndexW-1:0] done_entry;
   wire                           done_expected;
   wire                           victim_write;
@@ -313,7 +332,7 @@ module mcb_in_proxy #(
       .ent_active      (ent_active_q),
       .ent_taken       (ent_taken_q),
       .ent_victim_busy (ent_backinv_q | ent_victim_wb_q),
-      .flt_victim_valid(flt_rsp_valid && (flt_rsp_status == FltVictim)),
+      .flt_victim_valid(victim_backinv_valid),
       .flt_victim_line (flt_rsp_victim_addr[47:6]),
       .grant_hold      (s1_grant_hold),
       .grant_available (grant_available),
@@ -327,7 +346,8 @@ module mcb_in_proxy #(
       .s1_op_q         (s1_op_q),
       .s1_read         (s1_read),
       .s1_activate     (s1_activate),
-      .s1_direct       (s1_direct)
+      .s1_direct       (s1_direct),
+      .s1_grant_wait   (s1_grant_wait)
   );
 
   assign req_out_free = !prx_req_out_valid || prx_req_out_ready;
@@ -392,6 +412,11 @@ module mcb_in_proxy #(
       .req_load_index         (req_load_index),
       .req_fire_wd            (req_fire_wd),
       .req_fire_index         (req_fire_index),
+      .req_offer              (req_offer),
+      .req_offer_index        (req_offer_index),
+      .req_recheck            (req_recheck),
+      .req_pick_entry         (req_pick_entry),
+      .offer_clear            (offer_clear),
       .flt_load               (flt_load),
       .flt_load_index         (flt_load_index),
       .se_load                (se_load),
@@ -412,7 +437,7 @@ module mcb_in_proxy #(
       .se_done_data_valid     (se_done_data_valid),
       .se_wb_take_valid       (se_wb_take_valid),
       .se_wb_take_entry       (se_wb_take_entry),
-      .prx_rsp_in_valid       (prx_rsp_in_valid),
+      .prx_rsp_in_valid       (rsp_in_take),
       .prx_rsp_in_opcode      (prx_rsp_in_opcode),
       .prx_rsp_in_txnid       (prx_rsp_in_txnid),
       .prx_dat_in_valid       (prx_dat_in_valid),
@@ -425,6 +450,15 @@ module mcb_in_proxy #(
       .direct_ready           (direct_ready),
       .held_write_ready       (held_write_ready),
       .grant_free_valid       (prx_grant_free_valid),
+      .grant_free_addr        (prx_grant_free_addr),
+      .grant_retire           (grant_retire),
+      .busy_end_valid         (prx_busy_end_valid),
+      .busy_end_addr          (prx_busy_end_addr),
+      .wb_done_valid          (prx_wb_done_valid),
+      .wb_done_addr           (prx_wb_done_addr),
+      .s1_grant_wait          (s1_grant_wait),
+      .line_read_err          (line_read_err),
+      .line_read              (line_read),
       .se_local_done_valid    (se_local_done_valid),
       .se_local_done_addr     (se_local_done_addr),
       .alloc_issue            (flt_req_valid && flt_req_ready),
@@ -444,9 +478,11 @@ module mcb_in_proxy #(
       .ent_reserved_q         (ent_reserved_q),
       .ent_released_q         (ent_released_q),
       .ent_err_q              (ent_err_q),
+      .ent_presented_q        (ent_presented_q),
+      .ent_checked_q          (ent_checked_q),
+      .ent_takeable           (ent_takeable),
       .ent_read               (ent_read),
       .ent_wb                 (ent_wb),
-      .ent_waiting            (ent_waiting),
       .retry_request          (retry_request),
       .req_flag_q             (req_flag_q),
       .flt_flag_q             (flt_flag_q),
@@ -456,6 +492,7 @@ module mcb_in_proxy #(
       .flt_entry              (flt_entry),
       .flt_answer             (flt_answer),
       .victim_new_valid       (victim_new_valid),
+      .victim_backinv_valid   (victim_backinv_valid),
       .done_entry             (done_entry),
       .done_expected          (done_expected),
       .victim_write           (victim_write),
@@ -484,8 +521,16 @@ module mcb_in_proxy #(
       .wd_index               (wd_index)
   );
 
-  assign prx_rsp_in_ready = 1'b1;
-  assign lrx_ack_ready = 1'b1;
+  // Hold a local-home Comp behind a back-invalidation end, and a CompAck behind either, so
+  // that the proxy's releasing events come one a cycle
+  assign prx_rsp_in_ready = !done_expected;
+  assign rsp_in_take = prx_rsp_in_valid && prx_rsp_in_ready;
+  assign lrx_ack_ready = !done_expected && !(rsp_in_take && home_rsp_victim_ok);
+  assign ack_take = lrx_ack_valid && lrx_ack_ready;
+
+  // Entry line read for the free and the error report
+  assign line_read_index = line_read_err ? line_read_err_index : free_index;
+  assign line_read = ent_line[LineW*line_read_index+:LineW];
 
   // Grant writes: 0 at a direct CompData, 1 at a deferred decision
   assign grant_write_valid = {decide_valid, home_dat_take && home_dat_direct};
@@ -507,9 +552,10 @@ module mcb_in_proxy #(
       .reserve_index(grant_index),
       .write_valid  (grant_write_valid),
       .write_index  (grant_write_index),
-      .ack_valid    (lrx_ack_valid),
+      .ack_valid    (ack_take),
       .ack_txnid    (lrx_ack_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W]),
       .ack_unknown  (ack_unknown),
+      .ack_retire   (grant_retire),
       .check_line   (s1_line_q),
       .check_link   (s1_link_q),
       .check_hold   (s1_grant_hold),
@@ -539,6 +585,11 @@ module mcb_in_proxy #(
       .ent_fop           (ent_fop),
       .ent_victim_pres   (ent_victim_pres),
       .ent_wb            (ent_wb),
+      .ent_taken         (ent_taken_q),
+      .ent_checked       (ent_checked_q),
+      .offer_line        (offer_line),
+      .offer_lookup_hit  (offer_lookup_hit),
+      .victim_answer     (victim_backinv_valid),
       .req_request       (req_flag_q),
       .flt_request       (flt_flag_q),
       .se_request        (se_flag_q),
@@ -552,6 +603,12 @@ module mcb_in_proxy #(
       .req_load_index    (req_load_index),
       .req_fire_wd       (req_fire_wd),
       .req_fire_index    (req_fire_index),
+      .req_offer         (req_offer),
+      .req_offer_index   (req_offer_index),
+      .req_recheck       (req_recheck),
+      .req_pick_entry    (req_pick_entry),
+      .offer_clear       (offer_clear),
+      .die_req_out_taken (die_req_out_taken),
       .flt_load          (flt_load),
       .flt_load_index    (flt_load_index),
       .se_load           (se_load),
@@ -697,8 +754,8 @@ module mcb_in_proxy #(
       .ent_link        (ent_link),
       .ent_victim_line (ent_victim_line),
       .ent_home        (ent_valid_q & ent_active_q & ent_read),
-      .ent_wb_wait     (ent_waiting & ent_wb),
-      .ent_wb_home     (ent_valid_q & ent_active_q & ent_wb),
+      .ent_wb_wait     (ent_takeable),
+      .ent_wb_home     (ent_valid_q & ent_presented_q & ent_wb),
       .ent_victim_busy (ent_backinv_q),
       .ent_victim_wb   (ent_victim_wb_q),
       .victim_new_valid(victim_new_valid && (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})),
@@ -706,6 +763,8 @@ module mcb_in_proxy #(
       .grant_valid     (grant_valid),
       .grant_line      (grant_line),
       .grant_link      (grant_link),
+      .offer_line      (offer_line),
+      .offer_lookup_hit(offer_lookup_hit),
       .prx_cam_busy    (prx_cam_busy),
       .prx_cam_home    (prx_cam_home),
       .prx_cam_wb      (prx_cam_wb),
@@ -717,13 +776,12 @@ module mcb_in_proxy #(
 
   // Errors, REQ credits and WriteBack completions
   mcb_in_proxy_report #(
-      .NUM_LINKS (NUM_LINKS),
-      .PRESENCE_W(PRESENCE_W),
-      .ENTRIES   (ENTRIES)
+      .NUM_LINKS(NUM_LINKS),
+      .ENTRIES  (ENTRIES)
   ) u_report (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .lrx_ack_valid        (lrx_ack_valid),
+      .lrx_ack_valid        (ack_take),
       .ack_unknown          (ack_unknown),
       .ack_txnid            (lrx_ack_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W]),
       .lrx_ack_link         (lrx_ack_link),
@@ -737,7 +795,7 @@ module mcb_in_proxy #(
       .home_dat_dirty_shared(home_dat_dirty_shared),
       .home_dat_entry       (home_dat_entry),
       .prx_dat_in_txnid     (prx_dat_in_txnid),
-      .prx_rsp_in_valid     (prx_rsp_in_valid),
+      .prx_rsp_in_valid     (rsp_in_take),
       .prx_rsp_in_txnid     (prx_rsp_in_txnid),
       .home_rsp_own_ok      (home_rsp_own_ok),
       .home_rsp_victim_ok   (home_rsp_victim_ok),
@@ -755,7 +813,9 @@ module mcb_in_proxy #(
       .done_entry           (done_entry),
       .free_done            (free_valid && free_advance),
       .free_index           (free_index),
-      .ent_line             (ent_line),
+      .line_read_err        (line_read_err),
+      .line_read_err_index  (line_read_err_index),
+      .line_read            (line_read),
       .ent_link             (ent_link),
       .ent_fop              (ent_fop),
       .ent_victim_line      (ent_victim_line),

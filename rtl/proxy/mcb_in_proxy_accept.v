@@ -54,7 +54,8 @@ module mcb_in_proxy_accept #(
     output reg  [                2:0] s1_op_q,
     output wire                       s1_read,
     output wire                       s1_activate,
-    output wire                       s1_direct
+    output wire                       s1_direct,
+    output wire                       s1_grant_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -174,6 +175,7 @@ module mcb_in_proxy_accept #(
   assign s1_activate = s1_live && !s1_active_hit && !s1_victim_hit && !grant_hold &&
       !se_sq_hit && (!s1_read || grant_available);
   assign s1_direct = s1_activate && s1_read && req_out_free;
+  assign s1_grant_wait = s1_live && s1_read && !grant_available;
 
   // Header fields the proxy does not read
   /* verilator lint_off UNUSEDSIGNAL */

@@ -22,6 +22,8 @@ module mcb_in_proxy_cam #(
     input  wire [   GRANT_ENTRIES-1:0] grant_valid,
     input  wire [GRANT_ENTRIES*42-1:0] grant_line,
     input  wire [ GRANT_ENTRIES*2-1:0] grant_link,
+    input  wire [                41:0] offer_line,
+    output wire                        offer_lookup_hit,
     output reg                         prx_cam_busy,
     output reg                         prx_cam_home,
     output reg                         prx_cam_wb,
@@ -35,6 +37,10 @@ module mcb_in_proxy_cam #(
 
   reg                      valid_s1;
   reg     [          41:0] line_s1;
+  reg                      valid_s2;
+  reg     [          41:0] line_s2;
+  reg                      valid_s3;
+  reg     [          41:0] line_s3;
 
   reg                      busy_s1;
   reg                      home_s1;
@@ -53,18 +59,30 @@ module mcb_in_proxy_cam #(
   integer                  i;
   integer                  k;
 
-  // Register the lookup address
+  // Register the lookup address, and keep it until a take it allows could arrive
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       line_s1  <= 42'd0;
+      valid_s2 <= 1'b0;
+      line_s2  <= 42'd0;
+      valid_s3 <= 1'b0;
+      line_s3  <= 42'd0;
     end else begin
       valid_s1 <= se_cam_valid;
       if (se_cam_valid) begin
         line_s1 <= se_cam_addr[47:6];
       end
+      valid_s2 <= valid_s1;
+      line_s2  <= line_s1;
+      valid_s3 <= valid_s2;
+      line_s3  <= line_s2;
     end
   end
+
+  // Lookups that saw a WriteBack unpresented
+  assign offer_lookup_hit = (valid_s1 && (line_s1 == offer_line)) ||
+      (valid_s2 && (line_s2 == offer_line)) || (valid_s3 && (line_s3 == offer_line));
 
   // Compare against every entry and every grant
   always @(*) begin

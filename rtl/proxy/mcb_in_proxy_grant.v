@@ -16,6 +16,7 @@ module mcb_in_proxy_grant #(
     input  wire                                    ack_valid,
     input  wire [                             9:0] ack_txnid,
     output wire                                    ack_unknown,
+    output wire                                    ack_retire,
     input  wire [                            41:0] check_line,
     input  wire [                             1:0] check_link,
     output reg                                     check_hold,
@@ -50,6 +51,7 @@ module mcb_in_proxy_grant #(
   assign ack_in_range = (ack_txnid[9:IndexW] == {(10 - IndexW) {1'b0}});
   assign retire = ack_valid && ack_in_range && grant_valid[ack_index];
   assign ack_unknown = ack_valid && !retire;
+  assign ack_retire = retire;
 
   // Grant valid bits
   always @(*) begin

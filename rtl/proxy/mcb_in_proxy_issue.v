@@ -18,6 +18,12 @@ module mcb_in_proxy_issue #(
     input  wire [         ENTRIES*2-1:0] ent_fop,
     input  wire [ENTRIES*PRESENCE_W-1:0] ent_victim_pres,
     input  wire [           ENTRIES-1:0] ent_wb,
+    input  wire [           ENTRIES-1:0] ent_taken,
+    input  wire [           ENTRIES-1:0] ent_checked,
+    // Offer guards for a WriteBack: a snoop lookup of its line in flight, a victim answer
+    output wire [                  41:0] offer_line,
+    input  wire                          offer_lookup_hit,
+    input  wire                          victim_answer,
     // Work waiting per entry
     input  wire [         2*ENTRIES-1:0] req_request,
     input  wire [           ENTRIES-1:0] flt_request,
@@ -34,6 +40,11 @@ module mcb_in_proxy_issue #(
     output wire [     $clog2(ENTRIES):0] req_load_index,
     output wire                          req_fire_wd,
     output wire [     $clog2(ENTRIES):0] req_fire_index,
+    output wire                          req_offer,
+    output wire [   $clog2(ENTRIES)-1:0] req_offer_index,
+    output wire                          req_recheck,
+    output wire [   $clog2(ENTRIES)-1:0] req_pick_entry,
+    output wire                          offer_clear,
     output wire                          flt_load,
     output wire [   $clog2(ENTRIES)-1:0] flt_load_index,
     output wire                          se_load,
@@ -43,6 +54,7 @@ module mcb_in_proxy_issue #(
     output wire                          ack_load,
     output wire [   $clog2(ENTRIES)-1:0] ack_load_index,
     // Outputs
+    input  wire                          die_req_out_taken,
     output reg                           prx_req_out_valid,
     input  wire                          prx_req_out_ready,
     output reg  [                   2:0] prx_req_out_opcode,
@@ -90,6 +102,7 @@ module mcb_in_proxy_issue #(
   localparam [1:0] FltUpdate = 2'd1;
   localparam [1:0] FltRelease = 2'd2;
   localparam [1:0] SeBackInv = 2'd0;
+  localparam integer AllocFlight = 2;
 
   // Entry fields by index
   wire [     LineW-1:0] line_of         [0:ENTRIES-1];
@@ -107,6 +120,16 @@ module mcb_in_proxy_issue #(
   wire [      IndexW:0] req_index;
   wire                  req_advance;
   wire                  req_out_free;
+  wire                  req_entry_wb;
+  wire                  req_drop;
+  wire                  wb_ready;
+  wire                  wb_offer;
+  wire                  alloc_issue;
+  reg  [AllocFlight-1:0] alloc_flight_q;
+  reg  [           1:0] skid_count_q;
+  wire                  req_path_empty;
+  wire                  alloc_near;
+  wire                  flt_hold;
   reg                   req_out_wd_q;
   reg  [      IndexW:0] req_out_index_q;
   wire                  flt_valid;
@@ -126,6 +149,7 @@ module mcb_in_proxy_issue #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           9:0] flt_tag_wide;
   wire [           9:0] se_entry_wide;
+  wire [           9:0] offer_tag_wide;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -155,14 +179,49 @@ module mcb_in_proxy_issue #(
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (req_request),
-      .take      (req_valid && req_advance),
+      .take      (req_valid && (req_advance || req_drop)),
       .load      (req_load),
       .load_index(req_load_index),
       .pick_valid(req_valid),
       .pick_index(req_index)
   );
 
-  assign req_advance = req_out_free && !direct_valid;
+  // A WriteBack leaves only into an empty path to die_req_out, so it is offered there two cycles
+  // later and cannot wait behind a stalled request while it counts as presented. It also waits
+  // out the snoop lookups of its line that could still take it (three cycles from lookup to
+  // take) and the ALLOCs that could still name its line as a victim (answers three cycles after
+  // issue). Its presence clear goes to the filter in the same cycle, ahead of any later ALLOC.
+  assign req_entry_wb = !req_index[IndexW] && ent_wb[req_index[IndexW-1:0]];
+  assign req_drop = req_valid && req_entry_wb &&
+      (ent_taken[req_index[IndexW-1:0]] || !ent_checked[req_index[IndexW-1:0]]);
+  assign req_recheck = req_valid && req_entry_wb && !ent_taken[req_index[IndexW-1:0]] &&
+      !ent_checked[req_index[IndexW-1:0]];
+  assign req_pick_entry = req_index[IndexW-1:0];
+  assign offer_line = line_of[req_index[IndexW-1:0]];
+  assign alloc_issue = flt_req_valid && flt_req_ready && (flt_req_op == FltAlloc);
+  assign alloc_near = alloc_issue || (alloc_flight_q != {AllocFlight{1'b0}});
+  assign req_path_empty = !prx_req_out_valid &&
+      ((skid_count_q == 2'd0) || ((skid_count_q == 2'd1) && die_req_out_taken));
+  assign wb_ready = req_valid && req_entry_wb && !req_drop && req_path_empty && !direct_valid &&
+      !offer_lookup_hit && !victim_answer;
+  assign wb_offer = wb_ready && !alloc_near && flt_advance;
+  assign flt_hold = wb_ready;
+  assign offer_clear = wb_offer;
+
+  assign req_advance = req_out_free && !direct_valid && !req_drop && (!req_entry_wb || wb_offer);
+  assign req_offer = (direct_valid && req_out_free) || (req_valid && req_advance && !req_index[IndexW]);
+  assign req_offer_index = direct_valid ? direct_index : req_index[IndexW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_flight_q <= {AllocFlight{1'b0}};
+      skid_count_q   <= 2'd0;
+    end else begin
+      alloc_flight_q <= {alloc_flight_q[AllocFlight-2:0], alloc_issue};
+      skid_count_q   <= skid_count_q + {1'b0, prx_req_out_valid && prx_req_out_ready} -
+          {1'b0, die_req_out_taken};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +232,7 @@ module mcb_in_proxy_issue #(
       req_out_wd_q       <= 1'b0;
       req_out_index_q    <= {(IndexW + 1) {1'b0}};
     end else if (req_out_free) begin
-      prx_req_out_valid <= direct_valid || req_valid;
+      prx_req_out_valid <= direct_valid || (req_valid && req_advance);
       if (direct_valid) begin
         prx_req_out_opcode <= (direct_op == MCB_LOP_READ_SHARED[2:0]) ? MCB_DREQ_READ_SHARED :
             MCB_DREQ_READ_UNIQUE;
@@ -181,7 +240,7 @@ module mcb_in_proxy_issue #(
         prx_req_out_txnid <= entry_txnid(1'b0, direct_index);
         req_out_wd_q <= 1'b0;
         req_out_index_q <= {1'b0, direct_index};
-      end else if (req_valid) begin
+      end else if (req_valid && req_advance) begin
         req_out_index_q   <= req_index;
         prx_req_out_txnid <= entry_txnid(req_index[IndexW], req_index[IndexW-1:0]);
         if (req_index[IndexW]) begin
@@ -210,7 +269,7 @@ module mcb_in_proxy_issue #(
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (flt_request),
-      .take      (flt_valid && flt_advance),
+      .take      (flt_valid && flt_advance && !flt_hold),
       .load      (flt_load),
       .load_index(flt_load_index),
       .pick_valid(flt_valid),
@@ -229,19 +288,29 @@ module mcb_in_proxy_issue #(
       flt_req_clear_mask <= {PRESENCE_W{1'b0}};
       flt_req_u_write    <= 1'b0;
       flt_req_u_value    <= 1'b0;
+    end else if (wb_offer) begin
+      flt_req_valid      <= 1'b1;
+      flt_req_op         <= FltUpdate;
+      flt_req_addr       <= {line_of[req_index[IndexW-1:0]], 6'd0};
+      flt_req_tag        <= offer_tag_wide[7:0];
+      flt_req_set_mask   <= {PRESENCE_W{1'b0}};
+      flt_req_clear_mask <= link_bit(link_of[req_index[IndexW-1:0]]);
+      flt_req_u_write    <= 1'b1;
+      flt_req_u_value    <= 1'b0;
     end else if (flt_advance) begin
-      flt_req_valid <= flt_valid;
-      if (flt_valid) begin
+      flt_req_valid <= flt_valid && !flt_hold;
+      if (flt_valid && !flt_hold) begin
         flt_req_op <= fop_of[flt_index];
         flt_req_addr <= {line_of[flt_index], 6'd0};
         flt_req_tag <= flt_tag_wide[7:0];
         flt_req_set_mask <= (fop_of[flt_index] == FltUpdate) ? {PRESENCE_W{1'b0}} : link_bit(
             link_of[flt_index]
         );
-        flt_req_clear_mask <= (fop_of[flt_index] == FltUpdate) ? link_bit(
+        // A WriteBack first only looks its sender up, and clears it when it is presented
+        flt_req_clear_mask <= ((fop_of[flt_index] == FltUpdate) && !ent_wb[flt_index]) ? link_bit(
             link_of[flt_index]
         ) : {PRESENCE_W{1'b0}};
-        flt_req_u_write <= (fop_of[flt_index] != FltAlloc);
+        flt_req_u_write <= (fop_of[flt_index] != FltAlloc) && !ent_wb[flt_index];
         flt_req_u_value <= (fop_of[flt_index] == FltRelease) &&
             ((state_of[flt_index] == MCB_STATE_E) || (state_of[flt_index] == MCB_STATE_M));
       end
@@ -282,6 +351,7 @@ module mcb_in_proxy_issue #(
 
   assign flt_tag_wide = entry_txnid(1'b0, flt_index);
   assign se_entry_wide = entry_txnid(1'b0, se_index);
+  assign offer_tag_wide = entry_txnid(1'b0, req_index[IndexW-1:0]);
   assign se_req_kind = SeBackInv;
   assign se_req_fwd_link = 2'd0;
   assign se_req_fwd_txnid = 10'd0;

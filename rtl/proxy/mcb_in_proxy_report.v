@@ -2,7 +2,6 @@
 
 module mcb_in_proxy_report #(
     parameter integer NUM_LINKS = 1,
-    parameter integer PRESENCE_W = NUM_LINKS,
     parameter integer ENTRIES = 128
 ) (
     input  wire                       clk,
@@ -40,13 +39,16 @@ module mcb_in_proxy_report #(
     input  wire                       flt_answer,
     input  wire [$clog2(ENTRIES)-1:0] flt_entry,
     input  wire [                1:0] flt_rsp_status,
-    input  wire [     PRESENCE_W-1:0] flt_rsp_presence,
+    input  wire [      NUM_LINKS-1:0] flt_rsp_presence,
     input  wire [$clog2(ENTRIES)-1:0] done_entry,
     // Entry free
     input  wire                       free_done,
     input  wire [$clog2(ENTRIES)-1:0] free_index,
+    // Entry line read, shared by the free and the error report
+    output wire                       line_read_err,
+    output wire [$clog2(ENTRIES)-1:0] line_read_err_index,
+    input  wire [               41:0] line_read,
     // Entry fields
-    input  wire [     ENTRIES*42-1:0] ent_line,
     input  wire [      ENTRIES*2-1:0] ent_link,
     input  wire [      ENTRIES*2-1:0] ent_fop,
     input  wire [     ENTRIES*42-1:0] ent_victim_line,
@@ -72,13 +74,16 @@ module mcb_in_proxy_report #(
 
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer IndexW = $clog2(ENTRIES);
+  // One presence bit per link, so a credit bit is a presence bit
+  localparam integer PRESENCE_W = NUM_LINKS;
 
   localparam [1:0] FltAlloc = 2'd0;
   localparam [1:0] FltHit = 2'd0;
 
   wire [       1:0] flt_link;
   wire              flt_other_holder;
-  wire [ LineW-1:0] free_line;
+  wire [IndexW-1:0] victim_index;
+  wire [ LineW-1:0] victim_line;
 
   // First stage of the error report
   reg               err_pending_q;
@@ -98,7 +103,13 @@ module mcb_in_proxy_report #(
       (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(
       flt_link
   )) != {PRESENCE_W{1'b0}});
-  assign free_line = ent_line[LineW*free_index+:LineW];
+  assign line_read_err = err_use_line_q;
+  assign line_read_err_index = err_entry_q;
+
+  // A back-invalidation end holds off the local-home Comp, so its victim and a Comp's victim
+  // share one read
+  assign victim_index = done_expected ? done_entry : home_rsp_entry;
+  assign victim_line = ent_victim_line[LineW*victim_index+:LineW];
 
   // Credits and WriteBack completions
   always @(posedge clk or negedge rst_n) begin
@@ -107,14 +118,14 @@ module mcb_in_proxy_report #(
       prx_wb_done_valid <= 1'b0;
       prx_wb_done_addr  <= 48'd0;
     end else begin
-      req_credit_free   <= free_done ? credit_bit(ent_link[2*free_index+:2]) : {NUM_LINKS{1'b0}};
+      req_credit_free   <= free_done ? link_bit(ent_link[2*free_index+:2]) : {NUM_LINKS{1'b0}};
       prx_wb_done_valid <= 1'b0;
       if (prx_rsp_in_valid && home_rsp_victim_ok) begin
         prx_wb_done_valid <= 1'b1;
-        prx_wb_done_addr  <= {ent_victim_line[LineW*home_rsp_entry+:LineW], 6'd0};
+        prx_wb_done_addr  <= {victim_line, 6'd0};
       end else if (free_done && ent_wb[free_index] && ent_active[free_index]) begin
         prx_wb_done_valid <= 1'b1;
-        prx_wb_done_addr  <= {free_line, 6'd0};
+        prx_wb_done_addr  <= {line_read, 6'd0};
       end
     end
   end
@@ -127,13 +138,13 @@ module mcb_in_proxy_report #(
     end else begin
       prx_busy_end_valid <= done_expected;
       if (done_expected) begin
-        prx_busy_end_addr <= {ent_victim_line[LineW*done_entry+:LineW], 6'd0};
+        prx_busy_end_addr <= {victim_line, 6'd0};
       end
     end
   end
 
   // Error reports, one per cycle by fixed priority. The entry line of an error is read a cycle
-  // later through one shared port, so the two rare cases that need it cost one read mux.
+  // later through the free's line port, and the free waits that cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_pending_q  <= 1'b0;
@@ -207,25 +218,12 @@ module mcb_in_proxy_report #(
       err_valid <= err_pending_q;
       if (err_pending_q) begin
         err_kind <= err_kind_q;
-        err_addr <= err_use_line_q ? {ent_line[LineW*err_entry_q+:LineW], 6'd0} : err_addr_q;
+        err_addr <= err_use_line_q ? {line_read, 6'd0} : err_addr_q;
         err_id   <= err_id_q;
         err_link <= err_link_q;
       end
     end
   end
-
-  // Credit return bit of a link
-  function automatic [NUM_LINKS-1:0] credit_bit(input [1:0] link);
-    integer k;
-    begin
-      credit_bit = {NUM_LINKS{1'b0}};
-      for (k = 0; k < NUM_LINKS; k = k + 1) begin
-        if (link == k[1:0]) begin
-          credit_bit[k] = 1'b1;
-        end
-      end
-    end
-  endfunction
 
   // Shared proxy functions
   `include "mcb_in_proxy_func.vh"

@@ -21,6 +21,11 @@ module mcb_in_proxy_state #(
     input  wire [  $clog2(ENTRIES):0] req_load_index,
     input  wire                       req_fire_wd,
     input  wire [  $clog2(ENTRIES):0] req_fire_index,
+    input  wire                       req_offer,
+    input  wire [$clog2(ENTRIES)-1:0] req_offer_index,
+    input  wire                       req_recheck,
+    input  wire [$clog2(ENTRIES)-1:0] req_pick_entry,
+    input  wire                       offer_clear,
     input  wire                       flt_load,
     input  wire [$clog2(ENTRIES)-1:0] flt_load_index,
     input  wire                       se_load,
@@ -57,6 +62,15 @@ module mcb_in_proxy_state #(
     input  wire                       direct_ready,
     input  wire                       held_write_ready,
     input  wire                       grant_free_valid,
+    input  wire [               47:0] grant_free_addr,
+    input  wire                       grant_retire,
+    input  wire                       busy_end_valid,
+    input  wire [               47:0] busy_end_addr,
+    input  wire                       wb_done_valid,
+    input  wire [               47:0] wb_done_addr,
+    input  wire                       s1_grant_wait,
+    input  wire                       line_read_err,
+    input  wire [               41:0] line_read,
     input  wire                       se_local_done_valid,
     input  wire [               47:0] se_local_done_addr,
     input  wire                       alloc_issue,
@@ -78,9 +92,11 @@ module mcb_in_proxy_state #(
     output reg  [        ENTRIES-1:0] ent_reserved_q,
     output reg  [        ENTRIES-1:0] ent_released_q,
     output reg  [        ENTRIES-1:0] ent_err_q,
+    output reg  [        ENTRIES-1:0] ent_presented_q,
+    output reg  [        ENTRIES-1:0] ent_checked_q,
+    output reg  [        ENTRIES-1:0] ent_takeable,
     output reg  [        ENTRIES-1:0] ent_read,
     output reg  [        ENTRIES-1:0] ent_wb,
-    output reg  [        ENTRIES-1:0] ent_waiting,
     output wire [        ENTRIES-1:0] retry_request,
     // Work waiting for a shared output
     output reg  [      2*ENTRIES-1:0] req_flag_q,
@@ -92,6 +108,7 @@ module mcb_in_proxy_state #(
     output wire [$clog2(ENTRIES)-1:0] flt_entry,
     output wire                       flt_answer,
     output wire                       victim_new_valid,
+    output wire                       victim_backinv_valid,
     output wire [$clog2(ENTRIES)-1:0] done_entry,
     output wire                       done_expected,
     output wire                       victim_write,
@@ -144,13 +161,14 @@ module mcb_in_proxy_state #(
   reg     [  ENTRIES-1:0] ent_victim_sent_q;
   reg     [  ENTRIES-1:0] ent_ack_sent_q;
   reg     [  ENTRIES-1:0] ent_data_sent_q;
-  reg     [  ENTRIES-1:0] ent_presented_q;
+  reg     [  ENTRIES-1:0] ent_flt_out_q;
   reg     [  ENTRIES-1:0] ent_rsp_sent_q;
   reg     [  ENTRIES-1:0] ent_freeing_q;
   reg     [  ENTRIES-1:0] ent_deciding_q;
   reg     [2*ENTRIES-1:0] wd_flag_q;
   reg     [  ENTRIES-1:0] mark_flag_q;
   reg     [  ENTRIES-1:0] held_flag_q;
+  reg     [  ENTRIES-1:0] ent_waiting;
   reg     [  ENTRIES-1:0] ent_evict;
   reg     [  ENTRIES-1:0] ent_finished;
   reg     [  ENTRIES-1:0] ent_decide;
@@ -178,14 +196,15 @@ module mcb_in_proxy_state #(
   wire                    release_answer;
   wire    [          2:0] home_dat_op;
   wire                    free_done;
+  wire                    update_quiet;
+  wire                    update_sender;
 
   // Wakes
   reg                     wake_valid_q;
   reg     [    LineW-1:0] wake_line_q;
-  wire                    wake_any;
-  wire                    wake_all;
-  wire    [    LineW-1:0] wake_key;
-  reg                     victim_end_q;
+  wire                    event_valid;
+  wire    [    LineW-1:0] event_line;
+  reg     [  ENTRIES-1:0] ent_grant_wait_q;
   reg     [  ENTRIES-1:0] alloc_late_q;
 
   integer                 i;
@@ -202,7 +221,9 @@ module mcb_in_proxy_state #(
       ent_finished[i] = ent_valid_q[i] && !ent_freeing_q[i] && (ent_bad_q[i] ||
           (ent_read[i] && ent_decided_q[i] && ent_ack_sent_q[i] && ent_data_sent_q[i] &&
           ent_released_q[i] && !ent_victim_wb_q[i] && !ent_backinv_q[i]) ||
-          ((ent_wb[i] || ent_evict[i]) && ent_rsp_sent_q[i]));
+          ((ent_wb[i] || ent_evict[i]) && ent_rsp_sent_q[i] && !ent_flt_out_q[i]));
+      ent_takeable[i] = ent_valid_q[i] && ent_wb[i] && !ent_bad_q[i] && !ent_taken_q[i] &&
+          !ent_presented_q[i] && !rsp_flag_q[i] && !ent_rsp_sent_q[i];
       ent_decide[i] = ent_valid_q[i] && ent_granted_q[i] && ent_alloc_done_q[i] &&
           !ent_decided_q[i] && !ent_deciding_q[i];
     end
@@ -210,11 +231,14 @@ module mcb_in_proxy_state #(
 
   assign retry_request = ent_retry_q & ent_waiting;
 
-  // A freed line and a line whose local-home snoop left the snoop table share one comparator.
-  // When both come in one cycle every waiting entry retries instead, which costs only retries.
-  assign wake_any = wake_valid_q || se_local_done_valid;
-  assign wake_all = wake_valid_q && se_local_done_valid;
-  assign wake_key = wake_valid_q ? wake_line_q : se_local_done_addr[47:6];
+  // The proxy's own releasing events come one a cycle, because a CompAck, a local-home Comp
+  // and an entry free each wait a cycle when they would meet an earlier one. A WriteBack free
+  // is announced twice with one line.
+  assign event_valid = wake_valid_q || grant_free_valid || busy_end_valid || wb_done_valid;
+  assign event_line = ({LineW{wake_valid_q}} & wake_line_q) |
+      ({LineW{grant_free_valid}} & grant_free_addr[47:6]) |
+      ({LineW{busy_end_valid}} & busy_end_addr[47:6]) |
+      ({LineW{wb_done_valid}} & wb_done_addr[47:6]);
 
   // Wake vectors
   always @(*) begin
@@ -227,8 +251,9 @@ module mcb_in_proxy_state #(
       flt_clear[flt_load_index] = 1'b1;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retry_wake[i] = ent_waiting[i] && (grant_free_valid || victim_end_q || wake_all ||
-          (wake_any && (ent_line[LineW*i+:LineW] == wake_key)));
+      retry_wake[i] = ent_waiting[i] && ((ent_grant_wait_q[i] && grant_free_valid) ||
+          (event_valid && (ent_line[LineW*i+:LineW] == event_line)) ||
+          (se_local_done_valid && (ent_line[LineW*i+:LineW] == se_local_done_addr[47:6])));
       alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
     end
   end
@@ -239,6 +264,8 @@ module mcb_in_proxy_state #(
   assign release_answer = flt_answer && (ent_fop[2*flt_entry+:2] == FltRelease);
   assign victim_new_valid = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
       (flt_rsp_status == FltVictim);
+  assign victim_backinv_valid = victim_new_valid &&
+      (flt_rsp_victim_presence != {PRESENCE_W{1'b0}});
 
   assign done_entry = se_done_entry[IndexW-1:0];
   assign done_expected = se_done_valid && ent_backinv_q[done_entry];
@@ -275,8 +302,14 @@ module mcb_in_proxy_state #(
   assign home_dat_release = (UseU != 0) || ent_reserved_q[home_dat_entry];
   assign decide_release = (UseU != 0) || ent_reserved_q[decide_index];
 
+  // A presented WriteBack's UPDATE answer is its presence clear, and a taken one needs none
+  assign update_quiet = ent_wb[flt_entry] && (ent_presented_q[flt_entry] ||
+      ent_taken_q[flt_entry] || (take_ok && (take_entry == flt_entry)));
+  assign update_sender = ent_wb[flt_entry] && !update_quiet && (flt_rsp_status == FltHit) &&
+      ((flt_rsp_presence & link_bit(ent_link[2*flt_entry+:2])) != {PRESENCE_W{1'b0}});
+
   assign take_entry = se_wb_take_entry[IndexW-1:0];
-  assign take_ok = se_wb_take_valid && ent_waiting[take_entry] && ent_wb[take_entry];
+  assign take_ok = se_wb_take_valid && ent_takeable[take_entry];
 
   // Note busy marks freed while an ALLOC is in the filter. The filter compared the marks at
   // issue, so an ALLOC answered RETRY after such a free retries at once instead of waiting.
@@ -313,6 +346,8 @@ module mcb_in_proxy_state #(
       ent_released_q    <= {ENTRIES{1'b0}};
       ent_reserved_q    <= {ENTRIES{1'b0}};
       ent_presented_q   <= {ENTRIES{1'b0}};
+      ent_checked_q     <= {ENTRIES{1'b0}};
+      ent_flt_out_q     <= {ENTRIES{1'b0}};
       ent_rsp_sent_q    <= {ENTRIES{1'b0}};
       ent_freeing_q     <= {ENTRIES{1'b0}};
       ent_err_q         <= {ENTRIES{1'b0}};
@@ -357,6 +392,9 @@ module mcb_in_proxy_state #(
 
       // Wake waiting entries and filter retries
       ent_retry_q <= (ent_retry_q & ~retry_clear) | retry_wake;
+      if (s1_grant_wait && (grant_free_valid || grant_retire)) begin
+        ent_retry_q[s1_index] <= 1'b1;
+      end
       ent_alloc_wait_q <= ent_alloc_wait_q & ~alloc_wake;
       flt_flag_q <= (flt_flag_q & ~flt_clear) | alloc_wake;
 
@@ -379,6 +417,8 @@ module mcb_in_proxy_state #(
         ent_released_q[entry_index]    <= 1'b0;
         ent_reserved_q[entry_index]    <= 1'b0;
         ent_presented_q[entry_index]   <= 1'b0;
+        ent_checked_q[entry_index]     <= 1'b0;
+        ent_flt_out_q[entry_index]     <= 1'b0;
         ent_rsp_sent_q[entry_index]    <= 1'b0;
         ent_err_q[entry_index]         <= 1'b0;
         ent_deciding_q[entry_index]    <= 1'b0;
@@ -386,22 +426,33 @@ module mcb_in_proxy_state #(
 
       // Activation, with the read presented at once when the output is free
       if (s1_activate) begin
-        ent_active_q[s1_index] <= 1'b1;
-        flt_flag_q[s1_index]   <= 1'b1;
-        if (s1_direct) begin
-          ent_presented_q[s1_index] <= 1'b1;
-        end else if (s1_read) begin
+        ent_active_q[s1_index]  <= 1'b1;
+        flt_flag_q[s1_index]    <= 1'b1;
+        ent_flt_out_q[s1_index] <= 1'b1;
+        if (!s1_direct && s1_read) begin
           req_flag_q[{1'b0, s1_index}] <= 1'b1;
         end
       end
 
       // Request offered to the local home
-      if (req_load) begin
-        if (req_load_index[IndexW]) begin
-          ent_victim_sent_q[req_load_index[IndexW-1:0]] <= 1'b1;
-        end else begin
-          ent_presented_q[req_load_index[IndexW-1:0]] <= 1'b1;
-        end
+      if (req_load && req_load_index[IndexW]) begin
+        ent_victim_sent_q[req_load_index[IndexW-1:0]] <= 1'b1;
+      end
+      if (req_offer) begin
+        ent_presented_q[req_offer_index] <= 1'b1;
+      end
+
+      // Look a WriteBack's sender up again after a victim was chosen, and send its presence
+      // clear when it is presented
+      if (victim_backinv_valid) begin
+        ent_checked_q <= {ENTRIES{1'b0}};
+      end
+      if (req_recheck) begin
+        flt_flag_q[req_pick_entry]    <= 1'b1;
+        ent_flt_out_q[req_pick_entry] <= 1'b1;
+      end
+      if (offer_clear) begin
+        ent_flt_out_q[req_pick_entry] <= 1'b1;
       end
       if (req_fire_wd) begin
         wd_flag_q[req_fire_index] <= 1'b1;
@@ -409,6 +460,7 @@ module mcb_in_proxy_state #(
 
       // Filter answers
       if (flt_answer) begin
+        ent_flt_out_q[flt_entry] <= 1'b0;
         case (ent_fop[2*flt_entry+:2])
           FltAlloc: begin
             if (flt_rsp_status == FltVictim) begin
@@ -427,11 +479,10 @@ module mcb_in_proxy_state #(
             end
           end
           FltUpdate: begin
-            if (ent_wb[flt_entry] && (flt_rsp_status == FltHit) && ((flt_rsp_presence & link_bit(
-                    ent_link[2*flt_entry+:2]
-                )) != {PRESENCE_W{1'b0}})) begin
+            if (update_sender) begin
               req_flag_q[{1'b0, flt_entry}] <= 1'b1;
-            end else begin
+              ent_checked_q[flt_entry] <= 1'b1;
+            end else if (!update_quiet) begin
               rsp_flag_q[flt_entry] <= 1'b1;
             end
           end
@@ -497,11 +548,12 @@ module mcb_in_proxy_state #(
         ent_victim_wb_q[home_rsp_entry] <= 1'b0;
       end
 
-      // WriteBack taken by a local snoop
+      // WriteBack taken by a local snoop, waiting or not yet presented
       if (take_ok) begin
         ent_taken_q[take_entry] <= 1'b1;
         ent_retry_q[take_entry] <= 1'b0;
         rsp_flag_q[take_entry]  <= 1'b1;
+        req_flag_q[{1'b0, take_entry}] <= 1'b0;
       end
 
       // Comp to the requester
@@ -519,20 +571,31 @@ module mcb_in_proxy_state #(
     end
   end
 
-  // Wake the entries of a freed line, and every waiting entry when a victim is done with
+  // Announce a freed line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
       wake_line_q  <= {LineW{1'b0}};
-      victim_end_q <= 1'b0;
     end else begin
       wake_valid_q <= free_done;
       if (free_done) begin
-        wake_line_q <= ent_line[LineW*free_index+:LineW];
+        wake_line_q <= line_read;
       end
-      victim_end_q <= (done_expected && !se_done_data_valid) ||
-          (prx_rsp_in_valid && home_rsp_victim_ok) ||
-          (victim_new_valid && (flt_rsp_victim_presence == {PRESENCE_W{1'b0}}));
+    end
+  end
+
+  // Note entries that wait for a free grant entry, which any retiring grant ends. A grant that
+  // retires during the activation attempt wakes the entry at once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_grant_wait_q <= {ENTRIES{1'b0}};
+    end else begin
+      if (retry_load) begin
+        ent_grant_wait_q[retry_load_index] <= 1'b0;
+      end
+      if (s1_grant_wait) begin
+        ent_grant_wait_q[s1_index] <= 1'b1;
+      end
     end
   end
 
@@ -606,12 +669,15 @@ module mcb_in_proxy_state #(
       .pick_index(free_index)
   );
 
-  // A victim Comp owns the WriteBack release broadcast, so a WriteBack entry frees a cycle later
-  assign free_advance = !(prx_rsp_in_valid && home_rsp_victim_ok && ent_wb[free_index]);
+  // Free a cycle later than a back-invalidation end, a victim Comp or a retiring grant, and
+  // when an error report reads the line port
+  assign free_advance = !done_expected && !(prx_rsp_in_valid && home_rsp_victim_ok) &&
+      !grant_retire && !line_read_err;
 
   // Inputs only part of which this module reads
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, flt_rsp_tag, se_done_entry, se_wb_take_entry, se_local_done_addr[5:0]};
+  wire unused_inputs = &{1'b0, flt_rsp_tag, se_done_entry, se_wb_take_entry, se_local_done_addr[5:0], grant_free_addr[5:0],
+      busy_end_addr[5:0], wb_done_addr[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Shared proxy functions
