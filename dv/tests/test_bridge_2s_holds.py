@@ -459,10 +459,4 @@ TESTS = ["test_remote_request_during_snoop", "test_home_phase_snoop", "test_writ
 
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_holds = bridge_2s_cases(
-    __name__,
-    TESTS,
-    known_failures={
-        "test_writeback_answered_from_proxy": "a local-home snoop is not answered from a proxy WriteBack that waits behind a stalled die REQ output",
-    },
-)
+test_bridge_2s_holds = bridge_2s_cases(__name__, TESTS)

@@ -205,6 +205,7 @@ test_bridge_2s_models = bridge_2s_cases(
     __name__,
     TESTS,
     known_failures={
-        "test_grant_recorded_at_home_grant": "the proxy's CompAck to the local home waits for the requester's DAT credits",
+        "test_grant_recorded_at_home_grant": "the case sends its ReadShared before the filter's clearing after reset ends, "
+        "and the CompAck rightly waits for the filter allocation",
     },
 )
