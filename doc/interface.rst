@@ -1154,12 +1154,12 @@ every hold ends when RSP and DAT traffic drains.
 
 Every hold is released by the event that ends it, never by a timer. The event
 is broadcast with its line, and every entry held on that line for that reason
-is woken. The proxy compares the lines of its waiting requests with one event
-of its own (a freed entry, a retired grant, the end of a back-invalidation or a
-victim's Comp) and one finished local-home snoop in every cycle. A CompAck, a
-local-home Comp or an entry free that would meet an earlier event of the proxy
-waits one cycle, so it adds one cycle to the hold it ends. A retired grant also
-wakes every request that waits for a free grant-table entry. An event that
+is woken. The proxy compares the lines of its waiting requests with one freed
+entry or victim end (the end of a back-invalidation or a victim's Comp), one
+retired grant and one finished local-home snoop in every cycle. A local-home
+Comp or an entry free that would meet an earlier one of the first kind waits one
+cycle, so it adds one cycle to the hold it ends. A retired grant also wakes
+every request that waits for a free grant-table entry. An event that
 arrives while the snoop or request is still being looked up is remembered, so
 the lookup's hold decision cannot lose it.
 

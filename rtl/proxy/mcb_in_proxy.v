@@ -521,12 +521,11 @@ module mcb_in_proxy #(
       .wd_index               (wd_index)
   );
 
-  // Hold a local-home Comp behind a back-invalidation end, and a CompAck behind either, so
-  // that the proxy's releasing events come one a cycle
+  // Hold a local-home Comp behind a back-invalidation end, so that victim ends come one a cycle
   assign prx_rsp_in_ready = !done_expected;
   assign rsp_in_take = prx_rsp_in_valid && prx_rsp_in_ready;
-  assign lrx_ack_ready = !done_expected && !(rsp_in_take && home_rsp_victim_ok);
-  assign ack_take = lrx_ack_valid && lrx_ack_ready;
+  assign lrx_ack_ready = 1'b1;
+  assign ack_take = lrx_ack_valid;
 
   // Entry line read for the free and the error report
   assign line_read_index = line_read_err ? line_read_err_index : free_index;

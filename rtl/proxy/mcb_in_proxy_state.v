@@ -231,12 +231,11 @@ module mcb_in_proxy_state #(
 
   assign retry_request = ent_retry_q & ent_waiting;
 
-  // The proxy's own releasing events come one a cycle, because a CompAck, a local-home Comp
-  // and an entry free each wait a cycle when they would meet an earlier one. A WriteBack free
-  // is announced twice with one line.
-  assign event_valid = wake_valid_q || grant_free_valid || busy_end_valid || wb_done_valid;
+  // Frees and victim ends come one a cycle, because a local-home Comp and an entry free each
+  // wait a cycle when they would meet an earlier one. A WriteBack free is announced twice with
+  // one line. Retired grants have their own comparator, as each read ends with one.
+  assign event_valid = wake_valid_q || busy_end_valid || wb_done_valid;
   assign event_line = ({LineW{wake_valid_q}} & wake_line_q) |
-      ({LineW{grant_free_valid}} & grant_free_addr[47:6]) |
       ({LineW{busy_end_valid}} & busy_end_addr[47:6]) |
       ({LineW{wb_done_valid}} & wb_done_addr[47:6]);
 
@@ -253,6 +252,7 @@ module mcb_in_proxy_state #(
     for (i = 0; i < ENTRIES; i = i + 1) begin
       retry_wake[i] = ent_waiting[i] && ((ent_grant_wait_q[i] && grant_free_valid) ||
           (event_valid && (ent_line[LineW*i+:LineW] == event_line)) ||
+          (grant_free_valid && (ent_line[LineW*i+:LineW] == grant_free_addr[47:6])) ||
           (se_local_done_valid && (ent_line[LineW*i+:LineW] == se_local_done_addr[47:6])));
       alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
     end
@@ -669,10 +669,10 @@ module mcb_in_proxy_state #(
       .pick_index(free_index)
   );
 
-  // Free a cycle later than a back-invalidation end, a victim Comp or a retiring grant, and
-  // when an error report reads the line port
+  // Free a cycle later than a back-invalidation end or a victim Comp, and when an error report
+  // reads the line port
   assign free_advance = !done_expected && !(prx_rsp_in_valid && home_rsp_victim_ok) &&
-      !grant_retire && !line_read_err;
+      !line_read_err;
 
   // Inputs only part of which this module reads
   /* verilator lint_off UNUSEDSIGNAL */
