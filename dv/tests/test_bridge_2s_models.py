@@ -61,6 +61,9 @@ async def test_grant_recorded_at_home_grant(dut):
     agent = world.agent(REQUESTER, line)
     core = world.agent(HOME, line)
     label = f"line {line:#x}"
+
+    # Home-side timing applies once the filter has cleared its sets after reset
+    await bench.wait_filter_cleared()
     bench.info(f"{label}: socket {REQUESTER} ReadShared while socket {HOME} has no DAT credit")
     agent.operate("read_shared", line)
     cab_ack = lambda: die_event(bench, HOME, "rsp_out", lambda m: m.op == COMP_ACK)  # noqa: E731
@@ -204,7 +207,4 @@ TESTS = ["test_grant_recorded_at_home_grant", "test_request_behind_own_compack",
 test_bridge_2s_models = bridge_2s_cases(
     __name__,
     TESTS,
-    known_failures={
-        "test_grant_recorded_at_home_grant": "the proxy's CompAck to the local home waits for the requester's DAT credits",
-    },
 )
