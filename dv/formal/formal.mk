@@ -6,7 +6,7 @@ EQY ?= eqy
 M27_SHAPES ?= 72x64 160x32 600x16
 M27_LIMIT ?= 14400
 
-.PHONY: prove-m27
+.PHONY: prove-m27 prove-m30
 
 # Prove M27 equivalent at every shape, after checking that M19 in the same branch is refuted
 prove-m27:
@@ -69,3 +69,17 @@ formal-cover:
 	timeout $(LINK_FORMAL_LIMIT) sby -f $$work/link.sby -d $$work/sby > $$work/sby.log 2>&1 || true; \
 	grep -E "Reached cover statement|Unreached cover|DONE" $$work/sby.log | sed -e "s/^.*engine_0: *//" -e "s/^/formal-cover: /"; \
 	grep -q "DONE (PASS" $$work/sby.log
+
+# Prove M30 equivalent with Yosys at the 2S and 4S link counts
+prove-m30:
+	@set -e; for links in 1 3; do \
+	  work=$(abspath $(BUILD))/formal/M30-$$links; rm -rf $$work; mkdir -p $$work; \
+	  $(PYTHON) scripts/mutants.py apply M30 $$work/mutant.v; \
+	  sed -i 's/^module mcb_csr /module mcb_csr_mutant /' $$work/mutant.v; \
+	  sed -e "s|@ROOT@|$(CURDIR)|g" -e "s|@MUTANT@|$$work/mutant.v|" -e "s|@LINKS@|$$links|" \
+	    dv/formal/m30_csr.ys > $$work/equiv.ys; \
+	  echo "prove-m30: NUM_LINKS $$links, log $$work/equiv.log"; \
+	  yosys -q -l $$work/equiv.log $$work/equiv.ys > /dev/null || { tail -n 20 $$work/equiv.log; exit 1; }; \
+	  grep -q "Equivalence successfully proven" $$work/equiv.log || { echo "prove-m30: not proved"; exit 1; }; \
+	  echo "prove-m30: NUM_LINKS $$links proved equivalent"; \
+	done
