@@ -185,6 +185,17 @@ def bridge_2s():
     return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes)
 
 
+def known_failure_marks(name, known_failures):
+    """Pytest marks for a case: a strict expected failure when known_failures names it.
+
+    A strict expected failure still runs, and a case that starts to pass fails the run until its
+    entry is removed.
+    """
+    if name not in known_failures:
+        return []
+    return [pytest.mark.xfail(reason=known_failures[name], strict=True)]
+
+
 def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
     """A pytest function with one case per cocotb test of a top-level test file.
 
@@ -201,9 +212,7 @@ def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
     for name in names:
         for seed in seeds.get(name, (1,)):
             label = f"{name}-seed{seed}" if name in seeds else name
-            marks = []
-            if name in known_failures:
-                marks.append(pytest.mark.xfail(reason=known_failures[name], strict=True))
+            marks = known_failure_marks(name, known_failures)
             cases.append(pytest.param(name, seed, id=label, marks=marks))
 
     @pytest.mark.parametrize("name,seed", cases)

@@ -2054,8 +2054,7 @@ KNOWN_FAILURES = {
     "test_lookup_pause_updates": "snoop-engine updates get no lookup-free cycle, so a same-bank lookup stream holds them unbounded",
 }
 CASES = [
-    pytest.param(config, name, id=f"{config}-{name}",
-                 marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=True)] if name in KNOWN_FAILURES else [])
+    pytest.param(config, name, id=f"{config}-{name}", marks=simbuild.known_failure_marks(name, KNOWN_FAILURES))
     for config, (_, names) in CONFIGS.items() for name in names
 ]
 PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules", "test_model_busy_marks"}
