@@ -11,6 +11,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -276,6 +277,14 @@ def row_problem(root, row):
     return None
 
 
+def clean_lint(top, cache={}, lock=threading.Lock()):
+    """Lint messages of the unmutated tree for one top, found once and shared by every row."""
+    with lock:
+        if top not in cache:
+            cache[top] = lint_messages(ROOT, read_file_lists(ROOT, FILE_LISTS), top)[1]
+        return cache[top]
+
+
 def lint_messages(tree, files, top):
     command = ["verilator", "--lint-only", "-Wall", "-Irtl/include", "-Irtl/common", "--top-module", top, *files]
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
@@ -307,7 +316,7 @@ def run_one(row, args):
     # Apply the fault and compare lint with the original
     files = read_file_lists(tree, FILE_LISTS)
     top = Path(row["file"]).stem
-    _, before = lint_messages(tree, files, top)
+    before = clean_lint(top)
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -455,7 +464,7 @@ def main():
     running.add_argument("ids", nargs="*")
     running.add_argument("--table", default=argparse.SUPPRESS)
     running.add_argument("--build", default=str(ROOT / "build/mutants"))
-    running.add_argument("--jobs", type=int, default=os.cpu_count(), help="mutants run at once")
+    running.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="mutants run at once")
     running.add_argument("--build-jobs", type=int, default=1, help="compile jobs per mutant build")
     running.add_argument("--verilator-opt", default="-O0", help="Verilator optimization for mutant builds")
     running.add_argument("--cxx-opt", default="-O0", help="C++ optimization for mutant builds")
