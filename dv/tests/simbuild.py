@@ -15,6 +15,10 @@ DV_DIR = TESTS_DIR.parent
 ROOT = DV_DIR.parent
 BUILD_ROOT = ROOT / "build" / "sim"
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# Compile every generated C++ file on its own so the files spread over the make jobs. Verilator
+# otherwise joins them into one group per job, and on a large testbench each group takes minutes.
+SPLIT_ARGS = ["--output-groups", "0"]
 PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 INCLUDES = [ROOT / "rtl" / "include", ROOT / "rtl" / "common"]
 
@@ -34,9 +38,17 @@ class Build:
         self.directory = directory
 
 
+def pytest_collection_modifyitems(items):
+    """Put the top-level cases first when pytest loads this module as a plugin (-p simbuild).
+
+    Their shared build is the longest, so starting it at once keeps it off the end of the run.
+    """
+    items.sort(key=lambda item: not Path(item.nodeid.split("::")[0]).name.startswith("test_bridge_2s"))
+
+
 def build_jobs():
-    """Compile jobs per build: MCB_BUILD_JOBS, or every core."""
-    return int(os.environ.get("MCB_BUILD_JOBS") or os.cpu_count() or 1)
+    """Compile jobs per build: MCB_BUILD_JOBS, or every core this process may run on."""
+    return int(os.environ.get("MCB_BUILD_JOBS") or len(os.sched_getaffinity(0)) or 1)
 
 
 def options():
@@ -45,7 +57,7 @@ def options():
     MCB_VERILATOR_OPT (for example -O0) and MCB_CXX_OPT (for example -O1) trade run time for build
     time, which pays off when a build runs only one or two tests.
     """
-    arguments = list(BUILD_ARGS)
+    arguments = BUILD_ARGS + SPLIT_ARGS
     if os.environ.get("MCB_VERILATOR_OPT"):
         arguments += os.environ["MCB_VERILATOR_OPT"].split()
     if os.environ.get("MCB_CXX_OPT"):
@@ -65,12 +77,30 @@ def fingerprint(toplevel, sources, includes, parameters, arguments):
     return digest.hexdigest()
 
 
-def build(name, toplevel, sources, includes=INCLUDES, parameters=None):
+def top_ports_control(name, toplevel):
+    """A Verilator control file that gives VPI access to the top module's signals alone.
+
+    Verilator otherwise keeps every signal of the design public for the --public-flat-rw that the
+    cocotb runner passes, which stops it from inlining and pruning and roughly doubles the C++.
+    """
+    control = BUILD_ROOT / f"{name}_ports.vlt"
+    text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    if not control.exists() or control.read_text() != text:
+        # Replace the file whole, as another worker may be reading it
+        scratch = control.with_name(f"{control.name}.{os.getpid()}")
+        scratch.write_text(text)
+        os.replace(scratch, control)
+    return control
+
+
+def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False):
     """Build a testbench once for every pytest worker and every test file that names it.
 
     The first worker to take the lock builds into build/sim/<name>, and the others wait for it. The
     build is keyed on the source list and contents, includes, parameters and options, so a change to
     any of them rebuilds. A failed build fails the other callers of the same pytest run at once.
+    top_ports_only limits VPI access to the top module, for testbenches whose tests touch nothing
+    below it.
     """
     if name in _builds:
         return _builds[name]
@@ -81,12 +111,14 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None):
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"{name}: missing sources {missing}"
     arguments = options()
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    if top_ports_only:
+        arguments += ["--no-public-flat-rw", str(top_ports_control(name, toplevel))]
     key = fingerprint(toplevel, sources, includes, parameters, arguments)
     session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
     directory = BUILD_ROOT / name
     stamp = directory / "build.key"
     failed = directory / "build.failed"
-    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
     runner = cocotb_runner.get_runner("verilator")
 
     # Build under the lock unless a build with this key is in place
@@ -182,7 +214,7 @@ def bridge_2s():
     sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
     sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
     includes = list(dict.fromkeys(includes + INCLUDES))
-    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes)
+    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True)
 
 
 def known_failure_marks(name, known_failures):
