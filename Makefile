@@ -47,12 +47,14 @@ elab:
 	  scripts/elab.sh $(FILELIST_4S) $$top $(BUILD)/elab; \
 	done
 
-# Tests spread over one worker per core, sharing each testbench build through dv/tests/simbuild.py
+# Tests spread over one worker per core, sharing each testbench build through dv/tests/simbuild.py,
+# which as a plugin also puts the top-level cases first
 NPROC := $(shell nproc)
 TEST_JOBS ?= $(NPROC)
 
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -n $(TEST_JOBS) --dist worksteal dv/tests
+	PYTHONPATH=dv/tests$${PYTHONPATH:+:$$PYTHONPATH} $(PYTHON) -m pytest -p no:cacheprovider -p simbuild \
+	  -n $(TEST_JOBS) --dist worksteal dv/tests
 
 -include dv/protocol/model.mk
 -include syn/syn.mk
