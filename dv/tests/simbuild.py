@@ -18,6 +18,7 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
 # Compile every generated C++ file on its own so the files spread over the make jobs. Verilator
 # otherwise joins them into one group per job, and on a large testbench each group takes minutes.
+# A one-job build keeps its single group, which saves the start-up of each compile.
 SPLIT_ARGS = ["--output-groups", "0"]
 PLUSARGS = ["+verilator+rand+reset+2", "+verilator+seed+7"]
 INCLUDES = [ROOT / "rtl" / "include", ROOT / "rtl" / "common"]
@@ -57,7 +58,7 @@ def options():
     MCB_VERILATOR_OPT (for example -O0) and MCB_CXX_OPT (for example -O1) trade run time for build
     time, which pays off when a build runs only one or two tests.
     """
-    arguments = BUILD_ARGS + SPLIT_ARGS
+    arguments = BUILD_ARGS + (SPLIT_ARGS if build_jobs() > 1 else [])
     if os.environ.get("MCB_VERILATOR_OPT"):
         arguments += os.environ["MCB_VERILATOR_OPT"].split()
     if os.environ.get("MCB_CXX_OPT"):
