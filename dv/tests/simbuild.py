@@ -94,14 +94,14 @@ def top_ports_control(name, toplevel):
     return control
 
 
-def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False):
+def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False, extra_arguments=()):
     """Build a testbench once for every pytest worker and every test file that names it.
 
     The first worker to take the lock builds into build/sim/<name>, and the others wait for it. The
     build is keyed on the source list and contents, includes, parameters and options, so a change to
     any of them rebuilds. A failed build fails the other callers of the same pytest run at once.
     top_ports_only limits VPI access to the top module, for testbenches whose tests touch nothing
-    below it.
+    below it, and extra_arguments go to Verilator after the shared options.
     """
     if name in _builds:
         return _builds[name]
@@ -111,7 +111,7 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
     sources = list(dict.fromkeys(Path(path) for path in sources))
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"{name}: missing sources {missing}"
-    arguments = options()
+    arguments = options() + list(extra_arguments)
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
     if top_ports_only:
         arguments += ["--no-public-flat-rw", str(top_ports_control(name, toplevel))]
@@ -215,7 +215,8 @@ def bridge_2s():
     sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
     sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
     includes = list(dict.fromkeys(includes + INCLUDES))
-    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True)
+    # Keep each module in its own class, which cuts the generated C++ by about a third
+    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True, extra_arguments=["-fno-inline"])
 
 
 def known_failure_marks(name, known_failures):
