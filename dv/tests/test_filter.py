@@ -2052,8 +2052,7 @@ CONFIGS = {
 # expected failure, so a fixed case fails the run until its entry is removed.
 KNOWN_FAILURES = {}
 CASES = [
-    pytest.param(config, name, id=f"{config}-{name}",
-                 marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[name], strict=True)] if name in KNOWN_FAILURES else [])
+    pytest.param(config, name, id=f"{config}-{name}", marks=simbuild.known_failure_marks(name, KNOWN_FAILURES))
     for config, (_, names) in CONFIGS.items() for name in names
 ]
 PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules", "test_model_busy_marks"}
