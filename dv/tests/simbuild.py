@@ -78,14 +78,16 @@ def fingerprint(toplevel, sources, includes, parameters, arguments):
     return digest.hexdigest()
 
 
-def top_ports_control(name, toplevel):
+def top_ports_control(name, toplevel, probes=()):
     """A Verilator control file that gives VPI access to the top module's signals alone.
 
     Verilator otherwise keeps every signal of the design public for the --public-flat-rw that the
     cocotb runner passes, which stops it from inlining and pruning and roughly doubles the C++.
+    probes names (module, signal) pairs below the top that tests read, such as checker cover points.
     """
     control = BUILD_ROOT / f"{name}_ports.vlt"
     text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    text += "".join(f'public_flat_rd -module "{module}" -var "{signal}"\n' for module, signal in probes)
     if not control.exists() or control.read_text() != text:
         # Replace the file whole, as another worker may be reading it
         scratch = control.with_name(f"{control.name}.{os.getpid()}")
@@ -94,14 +96,15 @@ def top_ports_control(name, toplevel):
     return control
 
 
-def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False, extra_arguments=()):
+def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False, extra_arguments=(),
+          probes=()):
     """Build a testbench once for every pytest worker and every test file that names it.
 
     The first worker to take the lock builds into build/sim/<name>, and the others wait for it. The
     build is keyed on the source list and contents, includes, parameters and options, so a change to
     any of them rebuilds. A failed build fails the other callers of the same pytest run at once.
-    top_ports_only limits VPI access to the top module, for testbenches whose tests touch nothing
-    below it, and extra_arguments go to Verilator after the shared options.
+    top_ports_only limits VPI access to the top module and the probes (module, signal) below it, and
+    extra_arguments go to Verilator after the shared options.
     """
     if name in _builds:
         return _builds[name]
@@ -113,9 +116,12 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
     assert not missing, f"{name}: missing sources {missing}"
     arguments = options() + list(extra_arguments)
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    keyed = list(sources)
     if top_ports_only:
-        arguments += ["--no-public-flat-rw", str(top_ports_control(name, toplevel))]
-    key = fingerprint(toplevel, sources, includes, parameters, arguments)
+        control = top_ports_control(name, toplevel, probes)
+        arguments += ["--no-public-flat-rw", str(control)]
+        keyed.append(control)
+    key = fingerprint(toplevel, keyed, includes, parameters, arguments)
     session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
     directory = BUILD_ROOT / name
     stamp = directory / "build.key"
@@ -216,7 +222,13 @@ def bridge_2s():
     sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
     includes = list(dict.fromkeys(includes + INCLUDES))
     # Keep each module in its own class, which cuts the generated C++ by about a third
-    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True, extra_arguments=["-fno-inline"])
+    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True, extra_arguments=["-fno-inline"],
+                 probes=BRIDGE_2S_PROBES)
+
+
+# Snoop-engine checker signals that the wake-up cases count
+BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
+                         for signal in ("busy_wake_due", "take_wake_due", "se_snp_in_valid", "take_count_q"))
 
 
 def known_failure_marks(name, known_failures):
@@ -230,8 +242,8 @@ def known_failure_marks(name, known_failures):
     return [pytest.mark.xfail(reason=known_failures[name], strict=True)]
 
 
-def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
-    """A pytest function with one case per cocotb test of a top-level test file.
+def top_level_cases(make_build, test_module, names, seeds=None, known_failures=None):
+    """A pytest function with one case per cocotb test of a top-level test file, run on make_build().
 
     seeds maps a test name to the MCB_SEED values it runs with, one case each; other tests run once
     with seed 1. known_failures maps a test name to the reason it fails on the design today, as
@@ -252,9 +264,14 @@ def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
     @pytest.mark.parametrize("name,seed", cases)
     def cases_of_file(name, seed):
         label = f"{name}_seed{seed}" if name in seeds else name
-        run(bridge_2s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
+        run(make_build(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
 
     return cases_of_file
+
+
+def bridge_2s_cases(test_module, names, seeds=None, known_failures=None):
+    """Top-level cases on the shared 2S build."""
+    return top_level_cases(bridge_2s, test_module, names, seeds, known_failures)
 
 
 def bridge_4s():
@@ -270,27 +287,9 @@ def bridge_4s():
     sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
     sources.append(ROOT / "dv" / "tb" / "mcb_bridge_4s_tb.sv")
     includes = list(dict.fromkeys(includes + INCLUDES))
-    return build("bridge_4s", "mcb_bridge_4s_tb", sources, includes)
+    return build("bridge_4s", "mcb_bridge_4s_tb", sources, includes, extra_arguments=["-fno-inline"])
 
 
 def bridge_4s_cases(test_module, names, seeds=None, known_failures=None):
-    """The 4S counterpart of bridge_2s_cases: one pytest case per cocotb test, on the 4S build."""
-    seeds = seeds or {}
-    known_failures = known_failures or {}
-    unknown = sorted(set(known_failures) - set(names))
-    assert not unknown, f"{test_module}: known failures name no test: {unknown}"
-    cases = []
-    for name in names:
-        for seed in seeds.get(name, (1,)):
-            label = f"{name}-seed{seed}" if name in seeds else name
-            marks = []
-            if name in known_failures:
-                marks.append(pytest.mark.xfail(reason=known_failures[name], strict=True))
-            cases.append(pytest.param(name, seed, id=label, marks=marks))
-
-    @pytest.mark.parametrize("name,seed", cases)
-    def cases_of_file(name, seed):
-        label = f"{name}_seed{seed}" if name in seeds else name
-        run(bridge_4s(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
-
-    return cases_of_file
+    """Top-level cases on the shared 4S build."""
+    return top_level_cases(bridge_4s, test_module, names, seeds, known_failures)
