@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Synthesis timing summary"""
+"""Synthesis timing and size summary"""
 
+import collections
 import math
+import re
 import sys
 
 FIELDS = (
@@ -17,15 +19,25 @@ FIELDS = (
     "hold_wns",
 )
 
+PATH_COUNT = 3
+TOP_ROWS = 12
+
+# Output pins of the ASAP7 cells and the fakeram macros
+OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "GCLK", "rd_out"}
+INSTANCE = re.compile(r"^\s*([A-Za-z_][\w]*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\($")
+PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+ASSIGN = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?)\s*;$")
+
 
 def fail(message):
     print(f"report: FAILED, {message}")
     sys.exit(1)
 
 
-def parse(path):
+def parse_summary(path):
     values = {}
     paths = []
+    macro_types = {}
     try:
         with open(path, encoding="ascii") as summary:
             lines = summary.read().splitlines()
@@ -37,25 +49,139 @@ def parse(path):
             continue
         if words[0] == "path" and len(words) == 5:
             paths.append((float(words[1]), int(words[2]), words[3], words[4]))
+        elif words[0] == "macro" and len(words) == 3:
+            macro_types[words[1]] = int(words[2])
         elif words[0] in FIELDS and len(words) == 2:
             values[words[0]] = words[1]
         else:
             fail(f"unexpected line in {path}: {line}")
-    return values, paths
+    return values, paths, macro_types
+
+
+def parse_stat(path):
+    # Read the cell types of the flow's flat statistics
+    types = {}
+    total = None
+    try:
+        with open(path, encoding="utf-8", errors="replace") as stat:
+            lines = stat.read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path} ({error.strerror})")
+    for line in lines:
+        words = line.split()
+        if len(words) == 3 and words[2] == "cells" and words[0].isdigit():
+            total = int(words[0])
+        elif total is not None and len(words) == 3 and words[0].isdigit():
+            types[words[2]] = (int(words[0]), float(words[1]))
+        elif total is not None and types and not words:
+            break
+    if total is None or not types:
+        fail(f"{path} has no cell table")
+    if sum(count for count, _ in types.values()) != total:
+        fail(f"{path} cell types do not add up to {total}")
+    return total, types
+
+
+def instance_scope(name):
+    # Keep the instance path, dropping the register or generated cell name
+    parts = name.lstrip("\\").split(".")
+    scope = []
+    for part in parts:
+        if "$" in part:
+            return scope
+        scope.append(part)
+    return scope[:-1]
+
+
+def parse_netlist(path):
+    cells = {}
+    aliases = {}
+    try:
+        netlist = open(path, encoding="utf-8", errors="replace")
+    except OSError as error:
+        fail(f"cannot read {path} ({error.strerror})")
+    with netlist:
+        current = None
+        for line in netlist:
+            if current is None:
+                match = INSTANCE.match(line)
+                if match and match.group(1) not in ("module", "input", "output", "wire", "assign"):
+                    current = [match.group(1), [], []]
+                    cells[match.group(2)] = current
+                    continue
+                match = ASSIGN.match(line)
+                if match:
+                    aliases[match.group(1)] = match.group(2)
+                continue
+            if line.strip() == ");":
+                current = None
+                continue
+            match = PIN.match(line)
+            if match:
+                nets = [net.strip() for net in match.group(2).strip("{} ").split(",")]
+                side = 2 if match.group(1) in OUTPUT_PINS else 1
+                current[side].extend(net for net in nets if net)
+    return cells, aliases
+
+
+def scope_counts(netlist_path):
+    """Charge every cell to the instance of the nearest register or macro it feeds"""
+    cells, aliases = parse_netlist(netlist_path)
+
+    def root(net):
+        seen = 0
+        while net in aliases and seen < 64:
+            net = aliases[net]
+            seen += 1
+        return net
+
+    driver = {}
+    for name, (_, _, outputs) in cells.items():
+        for net in outputs:
+            driver[root(net)] = name
+
+    # Walk back from the registers and macros, breadth first
+    owner = {}
+    queue = collections.deque()
+    for name in sorted(cells):
+        kind = cells[name][0]
+        if "DFF" in kind or "DHL" in kind or "DLL" in kind or kind.startswith("fakeram"):
+            owner[name] = ".".join(instance_scope(name)) or "(top)"
+            queue.append(name)
+    sequential = len(queue)
+    while queue:
+        name = queue.popleft()
+        for net in cells[name][1]:
+            source = driver.get(root(net))
+            if source is not None and source not in owner:
+                owner[source] = owner[name]
+                queue.append(source)
+    for name in cells:
+        owner.setdefault(name, "(output ports only)")
+    return len(cells), sequential, owner
+
+
+def print_scopes(owner, depth):
+    counts = collections.Counter()
+    for scope in owner.values():
+        counts[".".join(scope.split(".")[:depth])] += 1
+    print(f"cells by submodule, depth {depth} (top {min(TOP_ROWS, len(counts))} of {len(counts)})")
+    for scope, count in counts.most_common(TOP_ROWS):
+        print(f"  {count:9d}  {scope}")
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: report.py <sta summary>")
-    path = sys.argv[1]
-    print(f"report: reading {path}")
+    if len(sys.argv) != 4:
+        fail("usage: report.py <sta summary> <synth stat> <netlist>")
+    summary_path, stat_path, netlist_path = sys.argv[1:]
+    print(f"report: reading {summary_path}")
 
     # Check the summary is complete
     try:
-        values, paths = parse(path)
+        values, paths, macro_types = parse_summary(summary_path)
         missing = [field for field in FIELDS if field not in values]
         if missing:
-            fail(f"{path} lacks {', '.join(missing)}")
+            fail(f"{summary_path} lacks {', '.join(missing)}")
         cells = int(values["cells"])
         area = float(values["area"])
         problems = int(values["setup_problems"])
@@ -66,16 +192,34 @@ def main():
         internal_wns = float(values["internal_wns"])
         hold_wns = float(values["hold_wns"])
     except ValueError as error:
-        fail(f"cannot parse {path} ({error})")
+        fail(f"cannot parse {summary_path} ({error})")
     if problems:
         fail(f"check_setup found {problems} constraint problems, see sta.log")
-    if not paths or not math.isfinite(setup_wns) or abs(setup_wns) > 1e6:
-        fail("no constrained setup path, check the SDC and the clock port")
+    if len(paths) != PATH_COUNT or not math.isfinite(setup_wns) or abs(setup_wns) > 1e6:
+        fail(f"{len(paths)} constrained setup paths instead of {PATH_COUNT}, check the SDC and the clock port")
+    if sum(macro_types.values()) != macros:
+        fail(f"macro types add up to {sum(macro_types.values())}, not {macros}")
+
+    # Cross-check the flow's statistics with the timed netlist
+    print(f"report: reading {stat_path}")
+    stat_cells, types = parse_stat(stat_path)
+    if stat_cells != cells:
+        fail(f"{stat_path} counts {stat_cells} cells, the timed netlist {cells}")
+    for macro, count in macro_types.items():
+        if types.get(macro, (0, 0.0))[0] != count:
+            fail(f"{stat_path} and the timed netlist disagree on {macro}")
+    print(f"report: reading {netlist_path}")
+    netlist_cells, sequential, owner = scope_counts(netlist_path)
+    if netlist_cells != cells:
+        fail(f"{netlist_path} holds {netlist_cells} cells, the timed netlist {cells}")
 
     # Print the figures
     print(f"design            {values['design']}")
-    print(f"cells             {cells} ({macros} RAM macros)")
+    print(f"cells             {cells} ({sequential} registers and macros)")
     print(f"area              {area:.1f} um2")
+    print(f"RAM macros        {macros}")
+    for macro, count in sorted(macro_types.items()):
+        print(f"  {count:9d}  {macro}")
     print(f"setup WNS (WC)    {setup_wns:.1f} ps")
     print(f"setup TNS (WC)    {setup_tns:.1f} ps over {violations} endpoints")
     print(f"reg to reg WNS    {internal_wns:.1f} ps")
@@ -83,6 +227,13 @@ def main():
     print("worst setup paths (slack ps, cell stages, start, end)")
     for slack, depth, start, end in paths:
         print(f"  {slack:8.1f} {depth:4d}  {start} -> {end}")
+    print(f"cells by type (top {min(TOP_ROWS, len(types))} of {len(types)}, count and area um2)")
+    for name, (count, cell_area) in sorted(types.items(), key=lambda item: -item[1][0])[:TOP_ROWS]:
+        print(f"  {count:9d} {cell_area:11.1f}  {name}")
+    # Logic is charged to the register or macro it feeds, as the flat netlist keeps
+    # instance paths only in register and macro names.
+    print_scopes(owner, 1)
+    print_scopes(owner, 2)
 
     if setup_wns < 0:
         print(f"report: setup NOT MET in {values['design']}")

@@ -55,7 +55,19 @@ puts $out "design $design"
 puts $out "cells [llength [get_cells *]]"
 puts $out "area [format %.1f $area]"
 puts $out "setup_problems $setup_problems"
-puts $out "macros [llength [get_cells -quiet -filter {ref_name =~ fakeram*} *]]"
+set macro_cells [get_cells -quiet -filter {ref_name =~ fakeram*} *]
+puts $out "macros [llength $macro_cells]"
+foreach cell $macro_cells {
+  set macro [get_property [get_property $cell liberty_cell] name]
+  if {[info exists macro_count($macro)]} {
+    incr macro_count($macro)
+  } else {
+    set macro_count($macro) 1
+  }
+}
+foreach macro [lsort [array names macro_count]] {
+  puts $out "macro $macro $macro_count($macro)"
+}
 puts $out "setup_wns [worst_slack -max]"
 puts $out "setup_tns [total_negative_slack -max]"
 puts $out "setup_violations [sta::endpoint_violation_count max]"

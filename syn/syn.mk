@@ -33,7 +33,8 @@ define syn_run
 	  sta -no_splash -exit $(CURDIR)/syn/sta.tcl > $$work/sta.log 2>&1 || \
 	  { echo "sta: $$design FAILED"; tail -n 15 $$work/sta.log; exit 1; }; \
 	echo "sta: $$design timed in $$SECONDS s total, paths in $$work/sta_paths.txt"; \
-	python3 $(CURDIR)/syn/report.py $$work/sta_summary.txt
+	python3 $(CURDIR)/syn/report.py $$work/sta_summary.txt \
+	  $$work/reports/asap7/$$design/base/synth_stat.txt $$results/1_2_yosys.v
 endef
 
 .PHONY: synth synth-unit
