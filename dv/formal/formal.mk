@@ -6,7 +6,7 @@ EQY ?= eqy
 M27_SHAPES ?= 72x64 160x32 600x16
 M27_LIMIT ?= 14400
 
-.PHONY: prove-m27 prove-m30
+.PHONY: prove-m27 prove-m30 prove-m21
 
 # Prove M27 equivalent at every shape, after checking that M19 in the same branch is refuted
 prove-m27:
@@ -83,3 +83,16 @@ prove-m30:
 	  grep -q "Equivalence successfully proven" $$work/equiv.log || { echo "prove-m30: not proved"; exit 1; }; \
 	  echo "prove-m30: NUM_LINKS $$links proved equivalent"; \
 	done
+
+# Prove M21 equivalent with Yosys at the outputs of the proxy entry state, ENTRIES = 4
+prove-m21:
+	@set -e; work=$(abspath $(BUILD))/formal/M21; rm -rf $$work; mkdir -p $$work; \
+	$(PYTHON) scripts/mutants.py apply M21 $$work/mutant.v; \
+	sed -i 's/^module mcb_in_proxy_state /module mcb_in_proxy_state_mutant /' $$work/mutant.v; \
+	echo ent_err_q > $$work/blacklist.txt; \
+	sed -e "s|@ROOT@|$(CURDIR)|g" -e "s|@MUTANT@|$$work/mutant.v|" -e "s|@ENTRIES@|4|" \
+	  -e "s|@BLACKLIST@|$$work/blacklist.txt|" dv/formal/m21_proxy_state.ys > $$work/equiv.ys; \
+	echo "prove-m21: ENTRIES 4, log $$work/equiv.log"; \
+	yosys -q -l $$work/equiv.log $$work/equiv.ys > /dev/null || { tail -n 20 $$work/equiv.log; exit 1; }; \
+	grep -q "Equivalence successfully proven" $$work/equiv.log || { echo "prove-m21: not proved"; exit 1; }; \
+	echo "prove-m21: proved equivalent at every output"
