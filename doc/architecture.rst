@@ -445,6 +445,14 @@ reserved at activation, written when the grant to the requester is decided and
 freed by the requester's CompAck, and the free is broadcast to the snoop
 engine.
 
+A WriteBack activates with a filter lookup of its sender only. It clears the
+sender's presence in the cycle it leaves for ``die_req_out``, and it leaves
+only when the path to that output is empty, so that a local-home snoop can
+still take it from the line buffer until it is offered. Before it leaves it
+waits for snoop lookups of its line still in flight and for allocations that
+could name it as a victim, and a back-invalidating victim makes every waiting
+WriteBack look its sender up again.
+
 Lines are held in ``mcb_in_proxy_data``, which has two 128 × 512-bit RAMs.
 Bank 0 holds entry lines (WriteBack data from the link and CompData held until
 the filter allocation ends) and bank 1 holds dirty victim lines from

@@ -57,13 +57,21 @@ File lists are `rtl/mcb_2s.f` and `rtl/mcb_4s.f`. Include directories are
 | `make synth-unit UNIT=<module>` | Synthesis of one unit with the ASAP7 flow and OpenSTA at the slow corner, before placement |
 | `make synth` | The same for the full build top (`SYN_TOP`, default `mcb_bridge_4s`) |
 | `make mutants-draw`, `make mutants` | Draw mutant rows, and run the rows marked for CI |
+| `make formal` | Bounded SymbiYosys proof of the link layer (outside CI, about 30 minutes) |
+| `make formal-faults`, `make formal-cover` | Planted link faults against that proof, and the deepest behaviour it reaches |
+| `make prove-m21`, `make prove-m30` | Yosys equivalence proofs behind mutants M21 and M30 (outside CI) |
+| `python3 scripts/gen_csr_header.py` | Write the software register header `sw/mcb_csr.h` from `rtl/include/mcb_csr_map.vh` |
 
 `.ci/run` installs what the checks use and runs them in order, printing the
 time each takes. It installs make, g++, perl, coreutils and git with apt-get
 when any is missing, and cocotb 2.1.0, pytest, pytest-xdist and PyYAML with
 pip. It needs no home directory. Verilator 5.052, slang and Yosys must be on
 the PATH, and a missing one fails the run. Worker and job counts follow
-`nproc`. On this 8-core machine `make lint test elab` took about 37 minutes, of which `make test` took 33 (211 tests), and most of that is the C++ build of the 2S testbench, whose two largest source groups take about 15 CPU-minutes each. `make mutants` was not timed as a whole; its 27 rows took 2 to 12 minutes each when run in groups of five or six on a loaded machine.
+`nproc`, and every build compiles its generated C++ files one by one over
+the cores the run may use. The 2S testbench is built without module inlining
+and with VPI access to the testbench top and a few checker signals only, which
+halves its C++ and its simulation time (about 14 CPU-minutes to build). CI
+time is given under Measured results.
 
 Each testbench (the 2S top level, the link pair and each filter configuration)
 is built once, by the first pytest worker that needs it, into
@@ -89,13 +97,14 @@ and are never applied to the RTL itself.
 Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits.
-- Outbound tracker: 128 entries with a same-line CAM, CompData and Comp in either order, die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
-- Inbound proxy (2S flow): 128 entries, one active transaction per line, filter allocation in parallel with the home phase, CleanUnique presented as ReadUnique, stale WriteBack and Evict, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops.
-- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds a proxy operation's wait behind a lookup stream.
-- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer, the holds of the specification, gathering and the combined answer.
-- Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`).
+- Outbound tracker: 128 entries with a same-line CAM that holds a same-line die request at the REQ input until the entry retires, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose forwarder is lost (4S), die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
+- Inbound proxy (2S flow): 128 entries, one active transaction per line, filter allocation in parallel with the home phase, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops.
+- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream.
+- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer.
+- Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
-- APB registers: socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt.
+- APB registers: socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules.
 
 ## Measured results
 
@@ -104,11 +113,13 @@ Built and tested in this release:
 | Link transmit, handshake to PHY flit, idle | 3 (of the 6-cycle REQ budget) | 3 cycles, every class | `make test` (`test_link_pair.py::test_latency`) |
 | Link receive, PHY flit to class output, idle | 3 (of the 6-cycle CompData budget) | 3 cycles, every class | `make test` (`test_link_pair.py::test_latency`) |
 | SNP and RSP wait with REQ and DAT at full rate from both sides, link pair | 16 cycles | 5 cycles at most | `make test` (`test_link_pair.py::test_full_rate`) |
-| SNP and RSP wait at full rate, 2S top level, L = 16 | 16 cycles | CompAck 2, SNP 1, SnpResp 1 cycles at most | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
-| Filter-miss answer at full rate, 2S top level | 4 cycles | 9 cycles at worst, 141 of 711 late (missed, see known issues) | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
+| SNP and RSP wait at full rate, 2S top level, L = 16 | 16 cycles | CompAck 2, SNP 1, SnpResp 2 cycles at most | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
+| Filter-miss answer at full rate, 2S top level | 4 cycles | 4 cycles at worst, 744 misses into sets under allocation | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
 | Filter-miss answer into a set under read-modify-write, idle | 4 cycles | 4 cycles, 96 misses | `make test` (`test_bridge_2s_fullrate.py::test_snoop_miss_during_update`) |
 | DAT lines per flit, lines alone | 0.8 ceiling | 0.800 | `make test` (`test_link_pair.py::test_full_rate`) |
-| Replay, corrupted flit to its good copy, L = 100 | L + 12 = 112 | 109 to 110 cycles | `make test` (`test_link_pair.py::test_corruption`) |
+| Replay, corrupted flit to its good copy, L = 100, link pair | L + 12 = 112 | 109 cycles at worst over 24 replays | `make test` (`test_link_pair.py::test_corruption`) |
+| Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (13 faults, 10,151 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
+| Sequential remote reads under that corruption, L = 100, 40-cycle home | 0.68 lines a cycle | 0.7525 (8 replays in a 30,000-cycle window) | `make test` (`test_bridge_2s_replay.py::test_replay_seq_read`) |
 | Filter proxy operations to different sets | 1 a cycle | 64 in 64 cycles | `make test` (`test_filter.py::test_throughput_with_frees`) |
 | REQ accepted to its slot at the PHY, idle link, 2S | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | CompData flit to die DAT valid | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
@@ -116,13 +127,21 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
-| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,144 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
-| WriteBack stream from one socket, L = 100 | none stated | 0.294 lines a cycle | `make test` (`test_bridge_2s_writeback_stream.py`) |
+| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,039 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
+| Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
+| WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle (0.294 in the previous version, before a WriteBack at the home waited for an empty die REQ path) | `make test` (`test_bridge_2s_writeback_stream.py`) |
+| Reads from one socket whose cache evicts its oldest line once it holds 8, L = 100, 40-cycle home | none stated | 0.427 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_reads_evicting`) |
+| Reads into four full filter sets (one per bank), each back-invalidating one line, L = 100 | none stated | 0.226 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_into_full_filter`) |
+| Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 6 | `make test` (`test_bridge_4s.py::test_idle_latency`) |
+| Sequential reads from one socket to one home, 4S, default credit split (43), L = 100, 40-cycle home | none stated for 4S | 0.258 lines a cycle | `make test` (`test_bridge_4s.py::test_seq_read_per_home`) |
 
 Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UNIT=<module>` on the 2S parameters:
 
 | Unit | Cells | RAM macros | Worst setup slack |
 |---|---|---|---|
+| `mcb_rr_pick`, 128 entries (`MCB_TOP_PARAMS="N 128"`) | 1,318 (3,036 before the log-depth search) | 0 | +911.8 ps (+621.6 ps before) |
+| `mcb_out_tracker`, before the new picker | 130,398 | 8 x fakeram7_128x64 | +398.9 ps |
+| `mcb_snoop_engine`, previous version | 102,117 | 19 x fakeram7_64x28 | +146.6 ps |
 | `mcb_csr` | 10,690 | 0 | +915.7 ps |
 | `mcb_fabric_port` | 25,118 | 0 | +745.1 ps |
 | `mcb_link_tx` | 57,395 | 9 x fakeram7_128x64 | +1118.2 ps |
@@ -130,7 +149,9 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
 
-The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker, proxy and snoop engine were not synthesized again after this release's changes, because their runs did not finish on a loaded machine. Before the changes they measured 146,327 cells (+483.2 ps), 302,002 cells (+794.9 ps, with the flow's memory limit raised) and 90,020 cells (+198.0 ps). `make synth` of a whole bridge top has not run (see known issues). `make pnr` does not exist yet.
+The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and an estimate of cells per submodule.
+
+`make synth SYN_TOP=mcb_bridge_2s` (the whole 2S top with its 64K-entry filter) has not finished on this machine, so the whole-top cell count, slack and worst paths are not known (see known issues).
 
 Protocol models, `make model` (rumur, two threads, 300 s limit per run), not run again in this release:
 
@@ -147,42 +168,36 @@ What each model leaves out is stated at the top of its file in `dv/protocol`, an
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: the first failing test below corrupts data.
 
 Failing tests:
 
-- `test_bridge_2s_release.py::test_hold_release`: a local-home snoop held by a back-invalidation is answered 14 cycles after the SnpBackInv answer reaches the PHY, against 13 derived from "Holds on one line" and the performance budgets.
-- `test_bridge_2s_fullrate.py::test_full_rate`: filter-miss answers wait behind other die RSP traffic (mostly the bridge's CompAcks to its local home) in the fabric port's RSP merge, up to 9 cycles against 4.
-- `test_bridge_2s_conflicts.py::test_same_line_requests`: a die request that meets a same-line tracker entry is accepted at once and held inside the bridge, where the specification holds it at the REQ input until the entry retires.
-- `test_bridge_2s_holds.py::test_writeback_answered_from_proxy`: a local-home snoop of a line whose WriteBack waits unpresented in the proxy behind a stalled die REQ output is not answered from the proxy's line buffer. The same answer works when the WriteBack waits behind an unacknowledged grant.
-- `test_bridge_2s_models.py::test_grant_recorded_at_home_grant`: the proxy's CompAck to the local home waits until the requester's DAT credits return and the CompData leaves, so the local home is blocked on that line meanwhile.
-- `test_filter.py` `test_lookup_pause_updates` (16 sets, 1 and 3 presence bits): snoop-engine updates and the link-drop sweep get no lookup-free cycle, so a same-bank lookup stream holds them for as long as it lasts. The specification states this wait as unbounded.
-- `test_bridge_2s.py::test_writeback_crosses_snoop`: the tracker now sends a WriteBack as soon as its data arrives, so it reaches the home before the held SnpUnique is released, and the home answers the local snoop from the proxy's line buffer, which the specification allows. The test expects the snoop-first order, which only the earlier, slower send path produced, and does not force it, so that order is not tested now.
+- `test_bridge_2s_crossing.py::test_crossing_backinv_after_proxy_answer` (corrupts data): a local-home snoop is answered from the proxy's copy of socket 1's WriteBack, which clears socket 1's presence, while the WriteBack's Comp waits for an RSP credit. A back-invalidation held on that line is then released and still sends SnpBackInv to socket 1, which answers dirty from its writeback buffer, and the bridge writes that old data to the local home over the home core's newer value. The held back-invalidation should read the line's presence again when it is released, and the specification does not yet say so.
+- `test_bridge_2s.py::test_writeback_crosses_snoop`: its two-snoop part expects the requester's CompAck to reach the home before its WriteBack, an order that the specification does not set. Each order, forced, is tested and passes in `test_bridge_2s_crossing.py`.
+- `test_bridge_4s_protocol.py`, 12 cases: the inbound decision table of 4S is not built (below), so reads that meet another remote holder get the local home's data or are logged as protocol errors. The cases are the forwarding SnpShared, invalidating forwards, M and E grants after a unique remote phase, the home phase only when nothing was forwarded, forwarded data before and after Comp, a SnpUnique between CompData and Comp, the three-peer combined answer, CleanUnique racing, dirty owners under ReadShared, and the model cases `model_cleanunique_gets_compdata` and `model_unique_bit_every_grant`.
 
 Targets and checks not met or not measured:
 
-- `make synth` of the 2S top (full filter) was not run, so the whole-top cell count, macro count and worst paths are not known. `make synth` of the full 4S build, `make pnr` and the gate-level test are not built or run.
-- `mcb_in_proxy`, `mcb_out_tracker` and `mcb_snoop_engine` were changed in this release (split, rotating picks, event wakes, flop CAM arrays in the proxy, WriteBack send path in the tracker). Their unit synthesis did not finish, so their cell counts and slack after the changes are not known. The proxy's CAM arrays are now flops, and its synthesis passes the flow's memory check at the default limit. Their size is not reduced beyond removing a few wide read ports, and the proxy's twelve rotating picks are about 5,000 generic cells each (a Yosys count without technology mapping).
-- The WriteBack stream from one socket runs at 0.294 lines a cycle at L = 100 while the link carries 0.59 flits a cycle, so something outside the tracker's send path (likely the home proxy's WriteBack handling or the WriteBack entry lifetime) limits it. It is not investigated.
-- The filter's lookup answers are now combinational from the RAM read and leave the filter about 1.1 ns after the clock at 4,096 sets. The snoop engine's decision uses the rest of that cycle, and that path across units is not timed.
-- Replay under corruption is measured at the link pair only (109 to 110 cycles against 112 at L = 100). The top-level targets at one corrupted flit in 10,000 (every replay within L + 12, at least 0.68 lines a cycle) are not measured yet.
-- `make coverage` and `make formal` (the link-layer and tracker proofs) are not built.
-- The new snoop-engine wake-ups for a snoop held by a back-invalidation and by a full take queue, and their assertions, were never triggered by a test.
-- CI time on a 2-core machine is not measured. The 2S testbench build alone takes about 35 CPU-minutes, so a 2-core run of the whole `.ci/run` may come close to two hours.
+- `make synth` of the 2S top: two runs did not finish. The first, of the previous version's RTL, was stopped by the kernel's out-of-memory killer in technology mapping, at 5.4 GB while other jobs filled the machine's 24 GB, after it had placed 256 x fakeram7_256x34 macros. The second, of this version's RTL before the last merges, was stopped after 75 CPU-minutes in ABC mapping, unfinished, to free the machine for the CI run, and the proxy's unit run was stopped at the same step after 82 CPU-minutes. No timing path of the whole top has been reached, so none is known to fail. `make synth` of the full 4S build has not run. `make pnr` and the gate-level test are not built.
+- `mcb_in_proxy` synthesis did not finish in this version, so its cell count, macros and slack are not known. Counted before technology mapping, its logic is about the same size as before (about 299,000 output bits). The largest shares are the pickers (18 %, before the smaller picker), the entry state (17 %), the entry fields (13 %), the two 128-deep free lists and the CompData queue (9 %), and 128-entry field reads in the grant, report and accept parts (8 % each). The free lists as a free-bit vector with a pick, and the index-only fields behind one registered read or a RAM, are the next reductions.
+- `make formal` proves the link layer to a depth of 22 cycles only. No run reaches sequence-number wrap (`make formal-cover`), two of the planted faults in `make formal-faults` are caught only at depth 22 and two are not caught in the bound (one of those is caught in simulation by the receiver checker). The proof checks safety only, so a go-back-N fault that stalls instead of skipping a flit is caught by the link-pair scoreboard, not by the proof. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC.
+- The new end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) has not been shown to fire on a planted fault.
+- The snoop engine's wake-ups for a snoop held by a back-invalidation and for a full take queue, and their assertions, were never triggered. The cases in `test_bridge_2s_victims.py` try both and count them from the checker, and the releases they see are within the bound.
+- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has produced it.
+- The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
+- CI time: on this 8-core machine, with two syntheses running beside it, `.ci/run` took @CITIME@. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases the two-core time is likely above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
 
 Features not yet built:
 
-- 4S inbound decision table: the proxy runs every request as in 2S, so remote phases, forwarding SnpShared and SnpUnique at the home, and the domain-unique bit are missing, and a 4S read that meets another remote holder is logged as a protocol error. The 4S build is only linted and elaborated, and the 4S per-home read figure is not measured.
-- Link-down completion is built in the tracker only. The proxy and snoop engine ignore `link_down`, so die snoops for a lost socket are not answered with the error flag and its presence is kept. A 4S read whose forwarder's link goes down waits for ever. Nothing tests link-down at the top level.
-- The register header for software is not written.
+- 4S inbound decision table: the proxy runs every request as in 2S, so remote phases, forwarding SnpShared and SnpUnique at the home and the domain-unique bit are missing. The 4S build has its four-instance testbench, and the 4S cases that need none of these pass.
+- Link-down completion is built in the tracker only. The proxy and snoop engine ignore `link_down`, so die snoops for a lost socket are not answered with the error flag and its presence is kept. Nothing tests link-down or the reset of one bridge alone at the top level.
 
 Mutants and other weaknesses:
 
-- Mutant rows: M06 has left the table because its line is gone (the fabric port's RSP merge now uses the common merge, whose ready line is row M09), and M31 was drawn in its place with seed 2 and is killed by `test_local_snoop_hit`. M13 (the proxy's reserved flag on a filter answer) moved with the proxy split, and none of the cases tried (`test_backinv`, `test_backinv_busy_set`, `test_backinv_races_owner`, `test_backinv_grant_unacked`) kills it now, so it stays out of CI until a test does. M21 (the proxy entry's error flag at allocation) survives `test_completion_error_flag`, and M30 (a CSR range-read default) survives `test_range_table_registers`. Both may be equivalent, and neither is proved. The other 27 rows run in CI, each against the one test case that killed it on this release's RTL (`make mutants`), and M27 among them is waived as described next.
-- Mutant M27 (FIFO write-buffer fill value) survives and is waived: the slots it changes are always written before they are read. `make prove-m27` proved it equivalent at WIDTH 72 and DEPTH 64 (46 minutes); the other FIFO shapes were not run, so the waiver is argued from the RTL for them. The bridge builds contain no RAM-based FIFO, so the line exists only in the FIFO unit tests.
-- The fabric port's error-report pick (bad RSP, then DAT, then SNP, then REQ) is still fixed priority.
-- Any grant retirement, and any victim end, wakes every waiting proxy entry rather than those of one line, and so does a freed line that meets a finished local snoop in the same cycle.
+- Mutant rows: 28 rows run in CI, each against the one case that killed it (`make mutants`). M13 is now killed by `test_bridge_2s_victims.py::test_victim_ways_reused`. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`). M12's line changed meaning with the filter-miss path (the output register now holds only table answers).
+- The tracker's same-line check makes a combinational path from `die_req_in_addr` to `die_req_in_ready` inside the bridge. It is timed, and it relies on the fabric REQ skid being ready only while its second register is empty, which the assertion `a_req_line_untracked` checks.
+- In 4S, the home's Comp does not name the forwarding socket. With one non-home link DOWN, a read with Comp but no forwarded data is completed with the error flag even when its forwarder's link is still up, and a forwarded CompData that arrives later is either logged as a protocol error or, if the tracker entry was reused, given to the new read.
+- A WriteBack at the home waits for an empty die REQ path before it is offered, so at most about one leaves every 3 cycles, and direct reads go ahead of it.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
-- The specification's rule that a replay by request does not restart the replay timer is not tested.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest). `protocol_3s_backinv` takes about 190 s against the 300 s limit and may time out on a loaded machine.
-- Model cases that need 4S and have no top-level test: `model_backinv_after_snoop_of_writeback`, `model_cleanunique_gets_compdata` and `model_unique_bit_every_grant`. A snoop meeting a read that has CompData but not Comp, or Comp but not CompData, also needs a forwarding home and is not tested.
+- The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`). Dirty data returned to the home as CompData(M) in 4S has no test.
