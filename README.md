@@ -185,7 +185,7 @@ Targets and checks not met or not measured:
 - The snoop engine's wake-ups for a snoop held by a back-invalidation and for a full take queue, and their assertions, were never triggered. The cases in `test_bridge_2s_victims.py` try both and count them from the checker, and the releases they see are within the bound.
 - A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has produced it.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
-- CI time: on this 8-core machine, with two syntheses running beside it, `.ci/run` took @CITIME@. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases the two-core time is likely above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
+- CI time: on this 8-core machine, with two syntheses running beside it for most of the run, `.ci/run` took 68 min 29 s and 265 CPU-minutes: lint 55 s, `make test` 28 min 21 s (239 passed, 14 expected failures), elab 77 s, and `make mutants` about 38 minutes (each 2S row 5 to 25 minutes with eight rows at once). That run ended with M12 surviving, which is why its row is now out of CI (below), so the two-core aim is missed: 265 CPU-minutes cannot finish within two hours on two cores. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases added, the two-core time is above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
 
 Features not yet built:
 
@@ -194,7 +194,7 @@ Features not yet built:
 
 Mutants and other weaknesses:
 
-- Mutant rows: 28 rows run in CI, each against the one case that killed it (`make mutants`). M13 is now killed by `test_bridge_2s_victims.py::test_victim_ways_reused`. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`). M12's line changed meaning with the filter-miss path (the output register now holds only table answers).
+- Mutant rows: 27 rows run in CI, each against the one case that killed it (`make mutants`). M12 (the snoop engine's answer register load) survived its case, `test_bridge_2s_backinv.py::test_backinv_holds_filter_miss`, in this version's CI run: with the filter-miss answers on their own path, that register holds only table answers, and no killing case has been found yet, so the row is back to pending and out of CI. M13 is now killed by `test_bridge_2s_victims.py::test_victim_ways_reused`. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`).
 - The tracker's same-line check makes a combinational path from `die_req_in_addr` to `die_req_in_ready` inside the bridge. It is timed, and it relies on the fabric REQ skid being ready only while its second register is empty, which the assertion `a_req_line_untracked` checks.
 - In 4S, the home's Comp does not name the forwarding socket. With one non-home link DOWN, a read with Comp but no forwarded data is completed with the error flag even when its forwarder's link is still up, and a forwarded CompData that arrives later is either logged as a protocol error or, if the tracker entry was reused, given to the new read.
 - A WriteBack at the home waits for an empty die REQ path before it is offered, so at most about one leaves every 3 cycles, and direct reads go ahead of it.
