@@ -185,7 +185,7 @@ Targets and checks not met or not measured:
 - The snoop engine's wake-ups for a snoop held by a back-invalidation and for a full take queue, and their assertions, were never triggered. The cases in `test_bridge_2s_victims.py` try both and count them from the checker, and the releases they see are within the bound.
 - A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has produced it.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
-- CI time: on this 8-core machine, with two syntheses running beside it for most of the run, `.ci/run` took 68 min 29 s and 265 CPU-minutes: lint 55 s, `make test` 28 min 21 s (239 passed, 14 expected failures), elab 77 s, and `make mutants` about 38 minutes (each 2S row 5 to 25 minutes with eight rows at once). That run ended with M12 surviving, which is why its row is now out of CI (below), so the two-core aim is missed: 265 CPU-minutes cannot finish within two hours on two cores. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases added, the two-core time is above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
+- CI time: on this 8-core machine, with two syntheses running beside it for most of the run, `.ci/run` took 68 min 29 s and 265 CPU-minutes: lint 55 s, `make test` 28 min 21 s (239 passed, 14 expected failures), elab 77 s, and `make mutants` about 38 minutes (each 2S row 5 to 25 minutes with eight rows at once). That run failed only because M12 survived, and its row is now out of CI (below). The aim of a run well within two hours on two cores is missed, because 265 CPU-minutes cannot finish in that time on two cores. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases added, the two-core time is above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
 
 Features not yet built:
 
