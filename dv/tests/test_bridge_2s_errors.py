@@ -70,6 +70,17 @@ def check_credits(bench, label):
                            f"{ADVERTISED[c]} advertised")
 
 
+async def expect_recovery(bench, lines, sender, kind, label):
+    """The receiver logs kind alone, the sender nothing, and traffic both ways then completes with every credit back."""
+    await expect_error(bench, peer(sender), kind, label)
+    if await bench.error_status(sender):
+        bench.fail(f"{label}: socket {sender} logged an error")
+    await traffic_after(bench, lines, label)
+    await bench.drain()
+    check_credits(bench, label)
+    bench.check(label)
+
+
 async def inject_unexpected(bench, lines, sender, header, label):
     """Inject one RSP message from sender and take the credit its drop returns off the receiver's returns.
 
@@ -101,13 +112,7 @@ async def test_response_for_free_entry(dut):
     delivered = [e for e in bench.events if e[0] >= injected_at and e[1] == receiver and e[2] in ("rsp_out", "dat_out")]
     if delivered:
         bench.fail(f"{label}: socket {receiver} passed {[(e[2], e[3].op) for e in delivered]} to its die")
-    await expect_error(bench, receiver, CSR["ERR_PROTOCOL"], label)
-    if await bench.error_status(sender):
-        bench.fail(f"{label}: socket {sender} logged an error")
-    await traffic_after(bench, lines, label)
-    await bench.drain()
-    check_credits(bench, label)
-    bench.check(label)
+    await expect_recovery(bench, lines, sender, CSR["ERR_PROTOCOL"], label)
 
 
 # CompAck for a proxy entry with no grant
@@ -123,13 +128,7 @@ async def test_compack_without_grant(dut):
             and e[3].op == COMP_ACK]
     if acks:
         bench.fail(f"{label}: socket {receiver} sent {len(acks)} CompAck to its local home")
-    await expect_error(bench, receiver, CSR["ERR_PROTOCOL"], label)
-    if await bench.error_status(sender):
-        bench.fail(f"{label}: socket {sender} logged an error")
-    await traffic_after(bench, lines, label)
-    await bench.drain()
-    check_credits(bench, label)
-    bench.check(label)
+    await expect_recovery(bench, lines, sender, CSR["ERR_PROTOCOL"], label)
 
 
 # Credit return above the class size
@@ -147,18 +146,11 @@ async def test_credit_above_advertised(dut):
     bench.world.agent(receiver, lines[sender][8]).operate("read_shared", lines[sender][8])
     await bench.wait_until(lambda: not towards.pending(), 2000, f"{label}: a flit to carry the credit")
     await bench.drain()
-    await expect_error(bench, receiver, CSR["ERR_CREDIT"], label)
-    if await bench.error_status(sender):
-        bench.fail(f"{label}: socket {sender} logged an error")
-
     if bench.watches[receiver].over_returns[fl.RSP]:
         bench.fail(f"{label}: the reference receiver never saw the raised credit return")
 
     # The link keeps working after the dropped return
-    await traffic_after(bench, lines, label)
-    await bench.drain()
-    check_credits(bench, label)
-    bench.check(label)
+    await expect_recovery(bench, lines, sender, CSR["ERR_CREDIT"], label)
 
 
 TEST_NAMES = ["test_response_for_free_entry", "test_compack_without_grant", "test_credit_above_advertised"]
