@@ -211,16 +211,22 @@ def file_list(path):
     return sources, includes
 
 
-def bridge_2s():
-    """The 2S testbench, shared by every top-level test file."""
-    top = ROOT / "rtl" / "mcb_bridge_2s.v"
-    sources, includes = file_list(ROOT / "rtl" / "mcb_2s.f")
+def bridge_sources(build_name):
+    """Sources and include folders of a bridge testbench: the build's file list, top, simulation models,
+    checkers and testbench top."""
+    top = ROOT / "rtl" / f"mcb_bridge_{build_name}.v"
+    sources, includes = file_list(ROOT / "rtl" / f"mcb_{build_name}.f")
     if top not in sources:
         sources.append(top)
     sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
     sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
-    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_2s_tb.sv")
-    includes = list(dict.fromkeys(includes + INCLUDES))
+    sources.append(ROOT / "dv" / "tb" / f"mcb_bridge_{build_name}_tb.sv")
+    return sources, list(dict.fromkeys(includes + INCLUDES))
+
+
+def bridge_2s():
+    """The 2S testbench, shared by every top-level test file."""
+    sources, includes = bridge_sources("2s")
     # Keep each module in its own class, which cuts the generated C++ by about a third
     return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True, extra_arguments=["-fno-inline"],
                  probes=BRIDGE_2S_PROBES)
@@ -279,14 +285,7 @@ def bridge_4s():
 
     The top has no filter-size parameter, so every socket carries the full 4,096-set filter.
     """
-    top = ROOT / "rtl" / "mcb_bridge_4s.v"
-    sources, includes = file_list(ROOT / "rtl" / "mcb_4s.f")
-    if top not in sources:
-        sources.append(top)
-    sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
-    sources += sorted((ROOT / "dv" / "sva").glob("*.sv"))
-    sources.append(ROOT / "dv" / "tb" / "mcb_bridge_4s_tb.sv")
-    includes = list(dict.fromkeys(includes + INCLUDES))
+    sources, includes = bridge_sources("4s")
     return build("bridge_4s", "mcb_bridge_4s_tb", sources, includes, extra_arguments=["-fno-inline"])
 
 
