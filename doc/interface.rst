@@ -1094,6 +1094,10 @@ not reserved, looks up the filter and the proxy, and is handled as follows.
   SnpResp otherwise.
 * A SnpShared downgrades CA-B, so U is cleared.
 
+A back-invalidation of the line that waits for the snoop leaves out every
+socket whose presence the snoop clears, because the victim's way no longer
+holds that presence.
+
 A filter-miss answer goes to ``die_rsp_out`` ahead of the bridge's other RSP
 messages (the tracker's Comp, the proxy's CompAck, combined snoop answers and
 decode-error completions), which share the output in round-robin order. The
@@ -1139,7 +1143,9 @@ every hold ends when RSP and DAT traffic drains.
        its sender is still present
      - Answered from the proxy's line buffer with SnpRespData (I,
        ``dirty`` = 1). The sender's presence is cleared, and the WriteBack
-       completes with Comp and no home phase.
+       completes with Comp and no home phase. A back-invalidation of L that
+       waits behind the snoop no longer targets the sender, whose writeback
+       buffer still holds the old data until that Comp arrives.
    * - Local-home snoop while a proxy WriteBack for L waits unpresented and
        its sender is no longer present
      - The WriteBack is ignored and the present sockets are snooped. The

@@ -21,6 +21,9 @@ module mcb_snoop_engine_sva #(
     input logic                        se_up_valid,
     input logic                        se_up_ready,
     input logic [                47:0] se_up_addr,
+    input logic [       NUM_LINKS-1:0] se_up_clear_mask,
+    input logic                        proxy_fire,
+    input logic [ $clog2(ENTRIES)-1:0] snp_idx,
     input logic                        se_snp_in_valid,
     input logic                        se_snp_in_ready,
     input logic                        fast_s3,
@@ -106,6 +109,24 @@ module mcb_snoop_engine_sva #(
     end
   end
 
+  // Collect the presence that filter updates cleared on each entry's line since it was allocated
+  logic [ENTRIES-1:0][NUM_LINKS-1:0] cleared_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (se_up_valid && se_up_ready && ent_state[e*4+:4] != StFree &&
+            ent_line[e*42+:42] == se_up_addr[47:6])
+          cleared_q[e] <= cleared_q[e] | se_up_clear_mask;
+      end
+      if (local_fire || proxy_fire) cleared_q[free_pick_idx] <= '0;
+    end
+  end
+
+  logic [NUM_LINKS-1:0] snp_link_bit;
+  assign snp_link_bit = NUM_LINKS'(1) << ltx_snp_link;
+
   // Count live local entries
   int local_live;
   always_comb begin
@@ -190,6 +211,11 @@ module mcb_snoop_engine_sva #(
   a_back_inv_after_local :
   assert property (@(posedge clk) seen && ltx_snp_valid && snp_back_inv |-> !blocker);
 
+  // A SnpBackInv never goes to a socket whose presence was cleared after it was queued
+  a_back_inv_cleared :
+  assert property (@(posedge clk)
+      seen && ltx_snp_valid && snp_back_inv |-> (cleared_q[snp_idx] & snp_link_bit) == '0);
+
   // Taken WriteBacks stay within their queue
   a_take_room :
   assert property (@(posedge clk)
@@ -270,6 +296,9 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .se_up_valid(se_up_valid),
     .se_up_ready(se_up_ready),
     .se_up_addr(se_up_addr),
+    .se_up_clear_mask(se_up_clear_mask),
+    .proxy_fire(proxy_fire),
+    .snp_idx(ltx_snp_hdr[MCB_HDR_TXNID_LSB+:$clog2(ENTRIES)]),
     .se_snp_in_valid(se_snp_in_valid),
     .se_snp_in_ready(se_snp_in_ready),
     .fast_s3(fast_s3),

@@ -500,14 +500,15 @@ async def writeback_meets_two_snoops(bench, requester, victim, fills, newcomer, 
     invalidated = sorted({header.addr >> LINE_SHIFT for _, header in link_headers(bench, home, (fl.OP_SNP_BACK_INV,))})
     bench.info(f"{label}: snoops of the victim on the link {[(stamp, header.opcode) for stamp, header in remote]}, "
                f"back-invalidated lines {[hex(line) for line in invalidated]}")
-    if [header.opcode for _, header in remote] != [fl.OP_SNP_UNIQUE, fl.OP_SNP_BACK_INV]:
-        bench.fail(f"{label}: expected SnpUnique then SnpBackInv of the victim to socket {requester}, saw opcodes "
+    # The snoop clears the requester, so the back-invalidation of the victim, which waits for the
+    # snoop, leaves the requester out
+    if [header.opcode for _, header in remote] != [fl.OP_SNP_UNIQUE]:
+        bench.fail(f"{label}: expected SnpUnique of the victim to socket {requester} and no SnpBackInv, saw opcodes "
                    f"{[header.opcode for _, header in remote]}; back-invalidated lines {[hex(line) for line in invalidated]}")
     replies = [link_answer(bench, requester, header, stamp) for stamp, header in remote]
     shapes = [(reply[1].opcode, reply[1].dirty) if reply else None for reply in replies]
-    if len(replies) == 2 and shapes != [(fl.OP_SNP_RESP_DATA, 1), (fl.OP_SNP_RESP, 0)]:
-        bench.fail(f"{label}: expected the writeback buffer to answer SnpRespData dirty once and then SnpResp I, "
-                   f"saw (opcode, dirty) {shapes}")
+    if len(replies) == 1 and shapes != [(fl.OP_SNP_RESP_DATA, 1)]:
+        bench.fail(f"{label}: expected the writeback buffer to answer SnpRespData dirty, saw (opcode, dirty) {shapes}")
     if die_snoops_of(bench, requester, victim):
         bench.fail(f"{label}: the die of socket {requester} was snooped for the victim during its WriteBack")
     stale = cab_writebacks_of(bench, home, victim)

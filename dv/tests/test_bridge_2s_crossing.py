@@ -208,7 +208,8 @@ async def test_crossing_two_snoops(dut):
     """The local-home snoop, held for the requester's CompAck, reaches it before its WriteBack leaves.
 
     The WriteData beat is held at the die until the snoop has arrived, so the WriteBack reaches the
-    home after the snoop and after the back-invalidation that waits for it.
+    home after the snoop. The snoop clears the requester, so the back-invalidation that waits for it
+    sends the requester nothing.
     """
     lines = {home: [home_line(home, 0x2E5 + FILTER_SETS * k) for k in range(17)] for home in SOCKETS}
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
@@ -346,13 +347,4 @@ TEST_NAMES = ["test_crossing_snoop_first", "test_crossing_snoop_before_beat", "t
               "test_crossing_two_snoops", "test_crossing_backinv_after_proxy_answer"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_crossing = bridge_2s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_crossing_backinv_after_proxy_answer": "a back-invalidation held behind a local-home snoop is still sent "
-        "to the requester after that snoop, answered from the requester's unpresented WriteBack, cleared it; with the "
-        "WriteBack's Comp held for RSP credit the requester answers from its writeback buffer and the bridge writes "
-        "the old victim data over the home core's newer value",
-    },
-)
+test_bridge_2s_crossing = bridge_2s_cases(__name__, TEST_NAMES)

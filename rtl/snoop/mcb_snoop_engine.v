@@ -582,6 +582,11 @@ module mcb_snoop_engine #(
 
   assign se_sq_hit = sq_hit_q;
 
+  // Presence that the leaving local snoop cleared in the filter
+  wire [LineW-1:0] retire_line = ent_line[retire_pick_idx*LineW+:LineW];
+  wire [PW-1:0] retire_clear = ent_home[retire_pick_idx] ? {PW{1'b0}} :
+      (ent_targets[retire_pick_idx*PW+:PW] & ~ent_kept[retire_pick_idx*PW+:PW]);
+
   // Retire local snoops one a cycle, announcing each line as it leaves the table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,7 +595,7 @@ module mcb_snoop_engine #(
     end else begin
       se_local_done_valid <= retire_pick_valid;
       if (retire_pick_valid) begin
-        se_local_done_addr <= {ent_line[retire_pick_idx*LineW+:LineW], {OffsetW{1'b0}}};
+        se_local_done_addr <= {retire_line, {OffsetW{1'b0}}};
       end
     end
   end
@@ -790,6 +795,8 @@ module mcb_snoop_engine #(
       .free_done_idx   (fb_idx_q),
       .retire_valid    (retire_pick_valid),
       .retire_idx      (retire_pick_idx),
+      .retire_line     (retire_line),
+      .retire_clear    (retire_clear),
       .busy_end_valid  (busy_end_valid_q),
       .busy_end_line   (busy_end_line_q),
       .take_free       (take_pop),

@@ -75,9 +75,11 @@ module mcb_snoop_engine_table #(
     input wire                       free_done_valid,
     input wire [$clog2(ENTRIES)-1:0] free_done_idx,
 
-    // Local snoop leaving the table
+    // Local snoop leaving the table, with the presence it cleared
     input wire                       retire_valid,
     input wire [$clog2(ENTRIES)-1:0] retire_idx,
+    input wire [               41:0] retire_line,
+    input wire [      NUM_LINKS-1:0] retire_clear,
 
     // Wake-up events
     input wire        busy_end_valid,
@@ -133,6 +135,13 @@ module mcb_snoop_engine_table #(
   localparam [2:0] HoldWb = 3'd3;
   localparam [2:0] HoldTake = 3'd4;
 
+  // Proxy request kinds
+  localparam [1:0] KindBackInv = 2'd0;
+
+  // A back-invalidation allocated as a local snoop leaves
+  wire [PW-1:0] alloc_drop = (retire_valid && !alloc_local && (alloc_op == KindBackInv) &&
+      (alloc_line == retire_line)) ? retire_clear : {PW{1'b0}};
+
   // Entries another held entry can wait for
   wire [ENTRIES-1:0] rel_free;
   wire [ENTRIES-1:0] rel_idle;
@@ -186,6 +195,14 @@ module mcb_snoop_engine_table #(
           ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q)) ||
           ((hold_kind_q == HoldTake) && take_free);
 
+      // Drop the sockets that a leaving local snoop cleared from a back-invalidation not yet
+      // sent. The victim's filter way is already reserved for another line, so this entry holds
+      // the only copy of the victim's presence.
+      wire bi_unsent = !local_q && (op_q == KindBackInv) &&
+          ((state_q == StLookup) || (state_q == StHold));
+      wire [PW-1:0] retire_drop = (retire_valid && bi_unsent && (retire_line == line_q)) ?
+          retire_clear : {PW{1'b0}};
+
       // Gathering ends when every snoop is out and answered, already in the cycle of the last
       // answer, so a finished back-invalidation releases its held snoops a cycle sooner
       wire [PW-1:0] answered_bits = (hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) |
@@ -216,7 +233,7 @@ module mcb_snoop_engine_table #(
           if (hit_alloc) begin
             state_q     <= StLookup;
             local_q     <= alloc_local;
-            targets_q   <= alloc_targets;
+            targets_q   <= alloc_targets & ~alloc_drop;
             send_left_q <= {PW{1'b0}};
             pending_q   <= {PW{1'b0}};
             kept_q      <= {PW{1'b0}};
@@ -248,9 +265,12 @@ module mcb_snoop_engine_table #(
               targets_q <= dec_targets;
             end
             if (dec_state == StOut) begin
-              send_left_q <= dec_set_targets ? dec_targets : targets_q;
-              pending_q   <= dec_set_targets ? dec_targets : targets_q;
+              send_left_q <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
+              pending_q   <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
             end
+          end
+          if (retire_drop != {PW{1'b0}}) begin
+            targets_q <= targets_q & ~retire_drop;
           end
 
           // Snoops out and answers in
