@@ -500,14 +500,26 @@ async def writeback_meets_two_snoops(bench, requester, victim, fills, newcomer, 
     invalidated = sorted({header.addr >> LINE_SHIFT for _, header in link_headers(bench, home, (fl.OP_SNP_BACK_INV,))})
     bench.info(f"{label}: snoops of the victim on the link {[(stamp, header.opcode) for stamp, header in remote]}, "
                f"back-invalidated lines {[hex(line) for line in invalidated]}")
-    # The snoop clears the requester, so the back-invalidation of the victim, which waits for the
-    # snoop, leaves the requester out
-    if [header.opcode for _, header in remote] != [fl.OP_SNP_UNIQUE]:
-        bench.fail(f"{label}: expected SnpUnique of the victim to socket {requester} and no SnpBackInv, saw opcodes "
+    # The requester's CompAck and WriteBack travel in different link classes, so either may reach the
+    # home first. If the WriteBack is there before the held snoop goes out, the snoop is answered from
+    # the proxy's line buffer. Either way the snoop clears the requester, so the back-invalidation of
+    # the victim, which waits for the snoop, leaves the requester out.
+    writeback = first(bench.watches[requester].rx_headers,
+                      lambda h: h[1].opcode == fl.OP_WRITE_BACK and h[1].addr == address)
+    snooped = first(remote, lambda item: item[1].opcode == fl.OP_SNP_UNIQUE)
+    writeback_first = writeback is not None and (snooped is None or writeback[0] < snooped[0])
+    bench.info(f"{label}: WriteBack at the home at edge {writeback and writeback[0]}, SnpUnique of the victim sent at "
+               f"edge {snooped and snooped[0]}: {'WriteBack' if writeback_first else 'snoop'} first")
+    expected = [] if writeback_first else [fl.OP_SNP_UNIQUE]
+    if [header.opcode for _, header in remote] != expected:
+        bench.fail(f"{label}: expected opcodes {expected} of the victim to socket {requester}, saw "
                    f"{[header.opcode for _, header in remote]}; back-invalidated lines {[hex(line) for line in invalidated]}")
+    if writeback_first and answer is not None and answer[0] <= writeback[0]:
+        bench.fail(f"{label}: the snoop was answered at edge {answer[0]}, before the WriteBack reached the home at "
+                   f"edge {writeback[0]}")
     replies = [link_answer(bench, requester, header, stamp) for stamp, header in remote]
     shapes = [(reply[1].opcode, reply[1].dirty) if reply else None for reply in replies]
-    if len(replies) == 1 and shapes != [(fl.OP_SNP_RESP_DATA, 1)]:
+    if not writeback_first and shapes != [(fl.OP_SNP_RESP_DATA, 1)]:
         bench.fail(f"{label}: expected the writeback buffer to answer SnpRespData dirty, saw (opcode, dirty) {shapes}")
     if die_snoops_of(bench, requester, victim):
         bench.fail(f"{label}: the die of socket {requester} was snooped for the victim during its WriteBack")
@@ -1021,8 +1033,4 @@ test_bridge_2s = bridge_2s_cases(
     __name__,
     TEST_NAMES,
     seeds={"test_random_mixed": RANDOM_SEEDS},
-    known_failures={
-        "test_writeback_crosses_snoop": "the WriteBack now reaches the home before the held snoop, so the "
-        "snoop-first order the test expects no longer occurs",
-    },
 )
