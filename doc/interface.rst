@@ -855,9 +855,18 @@ way.
 
 Every snoop from the local home for a line that the lost socket may hold is
 answered with ``err`` = 1. The lost socket counts as having answered I, and
-other present sockets are snooped as usual. The filter drops the lost socket's
-presence everywhere. Inbound transactions from the lost socket finish towards
-the local home, and their responses are discarded by the DOWN transmitter.
+other present sockets are snooped as usual. A snoop that is already waiting
+for the lost socket's answer, or held for its CompAck, completes the same way
+when the link goes DOWN, and a back-invalidation counts the lost socket as
+having answered I. Answers that still arrive from the lost socket are dropped
+without an error report.
+
+The filter drops the lost socket's presence everywhere, one set after another.
+A line counts as possibly held by the lost socket while its presence bit is
+still set, so a snoop that arrives after the sweep has passed its set is
+answered as usual, without ``err``. Inbound transactions from the lost socket
+finish towards the local home, and their responses are discarded by the DOWN
+transmitter.
 
 While a link is DISABLED or in INIT, transactions that need it wait.
 
@@ -1189,7 +1198,8 @@ the lookup's hold decision cannot lose it.
    * - Hold
      - Releasing event
    * - Snoop waiting for a socket's CompAck
-     - The grant table retires that grant and broadcasts its line.
+     - The grant table retires that grant and broadcasts its line, or any
+       link goes DOWN, which wakes every snoop held for a CompAck.
    * - Local-home snoop waiting for a back-invalidation of its line
      - The proxy's back-invalidation completes and the proxy broadcasts the
        line (``prx_busy_end_valid``).

@@ -63,7 +63,20 @@ module mcb_snoop_engine_sva #(
     input logic                        se_local_done_valid,
     input logic [                41:0] se_local_done_line,
     input logic                        retire_pick_valid,
-    input logic [ $clog2(ENTRIES)-1:0] retire_pick_idx
+    input logic [ $clog2(ENTRIES)-1:0] retire_pick_idx,
+    input logic [       NUM_LINKS-1:0] link_down,
+    input logic                        lrx_rsp_valid,
+    input logic [ $clog2(ENTRIES)-1:0] lrx_rsp_idx,
+    input logic [                 1:0] lrx_rsp_link,
+    input logic                        lrx_dat_fire,
+    input logic [ $clog2(ENTRIES)-1:0] lrx_dat_idx,
+    input logic [                 1:0] lrx_dat_link,
+    input logic                        se_rsp_out_err,
+    input logic [ $clog2(ENTRIES)-1:0] rsp_out_idx,
+    input logic                        se_dat_out_err,
+    input logic [ $clog2(ENTRIES)-1:0] dat_out_idx,
+    input logic                        snd_load,
+    input logic [       NUM_LINKS-1:0] snd_bit
 );
 
   localparam int LocalMax = ENTRIES - RESERVED;
@@ -126,6 +139,34 @@ module mcb_snoop_engine_sva #(
 
   logic [NUM_LINKS-1:0] snp_link_bit;
   assign snp_link_bit = NUM_LINKS'(1) << ltx_snp_link;
+
+  // Follow the snoops each entry has out on every link, and mark local snoops that lost one
+  logic [NUM_LINKS-1:0] down_seen_q;
+  logic [ENTRIES-1:0][NUM_LINKS-1:0] out_q;
+  logic [ENTRIES-1:0] must_err_q;
+  logic [NUM_LINKS-1:0] rsp_link_bit;
+  logic [NUM_LINKS-1:0] dat_link_bit;
+  assign rsp_link_bit = NUM_LINKS'(1) << lrx_rsp_link;
+  assign dat_link_bit = NUM_LINKS'(1) << lrx_dat_link;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_seen_q <= '0;
+      out_q <= '0;
+      must_err_q <= '0;
+    end else begin
+      down_seen_q <= link_down;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ent_local[e] && (out_q[e] & down_seen_q) != '0) must_err_q[e] <= 1'b1;
+      end
+      if (ltx_snp_valid && ltx_snp_ready) out_q[snp_idx] <= out_q[snp_idx] | snp_link_bit;
+      if (lrx_rsp_valid) out_q[lrx_rsp_idx] <= out_q[lrx_rsp_idx] & ~rsp_link_bit;
+      if (lrx_dat_fire) out_q[lrx_dat_idx] <= out_q[lrx_dat_idx] & ~dat_link_bit;
+      if (local_fire || proxy_fire) begin
+        out_q[free_pick_idx] <= '0;
+        must_err_q[free_pick_idx] <= 1'b0;
+      end
+    end
+  end
 
   // Count live local entries
   int local_live;
@@ -259,6 +300,19 @@ module mcb_snoop_engine_sva #(
       se_local_done_line == $past(retire_line) &&
       ent_state[$past(retire_pick_idx)*4+:4] == StFree);
 
+  // A local snoop that lost a socket it had snooped is answered with err, and err needs a lost link
+  a_down_rsp_err :
+  assert property (@(posedge clk) seen && se_rsp_out_valid && must_err_q[rsp_out_idx] |-> se_rsp_out_err);
+  a_down_dat_err :
+  assert property (@(posedge clk) seen && se_dat_out_valid && must_err_q[dat_out_idx] |-> se_dat_out_err);
+  a_err_needs_down :
+  assert property (@(posedge clk)
+      seen && (se_rsp_out_valid && se_rsp_out_err || se_dat_out_valid && se_dat_out_err) |-> down_seen_q != '0);
+
+  // No snoop is loaded for a lost socket
+  a_down_no_send :
+  assert property (@(posedge clk) seen && snd_load |-> (snd_bit & down_seen_q) == '0);
+
   // Completions are for proxy requests only
   a_done_proxy :
   assert property (@(posedge clk) seen && se_done_valid |-> !fb_local);
@@ -338,5 +392,18 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .se_local_done_valid(se_local_done_valid),
     .se_local_done_line(se_local_done_addr[47:6]),
     .retire_pick_valid(retire_pick_valid),
-    .retire_pick_idx(retire_pick_idx)
+    .retire_pick_idx(retire_pick_idx),
+    .link_down(link_down),
+    .lrx_rsp_valid(lrx_rsp_valid),
+    .lrx_rsp_idx(lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:$clog2(ENTRIES)]),
+    .lrx_rsp_link(lrx_rsp_link),
+    .lrx_dat_fire(lrx_dat_valid && lrx_dat_ready),
+    .lrx_dat_idx(lrx_dat_hdr[MCB_HDR_TXNID_LSB+:$clog2(ENTRIES)]),
+    .lrx_dat_link(lrx_dat_link),
+    .se_rsp_out_err(se_rsp_out_err),
+    .rsp_out_idx(r_idx_q),
+    .se_dat_out_err(se_dat_out_err),
+    .dat_out_idx(d_idx_q),
+    .snd_load(snd_load),
+    .snd_bit(snd_bit)
 );

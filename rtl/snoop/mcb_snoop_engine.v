@@ -12,10 +12,7 @@ module mcb_snoop_engine #(
 
     // Configuration and link state
     input wire [          1:0] cfg_socket_id,
-    // Link-down completion is not built in this unit yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [NUM_LINKS-1:0] link_down,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Local-home snoops from the fabric port
     input  wire        se_snp_in_valid,
@@ -240,6 +237,7 @@ module mcb_snoop_engine #(
   wire    [   ENTRIES*10-1:0] ent_fwd_txnid;
   wire    [      ENTRIES-1:0] ent_wake;
   wire    [      ENTRIES-1:0] ent_ordered;
+  wire    [      ENTRIES-1:0] ent_err;
 
   // Candidate vectors of the engines
   reg     [      ENTRIES-1:0] free_vec;
@@ -268,6 +266,19 @@ module mcb_snoop_engine #(
   wire [IdxW-1:0] retry_pick_idx;
   wire retire_pick_valid;
   wire [IdxW-1:0] retire_pick_idx;
+
+  // Link-down state. A lost socket counts as answered I, so snoops leave it out and no hold
+  // waits for it. A new loss wakes every snoop held for a CompAck, which may be the lost one's.
+  reg [PW-1:0] down_q;
+  wire down_rise = (link_down & ~down_q) != {PW{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_q <= {PW{1'b0}};
+    end else begin
+      down_q <= link_down;
+    end
+  end
 
   // Stage 1: new snoop, proxy request or retry
   reg snp_ready_q;
@@ -440,14 +451,17 @@ module mcb_snoop_engine #(
   wire take_s3 = pass_s3 && !miss_s3 && take_match_s3 && take_room_s3;
   wire take_full_s3 = pass_s3 && !miss_s3 && take_match_s3 && !take_room_s3;
   wire grant_local_s3 = pass_s3 && !miss_s3 && !take_match_s3 &&
-      ((prx_cam_grant & presence_s3) != {PW{1'b0}});
+      ((prx_cam_grant & presence_s3 & ~down_q) != {PW{1'b0}});
+
+  // A local snoop of a line that a lost socket may hold is answered with err
+  wire lost_s3 = (presence_s3 & down_q) != {PW{1'b0}};
 
   // The fast answer leaves straight from this stage when the fabric port has room for it
   wire fast_s3 = local_s3 && miss_s3 && fab_miss_room;
 
   // Proxy request outcomes
   wire bi_wait_s3 = s3_bi_q && s3_own_hit_q;
-  wire grant_proxy_s3 = !bi_wait_s3 && ((prx_cam_grant & targets_s3) != {PW{1'b0}});
+  wire grant_proxy_s3 = !bi_wait_s3 && ((prx_cam_grant & targets_s3 & ~down_q) != {PW{1'b0}});
 
   reg [3:0] dec_state;
   reg [2:0] dec_hold_kind;
@@ -496,7 +510,8 @@ module mcb_snoop_engine #(
   wire take_pop;
   wire late_s3 = s3_late_q || event_match(s3_line_q);
   wire take_free_s3 = (dec_hold_kind == HoldTake) && take_pop;
-  wire dec_wake = dec_hold && (late_s3 || take_free_s3);
+  wire grant_down_s3 = (dec_hold_kind == HoldGrant) && down_rise;
+  wire dec_wake = dec_hold && (late_s3 || take_free_s3 || grant_down_s3);
 
   // WriteBack take towards the proxy
   reg take_out_valid_q;
@@ -652,6 +667,8 @@ module mcb_snoop_engine #(
       .ent_home          (ent_home),
       .ent_fwd_link      (ent_fwd_link),
       .ent_fwd_txnid     (ent_fwd_txnid),
+      .ent_err           (ent_err),
+      .down_q            (down_q),
       .fast_valid        (fast_s3),
       .fast_idx          (s3_idx_q),
       .take_pop          (take_pop),
@@ -762,6 +779,7 @@ module mcb_snoop_engine #(
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
       .dec_ordered     (s3_local_q && pass_s3),
+      .dec_err         (s3_local_q && lost_s3 && !dec_hold),
       .send_valid      (snd_load),
       .send_idx        (send_pick_idx),
       .send_bit        (snd_bit),
@@ -804,6 +822,8 @@ module mcb_snoop_engine #(
       .grant_free_line (grant_free_line_q),
       .wb_done_valid   (wb_done_valid_q),
       .wb_done_line    (wb_done_line_q),
+      .down_q          (down_q),
+      .down_rise       (down_rise),
       .ent_state       (ent_state),
       .ent_local       (ent_local),
       .ent_line        (ent_line),
@@ -821,7 +841,8 @@ module mcb_snoop_engine #(
       .ent_fwd_link    (ent_fwd_link),
       .ent_fwd_txnid   (ent_fwd_txnid),
       .ent_wake        (ent_wake),
-      .ent_ordered     (ent_ordered)
+      .ent_ordered     (ent_ordered),
+      .ent_err         (ent_err)
   );
 
   // Every pick is registered, so the load outputs are not needed

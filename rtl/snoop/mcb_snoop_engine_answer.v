@@ -25,6 +25,10 @@ module mcb_snoop_engine_answer #(
     input wire [          ENTRIES-1:0] ent_home,
     input wire [        ENTRIES*2-1:0] ent_fwd_link,
     input wire [       ENTRIES*10-1:0] ent_fwd_txnid,
+    input wire [          ENTRIES-1:0] ent_err,
+
+    // Lost sockets
+    input wire [NUM_LINKS-1:0] down_q,
 
     // Filter-miss answer straight from the lookup
     input wire                       fast_valid,
@@ -343,6 +347,7 @@ module mcb_snoop_engine_answer #(
   reg r_valid_q;
   reg [9:0] r_txnid_q;
   reg [1:0] r_state_q;
+  reg r_err_q;
 
   wire rsp_fire = se_rsp_out_valid && se_rsp_out_ready;
   assign rsp_load = rsp_pick_valid && (!r_valid_q || se_rsp_out_ready);
@@ -355,12 +360,14 @@ module mcb_snoop_engine_answer #(
       r_idx_q   <= {IdxW{1'b0}};
       r_txnid_q <= 10'd0;
       r_state_q <= MCB_STATE_I;
+      r_err_q   <= 1'b0;
     end else begin
       if (rsp_load) begin
         r_valid_q <= 1'b1;
         r_idx_q   <= rsp_pick_idx;
         r_txnid_q <= ent_txnid[rsp_pick_idx*10+:10];
         r_state_q <= rsp_pick_state;
+        r_err_q   <= ent_err[rsp_pick_idx];
       end else if (rsp_fire) begin
         r_valid_q <= 1'b0;
       end
@@ -372,7 +379,7 @@ module mcb_snoop_engine_answer #(
   assign se_rsp_out_txnid = r_txnid_q;
   assign se_rsp_out_dbid = 10'd0;
   assign se_rsp_out_state = r_state_q;
-  assign se_rsp_out_err = 1'b0;
+  assign se_rsp_out_err = r_err_q;
 
   assign free_rsp_valid = rsp_fire;
 
@@ -382,6 +389,7 @@ module mcb_snoop_engine_answer #(
   reg [9:0] d_txnid_q;
   reg [1:0] d_state_q;
   reg d_dirty_q;
+  reg d_err_q;
   reg [MCB_LINE_W-1:0] d_data_q;
   wire [MCB_LINE_W-1:0] ram_rdata;
 
@@ -401,6 +409,7 @@ module mcb_snoop_engine_answer #(
       d_txnid_q  <= 10'd0;
       d_state_q  <= MCB_STATE_I;
       d_dirty_q  <= 1'b0;
+      d_err_q    <= 1'b0;
     end else begin
       if (fin_load) begin
         fb_valid_q <= 1'b1;
@@ -414,6 +423,7 @@ module mcb_snoop_engine_answer #(
         d_txnid_q <= ent_txnid[fb_idx_q*10+:10];
         d_state_q <= (ent_kept[fb_idx_q*PW+:PW] != {PW{1'b0}}) ? MCB_STATE_S : MCB_STATE_I;
         d_dirty_q <= ent_dirty[fb_idx_q];
+        d_err_q   <= ent_err[fb_idx_q];
       end else if (dat_out_fire) begin
         d_valid_q <= 1'b0;
       end
@@ -432,7 +442,7 @@ module mcb_snoop_engine_answer #(
   assign se_dat_out_dbid = 10'd0;
   assign se_dat_out_state = d_state_q;
   assign se_dat_out_dirty = d_dirty_q;
-  assign se_dat_out_err = 1'b0;
+  assign se_dat_out_err = d_err_q;
   assign se_dat_out_data = d_data_q;
 
   // Completion pulse with the line buffer read
@@ -459,9 +469,11 @@ module mcb_snoop_engine_answer #(
       .rdata(ram_rdata)
   );
 
-  // Error report
-  wire rsp_bad = lrx_rsp_valid && !rsp_ok;
-  wire dat_bad = dat_fire && !dat_ok;
+  // Error report. Answers still arriving from a lost socket are dropped without a report.
+  wire rsp_lost = (down_q & rsp_bit) != {PW{1'b0}};
+  wire dat_lost = (down_q & dat_bit) != {PW{1'b0}};
+  wire rsp_bad = lrx_rsp_valid && !rsp_ok && !rsp_lost;
+  wire dat_bad = dat_fire && !dat_ok && !dat_lost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,6 +33,7 @@ module mcb_snoop_engine_table #(
     input wire                       dec_wake,
     input wire                       dec_home,
     input wire                       dec_ordered,
+    input wire                       dec_err,
 
     // Snoop sent
     input wire                       send_valid,
@@ -90,6 +91,10 @@ module mcb_snoop_engine_table #(
     input wire        wb_done_valid,
     input wire [41:0] wb_done_line,
 
+    // Lost sockets
+    input wire [NUM_LINKS-1:0] down_q,
+    input wire                 down_rise,
+
     // Entry fields
     output wire [        ENTRIES*4-1:0] ent_state,
     output wire [          ENTRIES-1:0] ent_local,
@@ -108,7 +113,8 @@ module mcb_snoop_engine_table #(
     output wire [        ENTRIES*2-1:0] ent_fwd_link,
     output wire [       ENTRIES*10-1:0] ent_fwd_txnid,
     output wire [          ENTRIES-1:0] ent_wake,
-    output wire [          ENTRIES-1:0] ent_ordered
+    output wire [          ENTRIES-1:0] ent_ordered,
+    output wire [          ENTRIES-1:0] ent_err
 );
 
   localparam integer IdxW = $clog2(ENTRIES);
@@ -171,6 +177,7 @@ module mcb_snoop_engine_table #(
       reg ordered_q;
       reg [2:0] hold_kind_q;
       reg [IdxW-1:0] wait_idx_q;
+      reg err_q;
 
       wire hit_alloc = alloc_valid && (alloc_idx == Me);
       wire hit_retry = retry_valid && (retry_idx == Me);
@@ -193,7 +200,8 @@ module mcb_snoop_engine_table #(
           ((hold_kind_q == HoldEntry) && released) ||
           ((hold_kind_q == HoldGrant) && grant_free_valid && (grant_free_line == line_q)) ||
           ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q)) ||
-          ((hold_kind_q == HoldTake) && take_free);
+          ((hold_kind_q == HoldTake) && take_free) ||
+          ((hold_kind_q == HoldGrant) && down_rise);
 
       // Drop the sockets that a leaving local snoop cleared from a back-invalidation not yet
       // sent. The victim's filter way is already reserved for another line, so this entry holds
@@ -207,9 +215,13 @@ module mcb_snoop_engine_table #(
       // answer, so a finished back-invalidation releases its held snoops a cycle sooner
       wire [PW-1:0] answered_bits = (hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) |
           (hit_ans_dat ? ans_dat_bit : {PW{1'b0}});
-      wire [PW-1:0] pending_left = pending_q & ~answered_bits;
-      wire gathered = (state_q == StOut) && (send_left_q == {PW{1'b0}}) &&
+      wire [PW-1:0] pending_left = pending_q & ~down_q & ~answered_bits;
+      wire gathered = (state_q == StOut) && ((send_left_q & ~down_q) == {PW{1'b0}}) &&
           (pending_left == {PW{1'b0}});
+
+      // A local snoop still waiting for a lost socket is answered with err
+      wire lost_wait = local_q && (state_q == StOut) &&
+          (((send_left_q | pending_q) & down_q) != {PW{1'b0}});
 
       // Control state
       always @(posedge clk or negedge rst_n) begin
@@ -229,6 +241,7 @@ module mcb_snoop_engine_table #(
           ordered_q   <= 1'b0;
           hold_kind_q <= HoldBusy;
           wait_idx_q  <= {IdxW{1'b0}};
+          err_q       <= 1'b0;
         end else begin
           if (hit_alloc) begin
             state_q     <= StLookup;
@@ -244,6 +257,7 @@ module mcb_snoop_engine_table #(
             home_q      <= 1'b0;
             wake_q      <= 1'b0;
             ordered_q   <= 1'b0;
+            err_q       <= 1'b0;
           end
 
           if (hit_retry) begin
@@ -261,6 +275,7 @@ module mcb_snoop_engine_table #(
             wake_q      <= dec_wake;
             home_q      <= dec_home;
             ordered_q   <= ordered_q || dec_ordered;
+            err_q       <= err_q || dec_err;
             if (dec_set_targets) begin
               targets_q <= dec_targets;
             end
@@ -268,6 +283,9 @@ module mcb_snoop_engine_table #(
               send_left_q <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
               pending_q   <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
             end
+          end
+          if (lost_wait) begin
+            err_q <= 1'b1;
           end
           if (retire_drop != {PW{1'b0}}) begin
             targets_q <= targets_q & ~retire_drop;
@@ -341,8 +359,8 @@ module mcb_snoop_engine_table #(
       assign ent_txnid[e*10+:10] = txnid_q;
       assign ent_op[e*2+:2] = op_q;
       assign ent_targets[e*PW+:PW] = targets_q;
-      assign ent_send_left[e*PW+:PW] = send_left_q;
-      assign ent_pending[e*PW+:PW] = pending_q;
+      assign ent_send_left[e*PW+:PW] = send_left_q & ~down_q;
+      assign ent_pending[e*PW+:PW] = pending_q & ~down_q;
       assign ent_kept[e*PW+:PW] = kept_q;
       assign ent_data[e] = data_q;
       assign ent_dirty[e] = dirty_q;
@@ -353,6 +371,7 @@ module mcb_snoop_engine_table #(
       assign ent_fwd_txnid[e*10+:10] = fwd_txnid_q;
       assign ent_wake[e] = wake_q;
       assign ent_ordered[e] = ordered_q;
+      assign ent_err[e] = err_q;
     end
   endgenerate
 
