@@ -333,8 +333,58 @@ async def test_backinv_waits_for_local_snoop(dut):
     await finish(bench, "test_backinv_waits_for_local_snoop")
 
 
+# Combined SnpResp held at a stalled output
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_snoop_answer_waits_at_output(dut):
+    """Local-home snoops of shared lines get one combined SnpResp each while the home's RSP output stalls.
+
+    The remote die answers clean lines SnpResp I without data, so every answer leaves through the combined
+    SnpResp register, not the filter-miss path. The home's die_rsp_out_ready is low on about half the
+    cycles, so an answer must wait at the output, and the next one must not repeat it.
+    """
+    requester, home = 1, 0
+    members = [home_line(home, 0x5A0 + k) for k in range(12)]
+    bench = await new_bench(dut, half_delay=4, stall=0.0, gap=0.0, lines={home: members, requester: []})
+    world = bench.world
+    label = f"home {home}, lines shared by socket {requester}"
+    await fill(bench, requester, members)
+    for agent in world.dies[requester].agents:
+        agent.clean_without_data = True
+    bench.probing = True
+    start_probe(bench)
+    world.env.monitors[(home, "rsp_out")].stall = 0.5
+    bench.info(f"{label}: home core reads {len(members)} lines unique with die_rsp_out of home {home} stalled half the time")
+    for line in members:
+        world.agent(home, line).operate("read_unique", line)
+    await bench.wait_until(lambda: not any(world.agent(home, line).busy(line) for line in members), 4000,
+                           f"{label}: the home core's reads")
+    world.env.monitors[(home, "rsp_out")].stall = 0.0
+    answers = [event for event in bench.events if event[1] == home and event[2] == "rsp_out" and event[3].op == SNP_RESP]
+    waited = sum(1 for event in bench.events if event[1] == home and event[2] == "rsp_out_valid")
+    bench.info(f"{label}: {len(answers)} SnpResp handshakes at home {home}, {waited} cycles with an RSP offered")
+    if waited <= len(answers):
+        bench.fail(f"{label}: setup did not make any SnpResp wait at the output")
+    for line in members:
+        snoop, answer = home_snoop_answer(bench, home, line)
+        seen = answer[3] if answer else None
+        repeats = [event for event in answers if snoop is not None and event[3].txnid == snoop[3].txnid]
+        if snoop is None or seen is None or seen.op != SNP_RESP or seen.state != I or seen.err:
+            bench.fail(f"{label}: line {line:#x}: expected one SnpResp I without err, saw {seen}")
+        elif len(repeats) != 1:
+            bench.fail(f"{label}: line {line:#x}: the snoop's SnpResp was taken {len(repeats)} times")
+        if world.agent(requester, line).state.get(line, I) != I:
+            bench.fail(f"{label}: socket {requester} still holds line {line:#x} after the SnpUnique")
+        if world.agent(home, line).data.get(line) != world.model.golden.get(line, 0):
+            bench.fail(f"{label}: home core read {world.agent(home, line).data.get(line)} for line {line:#x}, model "
+                       f"golden {world.model.golden.get(line, 0):#x}")
+    if len(answers) != len(members):
+        bench.fail(f"{label}: {len(answers)} SnpResp handshakes for {len(members)} snoops")
+    bench.probing = False
+    await finish(bench, "test_snoop_answer_waits_at_output")
+
+
 TESTS = ["test_backinv_grant_unacked", "test_backinv_races_owner", "test_backinv_busy_set",
-         "test_backinv_holds_filter_miss", "test_backinv_waits_for_local_snoop"]
+         "test_backinv_holds_filter_miss", "test_backinv_waits_for_local_snoop", "test_snoop_answer_waits_at_output"]
 
 
 # One pytest case per cocotb test, each run from the shared 2S build
