@@ -15,6 +15,7 @@ from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, hom
                             link_headers, modify, new_bench, peer, start_probe)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, Bench, home_line  # noqa: E402
+from test_bridge_2s_victims import wake_probe  # noqa: E402
 from tlm.refmodel import (COMP_DATA, LINE_SHIFT, READ_UNIQUE, SNP_BACK_INV, SNP_RESP,  # noqa: E402
                           SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M)
 
@@ -383,8 +384,87 @@ async def test_snoop_answer_waits_at_output(dut):
     await finish(bench, "test_snoop_answer_waits_at_output")
 
 
+# Local snoop of a victim between its choice and its back-invalidation
+async def victim_round(bench, probe, requester, members, offset):
+    """One newcomer displaces the only way of its set that is not busy, and the local home snoops that
+    victim offset edges after the newcomer's request reached the home (no snoop with offset None).
+
+    Returns the edges from the newcomer's arrival to the SnpBackInv and the back-invalidation wake-ups.
+    """
+    world = bench.world
+    home = peer(requester)
+    victim, fills, newcomer = members[0], members[1:16], members[16]
+    label = f"victim {victim:#x}, snoop {offset} edges after the newcomer's request"
+    await fill(bench, requester, [victim] + fills)
+    start_probe(bench)
+    latency = world.homes[home].latency
+    world.homes[home].latency = 120
+    for line in fills:
+        world.agent(requester, line).operate("read_unique", line)
+    await bench.cycles(8)
+    before = probe.cycles[(home, "busy_wake_due")]
+    world.agent(requester, newcomer).operate("read_shared", newcomer)
+    await bench.wait_until(lambda: first(bench.watches[requester].rx_headers, lambda h: h[1].opcode == fl.OP_READ_SHARED
+                                         and h[1].addr == newcomer << LINE_SHIFT), 1000, f"{label}: newcomer at the home")
+    arrival = bench.edge_now()
+    answered = []
+    if offset is not None:
+        await bench.cycles(offset)
+        world.homes[home]._snoop_cab(victim, SNP_SHARED, lambda: answered.append(bench.edge_now()))
+    await bench.wait_until(lambda: (offset is None or answered) and world.idle(), 3000, f"{label}: every request")
+    world.homes[home].latency = latency
+    woken = probe.cycles[(home, "busy_wake_due")] - before
+    snoop, answer = home_snoop_answer(bench, home, victim)
+    sent = backinvs(bench, home)
+    bench.info(f"{label}: SnpBackInv of {[hex(line) for _, line, _ in sent]} at edges {[stamp for stamp, _, _ in sent]} "
+               f"(newcomer at edge {arrival}), snoop at edge {snoop and snoop[0]} answered "
+               f"{answer and (answer[3].op, answer[3].state)} at edge {answer and answer[0]}, back-invalidation wake-ups {woken}")
+    if [line for _, line, _ in sent] != [victim]:
+        bench.fail(f"{label}: expected one SnpBackInv, of the victim, saw {[hex(line) for _, line, _ in sent]}")
+    bench.check(label)
+    for line in members:
+        if world.agent(requester, line).state.get(line, I) != I:
+            await bench.operate(requester, "evict", line)
+    return (sent[0][0] - arrival if sent else None), woken
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_snoop_meets_victim_choice(dut):
+    """A local-home snoop of the victim reaches the snoop engine around the cycle the victim is chosen.
+
+    Upgrades keep 15 ways of the set busy, so the newcomer's allocation must take the one line left.
+    A first round without a snoop measures when the SnpBackInv leaves. Later rounds snoop the victim
+    at each offset in the 16 edges before that, one round per offset. A snoop looked up after the
+    victim was chosen but before its back-invalidation takes a snoop-table entry finds no entry of
+    the line to wait for, so it waits for the end of the back-invalidation itself. The checker counts
+    those wake-ups, and some offset must produce one.
+    """
+    requester, home = 1, 0
+    rounds = [set_lines(home, 0x640 + index, 17) for index in range(17)]
+    bench = await new_bench(dut, half_delay=4, stall=0.0, gap=0.0,
+                            lines={home: [line for members in rounds for line in members], requester: []})
+    probe = wake_probe(bench)
+    bench.probing = True
+    reference, _ = await victim_round(bench, probe, requester, rounds[0], None)
+    if reference is None:
+        bench.fail("the reference round sent no SnpBackInv")
+        reference = 16
+    offsets = [offset for offset in range(reference - 16, reference) if offset >= 0]
+    wakes = {}
+    for offset, members in zip(offsets, rounds[1:]):
+        _, wakes[offset] = await victim_round(bench, probe, requester, members, offset)
+    probe.stop()
+    bench.info(f"SnpBackInv {reference} edges after the newcomer's arrival with no snoop; back-invalidation wake-ups "
+               f"per snoop offset {wakes}")
+    if not any(wakes.values()):
+        bench.fail(f"no offset in {offsets[0]} to {offsets[-1]} made a snoop wait for the end of a back-invalidation")
+    bench.probing = False
+    await finish(bench, "test_snoop_meets_victim_choice")
+
+
 TESTS = ["test_backinv_grant_unacked", "test_backinv_races_owner", "test_backinv_busy_set",
-         "test_backinv_holds_filter_miss", "test_backinv_waits_for_local_snoop", "test_snoop_answer_waits_at_output"]
+         "test_backinv_holds_filter_miss", "test_backinv_waits_for_local_snoop", "test_snoop_answer_waits_at_output",
+         "test_snoop_meets_victim_choice"]
 
 
 # One pytest case per cocotb test, each run from the shared 2S build

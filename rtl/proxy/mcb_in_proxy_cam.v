@@ -24,7 +24,7 @@ module mcb_in_proxy_cam #(
     input  wire [ GRANT_ENTRIES*2-1:0] grant_link,
     input  wire [                41:0] offer_line,
     output wire                        offer_lookup_hit,
-    output reg                         prx_cam_busy,
+    output wire                        prx_cam_busy,
     output reg                         prx_cam_home,
     output reg                         prx_cam_wb,
     output reg  [                 6:0] prx_cam_wb_entry,
@@ -43,6 +43,7 @@ module mcb_in_proxy_cam #(
   reg     [          41:0] line_s3;
 
   reg                      busy_s1;
+  reg                      busy_q;
   reg                      home_s1;
   reg                      wb_s1;
   reg     [    IndexW-1:0] wb_entry_s1;
@@ -118,10 +119,14 @@ module mcb_in_proxy_cam #(
     end
   end
 
+  // A victim chosen in the cycle the filter answers the same lookup is already gone from the
+  // filter, so it counts as busy here, one stage after the compare that missed it
+  assign prx_cam_busy = busy_q || (valid_s2 && victim_new_valid && (victim_new_line == line_s2));
+
   // Register the answer two cycles after the request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prx_cam_busy <= 1'b0;
+      busy_q <= 1'b0;
       prx_cam_home <= 1'b0;
       prx_cam_wb <= 1'b0;
       prx_cam_wb_entry <= 7'd0;
@@ -129,7 +134,7 @@ module mcb_in_proxy_cam #(
       prx_cam_wb_home <= 1'b0;
       prx_cam_grant <= {PRESENCE_W{1'b0}};
     end else begin
-      prx_cam_busy <= valid_s1 && busy_s1;
+      busy_q <= valid_s1 && busy_s1;
       prx_cam_home <= valid_s1 && home_s1;
       prx_cam_wb <= valid_s1 && wb_s1;
       prx_cam_wb_entry <= wb_entry_wide[6:0];
