@@ -577,7 +577,8 @@ when received.
      - RSP
      - txnid = requester's tracker entry, dbid = home's grant-table entry
        (0 for WriteBack and Evict), state = granted (I for WriteBack and
-       Evict), err
+       Evict), err. After a forward (4S), fwd = 1 and fwd socket = the
+       forwarding socket.
    * - SnpResp
      - 17
      - RSP
@@ -849,9 +850,9 @@ When a link goes DOWN, every outstanding transaction that needs that link, and
 every new one, completes on the die at once with ``err`` = 1. A read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
-Evict gets Comp (state I). In 4S a read whose Comp has arrived and whose
-forwarded data can no longer arrive because a link is DOWN completes the same
-way.
+Evict gets Comp (state I). In 4S a read that has the home's Comp but not its
+forwarded data needs only the forwarder's link, and it completes the same way
+when that link goes DOWN (see three-hop forwarding).
 
 Every snoop from the local home for a line that the lost socket may hold is
 answered with ``err`` = 1. The lost socket counts as having answered I, and
@@ -993,6 +994,23 @@ above, and answers the home with SnpResp (fwd = 1, ``dirty`` as returned by its
 die). A socket that returns no data answers SnpResp with fwd = 0. Q's tracker
 completes when it has both the forwarded CompData and the home's Comp, in
 either order.
+
+The home's Comp after a forward carries fwd = 1 and names the forwarding
+socket in fwd socket. Q accepts forwarded data that follows the Comp only from
+that socket, and a Comp to a read that has no data yet is a protocol error if
+it names Q, the home or a socket without a link. A read that has the Comp but
+not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
+and waits for the data while that link is up, whatever the state of the other
+links.
+
+A read that has neither its data nor the Comp when the home's link goes DOWN
+completes with ``err`` = 1 at once, although a holder may still forward the
+line to it. If the request had been sent on the link, its tracker entry is not
+reused until a forwarded CompData for it arrives, which is then discarded, or
+until every link is DOWN. A tracker entry is therefore never reused while
+CompData for its previous read can still arrive on a link that is up. The
+entries held this way are at most the reads outstanding on the lost link, and
+they stay held until reset if no forward was under way.
 
 WriteBack and Evict
 -------------------

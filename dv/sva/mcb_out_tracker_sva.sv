@@ -6,8 +6,9 @@ module mcb_out_tracker_sva #(
     parameter integer NUM_LINKS = 1,
     parameter integer ENTRIES   = 128
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [NUM_LINKS-1:0] link_down,
 
     // Handshakes
     input logic         trk_req_valid,
@@ -62,6 +63,20 @@ module mcb_out_tracker_sva #(
     input logic                       lb_pick_waiting,
     input logic [        ENTRIES-1:0] ent_answered,
 
+    // Link answers and link-down completion
+    input logic [        ENTRIES-1:0] ent_read,
+    input logic                       issue_sent,
+    input logic [$clog2(ENTRIES)-1:0] issue_idx,
+    input logic                       ldat_fire,
+    input logic                       ldat_stray,
+    input logic [$clog2(ENTRIES)-1:0] ldat_idx,
+    input logic [                1:0] lrx_dat_link,
+    input logic                       comp_read,
+    input logic [$clog2(ENTRIES)-1:0] lrsp_idx,
+    input logic [                1:0] comp_fwd_link,
+    input logic                       down_take,
+    input logic [$clog2(ENTRIES)-1:0] down_idx,
+
     // Remote-snoop table
     input logic                 lrx_snp_valid,
     input logic                 lrx_snp_ready,
@@ -105,6 +120,50 @@ module mcb_out_tracker_sva #(
       end
     end
   end
+
+  // CompData that can still arrive for each entry. A read sent while its link was up is owed
+  // its data until the data arrives, or until every link that could carry it is DOWN: the
+  // forwarder's link named by the home's Comp, or before the Comp every link.
+  logic [ENTRIES-1:0] owed;
+  logic [ENTRIES-1:0] comp_seen;
+  logic [        1:0] fwd_link_seen[ENTRIES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      comp_seen <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_fire && (int'(free_idx) == e)) begin
+          comp_seen[e] <= 1'b0;
+        end else if (comp_read && (int'(lrsp_idx) == e)) begin
+          comp_seen[e] <= 1'b1;
+          fwd_link_seen[e] <= comp_fwd_link;
+        end
+        if (issue_sent && (int'(issue_idx) == e) && ent_read[e]) begin
+          owed[e] <= 1'b1;
+        end else if ((ldat_fire || ldat_stray) && (int'(ldat_idx) == e)) begin
+          owed[e] <= 1'b0;
+        end else if (comp_seen[e] ? link_down[fwd_link_seen[e]] : (&link_down)) begin
+          owed[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Never reuse an entry while a CompData for it can still arrive
+  a_no_reuse_while_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !owed[free_idx]);
+
+  // After the home's Comp, take data only from the named forwarder, and complete by link-down
+  // only when that forwarder's link is DOWN
+  a_fwd_data_from_named_socket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldat_fire && comp_seen[ldat_idx] |-> lrx_dat_link == fwd_link_seen[ldat_idx]);
+  a_comp_read_down_by_forwarder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      down_take && ent_read[down_idx] && comp_seen[down_idx] && !ent_data[down_idx] |->
+      link_down[fwd_link_seen[down_idx]]);
 
   // Hold link and die outputs until taken
   a_ltx_req_hold :
@@ -227,6 +286,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
 ) u_mcb_out_tracker_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .link_down(link_down),
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
     .trk_req_line(trk_req_addr[47:6]),
@@ -286,6 +346,18 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .lb_rd_idx(lb_rd_idx),
     .lb_pick_waiting(u_rsnp.u_state.rs_ans_lb[u_rsnp.lb_pick_idx]),
     .ent_answered(ent_answered_q),
+    .ent_read(ent_read),
+    .issue_sent(issue_sent),
+    .issue_idx(issue_idx),
+    .ldat_fire(ldat_fire),
+    .ldat_stray(ldat_stray),
+    .ldat_idx(ldat_idx),
+    .lrx_dat_link(lrx_dat_link),
+    .comp_read(comp_read),
+    .lrsp_idx(lrsp_idx),
+    .comp_fwd_link(comp_fwd_link),
+    .down_take(u_comp.down_take),
+    .down_idx(down_idx),
     .lrx_snp_valid(lrx_snp_valid),
     .lrx_snp_ready(lrx_snp_ready),
     .snp_credit_free(snp_credit_free)

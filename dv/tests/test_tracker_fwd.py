@@ -19,16 +19,27 @@ ROOT = simbuild.ROOT
 LINKS = 3
 HOME_LINK = 0
 OWNER_LINK = 1
+OTHER_LINK = 2
+OWN_SOCKET = 0
+ENTRIES = 128
 
 # Die opcodes and states, as in mcb_defs.vh
 DREQ_READ_SHARED = 0
+DREQ_WRITE_BACK = 3
+DDAT_WRITE_DATA = 2
 DRSP_COMP_ACK = 2
 DDAT_COMP_DATA = 0
 STATE_I = 0
 STATE_S = 1
 STATE_M = 3
 
-TESTS = ["test_fwd_data_first", "test_comp_first", "test_owner_link_down"]
+TESTS = ["test_fwd_data_first", "test_comp_first", "test_owner_link_down", "test_owner_down_before_comp",
+         "test_other_links_down", "test_entry_reuse_race", "test_writeback_rate"]
+
+
+def link_socket(link):
+    """Socket at the far end of a link, with link numbers skipping the own socket."""
+    return link if link < OWN_SOCKET else link + 1
 
 
 class Tracker:
@@ -40,6 +51,10 @@ class Tracker:
         self.rsp_headers = []
         self.die_data = []
         self.die_comps = []
+        self.errors = []
+        self.edge = 0
+        self.req_edges = []
+        self.req_lines = []
 
     def log(self, text):
         self.dut._log.info(text)
@@ -76,8 +91,11 @@ class Tracker:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            self.edge += 1
             if int(dut.ltx_req_valid.value):
                 self.req_headers.append((fl.Header.decode(int(dut.ltx_req_hdr.value)), int(dut.ltx_req_link.value)))
+                self.req_edges.append(self.edge)
+                self.req_lines.append(int(dut.ltx_req_data.value))
             if int(dut.ltx_rsp_valid.value):
                 self.rsp_headers.append((fl.Header.decode(int(dut.ltx_rsp_hdr.value)), int(dut.ltx_rsp_link.value)))
             if int(dut.trk_dat_out_valid.value):
@@ -85,6 +103,8 @@ class Tracker:
                                       for name in ("opcode", "txnid", "dbid", "state", "err", "data")})
             if int(dut.trk_rsp_out_valid.value):
                 self.die_comps.append(int(dut.trk_rsp_out_txnid.value))
+            if int(dut.err_valid.value):
+                self.errors.append((int(dut.err_kind.value), int(dut.err_id.value), int(dut.err_link.value)))
 
     async def offer(self, valid, ready, fields):
         """Hold one transfer on a valid/ready input until it is taken."""
@@ -103,17 +123,18 @@ class Tracker:
                 return
         raise AssertionError(f"{valid} not taken in 50 cycles")
 
-    async def read(self, txnid, line):
-        """Issue a ReadShared to the home on link 0 and return its tracker entry."""
+    async def read(self, txnid, line, home=HOME_LINK, quiet=False):
+        """Issue a ReadShared to a home and return its tracker entry."""
         sent = len(self.req_headers)
         await self.offer("trk_req_valid", "trk_req_ready", {
             "trk_req_opcode": DREQ_READ_SHARED, "trk_req_addr": line << 6, "trk_req_txnid": txnid,
-            "trk_req_link": HOME_LINK})
+            "trk_req_link": home})
         await self.until(lambda: len(self.req_headers) > sent, 20, "ReadShared on the link")
         header, link = self.req_headers[sent]
-        assert header.opcode == fl.OP_READ_SHARED and link == HOME_LINK and header.addr == line << 6, \
+        assert header.opcode == fl.OP_READ_SHARED and link == home and header.addr == line << 6, \
             f"sent {header} on link {link}"
-        self.log(f"read of line {line:#x} took tracker entry {header.txnid}")
+        if not quiet:
+            self.log(f"read of line {line:#x} took tracker entry {header.txnid}")
         return header.txnid
 
     async def link_data(self, entry, state, data, link, fwd=1):
@@ -121,10 +142,15 @@ class Tracker:
         await self.offer("lrx_dat_valid", "lrx_dat_ready", {
             "lrx_dat_hdr": header.encode(), "lrx_dat_data": data, "lrx_dat_link": link})
 
-    async def link_comp(self, entry, state, dbid):
-        header = fl.Header(opcode=fl.OP_COMP, state=state, src=1, txnid=entry, dbid=dbid)
+    async def link_comp(self, entry, state, dbid, forwarder=OWNER_LINK):
+        """The home's Comp after a forward, naming the forwarding socket."""
+        header = fl.Header(opcode=fl.OP_COMP, state=state, fwd=1, src=link_socket(HOME_LINK),
+                           fwd_socket=link_socket(forwarder), txnid=entry, dbid=dbid)
         await self.offer("lrx_rsp_valid", "lrx_rsp_ready", {
             "lrx_rsp_hdr": header.encode(), "lrx_rsp_link": HOME_LINK})
+
+    def expect_no_errors(self):
+        assert not self.errors, f"errors logged (kind, id, link): {self.errors}"
 
     async def die_ack(self, entry):
         await self.offer("trk_rsp_in_valid", "trk_rsp_in_ready", {
@@ -160,11 +186,12 @@ class Tracker:
         await self.cycles(cycles)
         assert not self.acks(), f"CompAck {self.acks()} sent before the entry had both answers"
 
-    async def expect_ack(self, dbid):
+    async def expect_ack(self, dbid, home=HOME_LINK, quiet=False):
         await self.until(lambda: self.acks(), 30, f"CompAck with txnid {dbid:#x}")
         await self.cycles(4)
-        assert self.acks() == [(dbid, HOME_LINK)], f"CompAcks {self.acks()}, expected [({dbid:#x}, {HOME_LINK})]"
-        self.log(f"CompAck to the home with txnid {dbid:#x}")
+        assert self.acks() == [(dbid, home)], f"CompAcks {self.acks()}, expected [({dbid:#x}, {home})]"
+        if not quiet:
+            self.log(f"CompAck to the home with txnid {dbid:#x}")
         self.rsp_headers.clear()
 
 
@@ -187,6 +214,7 @@ async def test_fwd_data_first(dut):
     await bench.expect_ack(0x2A)
     assert not await bench.line_held(line), "the entry did not retire on the home's Comp"
     assert not bench.die_comps, f"a read's Comp reached the die: {bench.die_comps}"
+    bench.expect_no_errors()
 
 
 @cocotb.test()
@@ -204,6 +232,7 @@ async def test_comp_first(dut):
     await bench.die_ack(entry)
     await bench.expect_ack(0x3B)
     assert not await bench.line_held(line), "the entry did not retire on the die's CompAck"
+    bench.expect_no_errors()
 
 
 @cocotb.test()
@@ -227,6 +256,148 @@ async def test_owner_link_down(dut):
     await bench.expect_die_data(0x38, STATE_S, 0, pattern(3), waiting)
     await bench.die_ack(waiting)
     await bench.expect_ack(0)
+    bench.expect_no_errors()
+
+
+@cocotb.test()
+async def test_owner_down_before_comp(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    line = 0x5678
+    entry = await bench.read(0x41, line)
+    dut.link_down.value = 1 << OWNER_LINK
+    bench.log(f"link {OWNER_LINK} DOWN before the home's Comp")
+    await bench.cycles(20)
+    assert not bench.die_data, "a read without the home's Comp completed although its home link is up"
+    await bench.link_comp(entry, STATE_S, 0x5D)
+    await bench.expect_die_data(0x41, STATE_I, 1, 0, entry)
+    await bench.die_ack(entry)
+    await bench.expect_ack(0x5D)
+    assert not await bench.line_held(line), "the entry did not retire on the die's CompAck"
+    bench.log("forwarded CompData arrives on the DOWN link")
+    await bench.link_data(entry, STATE_S, pattern(5), OWNER_LINK)
+    await bench.cycles(20)
+    assert not bench.die_data, f"data from a DOWN link reached the die: {bench.die_data}"
+    bench.expect_no_errors()
+
+
+@cocotb.test()
+async def test_other_links_down(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    line = 0x6789
+    entry = await bench.read(0x52, line)
+    await bench.link_comp(entry, STATE_S, 0x6E)
+    dut.link_down.value = 1 << OTHER_LINK
+    bench.log(f"link {OTHER_LINK} DOWN, not the forwarder's")
+    await bench.cycles(20)
+    assert not bench.die_data, "a read completed when a link other than its forwarder's went DOWN"
+    dut.link_down.value = (1 << OTHER_LINK) | (1 << HOME_LINK)
+    bench.log(f"home link {HOME_LINK} DOWN after the home's Comp")
+    await bench.cycles(20)
+    assert not bench.die_data, "a read with the home's Comp completed while its forwarder's link is up"
+    await bench.link_data(entry, STATE_S, pattern(4), OWNER_LINK)
+    await bench.expect_die_data(0x52, STATE_S, 0, pattern(4), entry)
+    await bench.die_ack(entry)
+    await bench.expect_ack(0x6E)
+    assert not await bench.line_held(line), "the entry did not retire on the die's CompAck"
+    bench.expect_no_errors()
+
+
+async def read_from_home(bench, txnid, line, seed):
+    """A read to the home on OTHER_LINK, answered by that home's CompData."""
+    entry = await bench.read(txnid, line, home=OTHER_LINK, quiet=True)
+    await bench.link_data(entry, STATE_S, pattern(seed), OTHER_LINK, fwd=0)
+    await bench.expect_die_data(txnid, STATE_S, 0, pattern(seed), entry)
+    await bench.die_ack(entry)
+    await bench.expect_ack(0, home=OTHER_LINK, quiet=True)
+    return entry
+
+
+@cocotb.test()
+async def test_entry_reuse_race(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    entries = ENTRIES
+    line = 0x7890
+    entry = await bench.read(0x63, line)
+    # Let the ReadShared leave while the link is up
+    await bench.cycles(4)
+    dut.link_down.value = 1 << HOME_LINK
+    bench.log(f"home link {HOME_LINK} DOWN before the home's Comp or any data")
+    await bench.expect_die_data(0x63, STATE_I, 1, 0, entry)
+    await bench.die_ack(entry)
+    # The CompAck for the DOWN home is discarded by its transmitter, so it is not checked
+    await bench.cycles(4)
+    bench.rsp_headers.clear()
+    assert not await bench.line_held(line), "the entry still holds its line after the die's CompAck"
+
+    # Run more reads than there are entries while the forward is still owed
+    used = []
+    for k in range(entries + 8):
+        used.append(await read_from_home(bench, 0x100 + k, 0x10000 + k, 100 + k))
+    assert entry not in used, f"entry {entry} was reused while a forwarded CompData for it could still arrive"
+    assert len(set(used)) == entries - 1, f"{len(set(used))} entries used, expected every other entry"
+    bench.log(f"{len(used)} reads used {len(set(used))} entries, none of them entry {entry}")
+
+    # The late forward is dropped and frees the entry
+    await bench.link_data(entry, STATE_S, pattern(6), OWNER_LINK)
+    await bench.cycles(20)
+    assert not bench.die_data, f"a late forwarded CompData reached the die: {bench.die_data}"
+    bench.expect_no_errors()
+    for k in range(entries):
+        if await read_from_home(bench, 0x200 + k, 0x20000 + k, 300 + k) == entry:
+            bench.log(f"entry {entry} reused after {k + 1} reads, with its own data")
+            break
+    else:
+        raise AssertionError(f"entry {entry} was not reused after its late forward arrived")
+    bench.expect_no_errors()
+
+
+async def stream(dut, valid, ready, beats, cycle_fields):
+    """Offer one transfer a cycle from a list of field sets, each held until taken."""
+    taken = 0
+    await FallingEdge(dut.clk)
+    while taken < beats:
+        for name, value in cycle_fields(taken).items():
+            getattr(dut, name).value = value
+        getattr(dut, valid).value = 1
+        await ReadOnly()
+        accepted = int(getattr(dut, ready).value)
+        await FallingEdge(dut.clk)
+        taken += accepted
+    getattr(dut, valid).value = 0
+
+
+@cocotb.test()
+async def test_writeback_rate(dut):
+    bench = Tracker(dut)
+    await bench.start()
+    count = 96
+    bench.log(f"{count} WriteBacks to link {HOME_LINK}, each beat one cycle behind its request")
+
+    def request(k):
+        return {"trk_req_opcode": DREQ_WRITE_BACK, "trk_req_addr": (0x40000 + k) << 6, "trk_req_txnid": 0x200 + k,
+                "trk_req_link": HOME_LINK}
+
+    def beat(k):
+        return {"trk_dat_in_opcode": DDAT_WRITE_DATA, "trk_dat_in_txnid": 0x200 + k, "trk_dat_in_data": pattern(k)}
+
+    requests = cocotb.start_soon(stream(dut, "trk_req_valid", "trk_req_ready", count, request))
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    beats = cocotb.start_soon(stream(dut, "trk_dat_in_valid", "trk_dat_in_ready", count, beat))
+    await bench.until(lambda: len(bench.req_headers) >= count, 20 * count, f"{count} WriteBacks on the link")
+    await requests
+    await beats
+    for k, (header, link) in enumerate(bench.req_headers):
+        assert header.opcode == fl.OP_WRITE_BACK and link == HOME_LINK and header.addr == (0x40000 + k) << 6, \
+            f"WriteBack {k}: {header} on link {link}"
+        assert bench.req_lines[k] == pattern(k), f"WriteBack {k} carries the wrong line"
+    span = bench.req_edges[-1] - bench.req_edges[0] + 1
+    gaps = sorted({b - a for a, b in zip(bench.req_edges, bench.req_edges[1:])})
+    bench.log(f"{count} WriteBacks left in {span} cycles, {count / span:.3f} a cycle, gaps {gaps}")
+    assert span == count, f"the WriteBacks took {span} cycles with a beat every cycle and the link always ready"
 
 
 def tracker_sources():

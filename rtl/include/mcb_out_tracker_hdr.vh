@@ -16,3 +16,12 @@
       tracker_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:MCB_LINE_ADDR_W] = line;
     end
   endfunction
+
+  // Link facing a socket
+  function automatic [1:0] socket_link;
+    input [1:0] socket;
+    input [1:0] own;
+    begin
+      socket_link = (socket < own) ? socket : socket - 2'd1;
+    end
+  endfunction

@@ -167,16 +167,19 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_fwd_q;
   reg [        ENTRIES-1:0] ent_ack_q;
   reg [        ENTRIES-1:0] ent_answered_q;
+  reg [        ENTRIES-1:0] ent_hold_q;
   reg [ ENTRIES*LINE_W-1:0] ent_line_q;
   reg [                2:0] ent_op_q       [0:ENTRIES-1];
   reg [ENTRIES*TXNID_W-1:0] ent_txnid_q;
   reg [      ENTRIES*2-1:0] ent_link_q;
+  reg [      ENTRIES*2-1:0] ent_fwd_link_q;
 
   reg [        ENTRIES-1:0] ent_read;
   reg [        ENTRIES-1:0] ent_wb;
   reg [        ENTRIES-1:0] ent_evict;
   reg [        ENTRIES-1:0] ent_down;
-  reg [        ENTRIES-1:0] ent_other_down;
+  reg [        ENTRIES-1:0] ent_fwd_down;
+  reg [        ENTRIES-1:0] ent_rest_down;
 
   always @* begin : kinds
     integer e;
@@ -186,10 +189,12 @@ module mcb_out_tracker #(
       ent_evict[e] = (ent_op_q[e] == MCB_DREQ_EVICT);
       ent_read[e] = !ent_wb[e] && !ent_evict[e];
       ent_down[e] = 1'b0;
-      ent_other_down[e] = 1'b0;
+      ent_fwd_down[e] = 1'b0;
+      ent_rest_down[e] = 1'b1;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
         ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
-        ent_other_down[e] = ent_other_down[e] || (link_down[l] && (ent_link_q[e*2+:2] != l[1:0]));
+        ent_fwd_down[e] = ent_fwd_down[e] || (link_down[l] && (ent_fwd_link_q[e*2+:2] == l[1:0]));
+        ent_rest_down[e] = ent_rest_down[e] && (link_down[l] || (ent_link_q[e*2+:2] == l[1:0]));
       end
     end
   end
@@ -225,7 +230,7 @@ module mcb_out_tracker #(
   ) u_free_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (~ent_valid_q),
+      .request   (~ent_valid_q & ~ent_hold_q),
       .take      (alloc_fire),
       .load      (),
       .load_index(),
@@ -267,6 +272,20 @@ module mcb_out_tracker #(
   );
 
   assign {issue_op, issue_line, issue_idx, issue_link} = issue_data;
+
+  // Mark a request sent only while its link is up. A request popped after its link went DOWN is
+  // discarded by the transmitter, and its entry may already have been completed and reused.
+  reg issue_link_up;
+
+  always @* begin : issue_up
+    integer l;
+    issue_link_up = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      issue_link_up = issue_link_up || (!link_down[l] && (issue_link == l[1:0]));
+    end
+  end
+
+  wire issue_sent = issue_pop && issue_link_up;
   wire [HDR_W-1:0] issue_hdr = tracker_hdr(
       req_lop(
           issue_op
@@ -367,18 +386,21 @@ module mcb_out_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Link-down completion needs
-  // A read that has the home's Comp waits for data forwarded by another socket, and the Comp
-  // does not name it. So any DOWN link other than the home's completes such a read.
+  // A read that has the home's Comp needs only the forwarder's link, which the Comp names.
   reg [ENTRIES-1:0] down_need;
+  reg [ENTRIES-1:0] stray_risk;
 
   always @* begin : down_scan
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      down_need[e] = ent_valid_q[e] && ((ent_down[e] && (
-          (ent_read[e] && !ent_data_q[e]) ||
-          (ent_read[e] && ent_fwd_q[e] && !ent_comp_q[e]) ||
-          (ent_wb[e] && ent_wd_q[e]) || ent_evict[e])) ||
-          (ent_other_down[e] && ent_read[e] && ent_comp_q[e] && !ent_data_q[e]));
+      down_need[e] = ent_valid_q[e] && ent_read[e] && !ent_comp_q[e] && ent_down[e] &&
+          (!ent_data_q[e] || ent_fwd_q[e]);
+      down_need[e] = down_need[e] || (ent_valid_q[e] && ent_read[e] && ent_comp_q[e] &&
+          !ent_data_q[e] && ent_fwd_down[e]);
+      down_need[e] = down_need[e] || (ent_valid_q[e] && !ent_read[e] && ent_down[e] &&
+          (ent_evict[e] || ent_wd_q[e]));
+      stray_risk[e] = ent_read[e] && ent_sent_q[e] && !ent_data_q[e] && !ent_comp_q[e] &&
+          !ent_rest_down[e];
     end
   end
 
@@ -399,7 +421,9 @@ module mcb_out_tracker #(
   wire                  ldat_fire;
   wire [        EW-1:0] ldat_idx;
   wire                  ldat_fwd;
+  wire                  ldat_stray;
   wire                  comp_read;
+  wire [           1:0] comp_fwd_link;
   wire [        EW-1:0] lrsp_idx;
   wire                  ack_fire;
   wire [        EW-1:0] ack_idx;
@@ -428,9 +452,11 @@ module mcb_out_tracker #(
       .ent_comp          (ent_comp_q),
       .ent_fwd           (ent_fwd_q),
       .ent_ack           (ent_ack_q),
+      .ent_hold          (ent_hold_q),
       .down_need         (down_need),
       .ent_txnid         (ent_txnid_q),
       .ent_link          (ent_link_q),
+      .ent_fwd_link      (ent_fwd_link_q),
       .lrx_rsp_valid     (lrx_rsp_valid),
       .lrx_rsp_ready     (lrx_rsp_ready),
       .lrx_rsp_hdr       (lrx_rsp_hdr),
@@ -468,7 +494,9 @@ module mcb_out_tracker #(
       .ldat_fire         (ldat_fire),
       .ldat_idx          (ldat_idx),
       .ldat_fwd          (ldat_fwd),
+      .ldat_stray        (ldat_stray),
       .comp_read         (comp_read),
+      .comp_fwd_link     (comp_fwd_link),
       .lrsp_idx          (lrsp_idx),
       .ack_fire          (ack_fire),
       .ack_idx           (ack_idx),
@@ -493,6 +521,7 @@ module mcb_out_tracker #(
       ent_fwd_q   <= {ENTRIES{1'b0}};
       ent_ack_q   <= {ENTRIES{1'b0}};
       ent_answered_q <= {ENTRIES{1'b0}};
+      ent_hold_q  <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (alloc_fire && (free_idx == e[EW-1:0])) begin
@@ -508,7 +537,7 @@ module mcb_out_tracker #(
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
           end
-          if (sent_valid && (sent_idx == e[EW-1:0])) begin
+          if ((sent_valid && (sent_idx == e[EW-1:0])) || (issue_sent && (issue_idx == e[EW-1:0]))) begin
             ent_sent_q[e] <= 1'b1;
           end
           if (ldat_fire && (ldat_idx == e[EW-1:0])) begin
@@ -527,6 +556,13 @@ module mcb_out_tracker #(
           if (down_data && (down_idx == e[EW-1:0])) begin
             ent_data_q[e] <= 1'b1;
             ent_fwd_q[e]  <= 1'b0;
+          end
+          // Keep a read completed before any answer out of the free pool while a holder can
+          // still forward the line to it
+          if (down_data && (down_idx == e[EW-1:0]) && stray_risk[e]) begin
+            ent_hold_q[e] <= 1'b1;
+          end else if ((ldat_stray && (ldat_idx == e[EW-1:0])) || ent_rest_down[e]) begin
+            ent_hold_q[e] <= 1'b0;
           end
           if ((retire_valid[0] && (ack_idx == e[EW-1:0])) ||
               (retire_valid[1] && (lrsp_idx == e[EW-1:0])) ||
@@ -548,6 +584,9 @@ module mcb_out_tracker #(
         ent_op_q[e] <= trk_req_opcode;
         ent_txnid_q[e*TXNID_W+:TXNID_W] <= trk_req_txnid;
         ent_link_q[e*2+:2] <= trk_req_link;
+      end
+      if (comp_read && (lrsp_idx == e[EW-1:0])) begin
+        ent_fwd_link_q[e*2+:2] <= comp_fwd_link;
       end
     end
   end

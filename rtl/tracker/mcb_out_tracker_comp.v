@@ -20,9 +20,11 @@ module mcb_out_tracker_comp #(
     input wire [   ENTRIES-1:0] ent_comp,
     input wire [   ENTRIES-1:0] ent_fwd,
     input wire [   ENTRIES-1:0] ent_ack,
+    input wire [   ENTRIES-1:0] ent_hold,
     input wire [   ENTRIES-1:0] down_need,
     input wire [ENTRIES*10-1:0] ent_txnid,
     input wire [ ENTRIES*2-1:0] ent_link,
+    input wire [ ENTRIES*2-1:0] ent_fwd_link,
 
     // From the links
     input  wire         lrx_rsp_valid,
@@ -73,7 +75,9 @@ module mcb_out_tracker_comp #(
     output wire                  ldat_fire,
     output wire [        EW-1:0] ldat_idx,
     output wire                  ldat_fwd,
+    output wire                  ldat_stray,
     output wire                  comp_read,
+    output wire [           1:0] comp_fwd_link,
     output wire [        EW-1:0] lrsp_idx,
     output wire                  ack_fire,
     output wire [        EW-1:0] ack_idx,
@@ -205,11 +209,29 @@ module mcb_out_tracker_comp #(
     end
   end
 
-  wire ldat_ok = (ldat_op == MCB_LOP_COMP_DATA) && ({1'b0, ldat_txnid} < ENTRIES_ID) &&
-      (|(ent_valid & ldat_sel)) && (|(ent_read & ldat_sel)) && !(|(ent_data & ldat_sel));
-  assign ldat_fire = lrx_dat_valid && !ldat_drop && ldat_ok && cdat_in_ready;
-  assign ldat_bad = lrx_dat_valid && !ldat_drop && !ldat_ok;
-  assign lrx_dat_ready = ldat_drop || !ldat_ok || cdat_in_ready;
+  // Data after the home's Comp must come forwarded from the socket that the Comp named
+  wire [1:0] ldat_fwd_link;
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(2)
+  ) u_ldat_fwd_link_mux (
+      .select  (ldat_sel),
+      .in_data (ent_fwd_link),
+      .out_data(ldat_fwd_link)
+  );
+
+  wire ldat_id_ok = (ldat_op == MCB_LOP_COMP_DATA) && ({1'b0, ldat_txnid} < ENTRIES_ID);
+  wire ldat_from_fwd = ldat_fwd && (lrx_dat_link == ldat_fwd_link);
+  wire ldat_ok = ldat_id_ok && (|(ent_valid & ldat_sel)) && (|(ent_read & ldat_sel)) &&
+      !(|(ent_data & ldat_sel)) && (!(|(ent_comp & ldat_sel)) || ldat_from_fwd);
+
+  // Forwarded data for a read already completed by link-down is dropped, and it ends the hold
+  wire ldat_late = ldat_id_ok && ldat_fwd && (|(ent_hold & ldat_sel));
+  assign ldat_stray = lrx_dat_valid && !ldat_drop && ldat_late;
+  assign ldat_fire = lrx_dat_valid && !ldat_drop && !ldat_late && ldat_ok && cdat_in_ready;
+  assign ldat_bad = lrx_dat_valid && !ldat_drop && !ldat_late && !ldat_ok;
+  assign lrx_dat_ready = ldat_drop || ldat_late || !ldat_ok || cdat_in_ready;
 
   // Link Comp
   wire [4:0] lrsp_op = lrx_rsp_hdr[MCB_HDR_OP_LSB+:5];
@@ -228,8 +250,13 @@ module mcb_out_tracker_comp #(
     end
   end
 
+  wire [1:0] lrsp_fwd_socket = lrx_rsp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2];
+  wire [1:0] lrsp_fwd_link = socket_link(lrsp_fwd_socket, cfg_socket_id);
+  assign comp_fwd_link = lrsp_fwd_link;
+  wire lrsp_names_fwd = (lrsp_fwd_socket != cfg_socket_id) && ({1'b0, lrsp_fwd_link} < NUM_LINKS[2:0]) &&
+      (lrsp_fwd_link != lrx_rsp_link);
   wire lrsp_read_ok = (|(ent_read & lrsp_sel)) && !(|(ent_comp & lrsp_sel)) &&
-      !((|(ent_data & lrsp_sel)) && !(|(ent_fwd & lrsp_sel)));
+      ((|(ent_data & lrsp_sel)) ? (|(ent_fwd & lrsp_sel)) : lrsp_names_fwd);
   wire lrsp_wbev_ok = ((|(ent_wb & lrsp_sel)) && (|(ent_sent & lrsp_sel))) ||
       (!(|(ent_read & lrsp_sel)) && !(|(ent_wb & lrsp_sel)));
   wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) &&

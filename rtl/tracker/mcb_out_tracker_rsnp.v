@@ -96,15 +96,6 @@ module mcb_out_tracker_rsnp #(
   localparam integer ANS_W = 25;
   localparam integer SNP_W = LINE_W + 2;
 
-  // Link facing a socket
-  function automatic [1:0] socket_link;
-    input [1:0] socket;
-    input [1:0] own;
-    begin
-      socket_link = (socket < own) ? socket : socket - 2'd1;
-    end
-  endfunction
-
   // Granted state of forwarded data
   function automatic [1:0] fwd_state;
     input [1:0] die_op;
