@@ -128,6 +128,16 @@ module mcb_out_tracker_sva #(
   logic [ENTRIES-1:0] comp_seen;
   logic [        1:0] fwd_link_seen[ENTRIES];
 
+  // Whether a link of this build is DOWN
+  function automatic logic is_down(input logic [NUM_LINKS-1:0] down, input logic [1:0] link);
+    logic found;
+    found = 1'b0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (down[l] && (link == 2'(l))) found = 1'b1;
+    end
+    return found;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed <= '0;
@@ -144,7 +154,7 @@ module mcb_out_tracker_sva #(
           owed[e] <= 1'b1;
         end else if ((ldat_fire || ldat_stray) && (int'(ldat_idx) == e)) begin
           owed[e] <= 1'b0;
-        end else if (comp_seen[e] ? link_down[fwd_link_seen[e]] : (&link_down)) begin
+        end else if (comp_seen[e] ? is_down(link_down, fwd_link_seen[e]) : (&link_down)) begin
           owed[e] <= 1'b0;
         end
       end
@@ -163,7 +173,7 @@ module mcb_out_tracker_sva #(
   a_comp_read_down_by_forwarder :
   assert property (@(posedge clk) disable iff (!rst_n)
       down_take && ent_read[down_idx] && comp_seen[down_idx] && !ent_data[down_idx] |->
-      link_down[fwd_link_seen[down_idx]]);
+      is_down(link_down, fwd_link_seen[down_idx]));
 
   // Hold link and die outputs until taken
   a_ltx_req_hold :

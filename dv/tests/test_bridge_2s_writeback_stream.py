@@ -2,6 +2,7 @@
 
 import os
 import sys
+from collections import Counter
 from pathlib import Path
 
 import cocotb
@@ -15,6 +16,7 @@ for folder in (str(TESTS_DIR), str(DV_DIR)):
 
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, handshakes, new_bench  # noqa: E402
+from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
 from tlm.refmodel import COMP, READ_UNIQUE, WRITE_BACK, E, I  # noqa: E402
 
@@ -67,6 +69,12 @@ async def test_writeback_stream(dut):
     issued = 0
     start = bench.edge_now()
     marks = {}
+
+    # Sample the sender's REQ credits and the spacing of CA-B WriteBacks at the home in the window
+    watch = bench.watches[1]
+    credit_samples = []
+    home_edges = []
+    presented_last = presented_before
     while bench.edge_now() < start + warmup + window:
         while issued < count and len(driver.queue) < 2:
             agent.request(WRITE_BACK, lines[0][issued])
@@ -74,6 +82,12 @@ async def test_writeback_stream(dut):
         now = bench.edge_now() - start
         if now >= warmup and "begin" not in marks:
             marks["begin"] = counters()
+        if "begin" in marks:
+            credit_samples.append(watch.credit_in[fl.REQ] - watch.used[fl.REQ])
+            presented_now = handshakes(bench, 0, "req_out", WRITE_BACK)
+            if presented_now != presented_last:
+                home_edges.append(bench.edge_now())
+                presented_last = presented_now
         if now % 1000 == 0:
             bench.info(f"{now} edges of traffic, {handshakes(bench, 1, 'rsp_out', COMP) - comps_before} WriteBacks completed")
         await RisingEdge(bench.clk)
@@ -87,6 +101,12 @@ async def test_writeback_stream(dut):
     bench.info(f"WriteBack stream: {rate * edges:.0f} WriteBacks sent on the link in {edges} edges = {rate:.4f} lines per cycle "
                f"(link ceiling {LINK_CEILING})")
     bench.info("per-cycle rates in the window: " + ", ".join(f"{name} {value:.3f}" for name, value in rates.items()))
+    starved = sum(1 for credits in credit_samples if credits == 0) / len(credit_samples)
+    bench.info(f"REQ credits free at socket 1's transmitter: mean {sum(credit_samples) / len(credit_samples):.1f}, "
+               f"none free in {starved:.0%} of the window's edges")
+    gaps = Counter(b - a for a, b in zip(home_edges, home_edges[1:]))
+    bench.info("edges between CA-B WriteBacks at home 0: " +
+               ", ".join(f"{gap}: {gaps[gap]}" for gap in sorted(gaps)))
 
     # Let the rest finish and check every line at the home
     await finish(bench, "test_writeback_stream")
