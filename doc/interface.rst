@@ -1249,7 +1249,7 @@ Meetings on one line or one resource
    * - Two die requests for one line at the requesting bridge
      - The second waits at the REQ input, and so does every request behind
        it, until the first request's tracker entry retires.
-   * - All 128 tracker entries busy
+   * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - No REQ, SNP, RSP or DAT credit on a link
      - Messages of that class wait in the transmitter. Other classes go on.
