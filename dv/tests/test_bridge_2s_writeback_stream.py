@@ -17,7 +17,7 @@ for folder in (str(TESTS_DIR), str(DV_DIR)):
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, handshakes, new_bench  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import home_line  # noqa: E402
+from tlm.bench2s import ADVERTISED, home_line  # noqa: E402
 from tlm.refmodel import COMP, READ_UNIQUE, WRITE_BACK, E, I  # noqa: E402
 
 LINK_CEILING = 0.8
@@ -101,9 +101,8 @@ async def test_writeback_stream(dut):
     bench.info(f"WriteBack stream: {rate * edges:.0f} WriteBacks sent on the link in {edges} edges = {rate:.4f} lines per cycle "
                f"(link ceiling {LINK_CEILING})")
     bench.info("per-cycle rates in the window: " + ", ".join(f"{name} {value:.3f}" for name, value in rates.items()))
-    starved = sum(1 for credits in credit_samples if credits == 0) / len(credit_samples)
-    bench.info(f"REQ credits free at socket 1's transmitter: mean {sum(credit_samples) / len(credit_samples):.1f}, "
-               f"none free in {starved:.0%} of the window's edges")
+    bench.info(f"REQ credits free at socket 1's PHY, of {ADVERTISED[fl.REQ]}: mean "
+               f"{sum(credit_samples) / len(credit_samples):.1f}, least {min(credit_samples)}, most {max(credit_samples)}")
     gaps = Counter(b - a for a, b in zip(home_edges, home_edges[1:]))
     bench.info("edges between CA-B WriteBacks at home 0: " +
                ", ".join(f"{gap}: {gaps[gap]}" for gap in sorted(gaps)))
