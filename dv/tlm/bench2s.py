@@ -9,10 +9,10 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from . import flit as fl
-from .agents import TXNIDS, CachingAgent, CocotbEnv, LocalHome
+from .agents import FIELDS, TXNIDS, CachingAgent, CocotbEnv, LocalHome
 from .phy import PhyChannel
-from .refmodel import (COMP_ACK, COMP_DATA, DEFS, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, WRITE_DATA, CoherenceError,
-                       RangeMap, RefModel, load_localparams)
+from .refmodel import (COMP, COMP_ACK, COMP_DATA, DEFS, ERR_DBID, LINE_SHIFT, READ_SHARED, SNP_RESP, SNP_RESP_DATA,
+                       SNP_SHARED, WRITE_DATA, CoherenceError, I, M, Msg, RangeMap, RefModel, load_localparams)
 
 CSR = load_localparams("mcb_csr_map.vh")
 PERIOD_PS = 2500
@@ -173,6 +173,9 @@ class LinkWatch:
         self.malformed = {}
         self.dropped = []
         self.drop_next_line = False
+        # Set when the far bridge was reset or the link failed: only the form of the flits is checked
+        self.lost = False
+        self.live_edge = None
 
     def outstanding(self):
         return sum(len(queue) for queue in self.sent)
@@ -183,6 +186,8 @@ class LinkWatch:
     # Sender side
     def transmit(self, stamp, valid, value):
         self.last_was_new = False
+        if self.lost:
+            return self.transmit_lost(stamp, valid, value)
         if not valid:
             return
         if not fl.crc_ok(value):
@@ -220,6 +225,20 @@ class LinkWatch:
             self.fail(f"replayed flit seq {flit.seq} at edge {stamp} differs from its first copy")
         else:
             self.total["replayed"] += 1
+
+    def transmit_lost(self, stamp, valid, value):
+        """Check a flit of a bridge whose peer is gone, and note the last one that a DOWN link would not send."""
+        if not valid:
+            return
+        if not fl.crc_ok(value):
+            return self.fail(f"flit at edge {stamp} has a bad CRC")
+        flit = fl.Flit.decode(value)
+        if flit.kind == fl.KIND_INIT:
+            return self.fail(f"init flit at edge {stamp} from a bridge that was not reset")
+        if flit.kind == fl.KIND_IDLE and (flit.seq or any(flit.credits) or any(flit.slots)):
+            return self.fail(f"idle flit at edge {stamp} carries seq, credits or slots")
+        if flit.kind != fl.KIND_IDLE or flit.ack or flit.flag:
+            self.live_edge = stamp
 
     def new_flit(self, stamp, flit, payload):
         self.last_was_new = True
@@ -261,7 +280,7 @@ class LinkWatch:
 
     # Receiver side
     def receive(self, stamp, valid, value):
-        if not valid or not fl.crc_ok(value):
+        if self.lost or not valid or not fl.crc_ok(value):
             return
         flit = fl.Flit.decode(value)
         if flit.kind == fl.KIND_INIT:
@@ -368,6 +387,8 @@ class BenchEnv(CocotbEnv):
         self.bench = bench
         self.tasks = []
         self.handshakes = Counter()
+        self.unit_tasks = {}
+        self.stopped = set()
 
     def _observer(self, socket, channel):
         def observe(msg):
@@ -405,8 +426,29 @@ class BenchEnv(CocotbEnv):
     def start(self):
         # Start monitors ahead of drivers so that an answer queued at a handshake goes out in the next cycle
         self.tasks.append(cocotb.start_soon(self._clock()))
-        for unit in list(self.monitors.values()) + list(self.drivers.values()):
-            self.tasks.append(cocotb.start_soon(unit.run()))
+        for key, unit in list(self.monitors.items()) + list(self.drivers.items()):
+            self.unit_tasks[key] = cocotb.start_soon(unit.run())
+            self.tasks.append(self.unit_tasks[key])
+
+    def send(self, socket, channel, msg, on_accept=None):
+        # A die in reset sends nothing
+        if socket not in self.stopped:
+            super().send(socket, channel, msg, on_accept)
+
+    def stop_socket(self, socket):
+        """Stop the drivers and monitors of one die, which is reset with its bridge."""
+        self.stopped.add(socket)
+        for key, task in self.unit_tasks.items():
+            if key[0] == socket:
+                task.cancel()
+        for key, driver in self.drivers.items():
+            if key[0] == socket:
+                driver.queue.clear()
+                driver.current = None
+                driver.signal("valid").value = 0
+        for key, monitor in self.monitors.items():
+            if key[0] == socket:
+                monitor.signal("ready").value = 0
 
     def stop(self):
         for task in self.tasks:
@@ -416,6 +458,22 @@ class BenchEnv(CocotbEnv):
             driver.signal("valid").value = 0
         for monitor in self.monitors.values():
             monitor.signal("ready").value = 0
+
+
+def reaches(action, targets, depth=4):
+    """True when a timer's action captures, directly or through nested closures, an object in targets (by id)."""
+    if depth == 0:
+        return False
+    if id(action) in targets or id(getattr(action, "__self__", None)) in targets:
+        return True
+    for cell in getattr(action, "__closure__", None) or ():
+        try:
+            value = cell.cell_contents
+        except ValueError:
+            continue
+        if id(value) in targets or (callable(value) and reaches(value, targets, depth - 1)):
+            return True
+    return False
 
 
 class World:
@@ -458,8 +516,55 @@ class World:
         return self.dies[socket].owner(line)
 
     def idle(self):
-        return (all(die.idle() for die in self.dies.values()) and all(home.idle() for home in self.homes.values())
-                and not self.env.timers and not any(driver.busy for driver in self.env.drivers.values()))
+        stopped = self.env.stopped
+        return (all(die.idle() for socket, die in self.dies.items() if socket not in stopped)
+                and all(home.idle() for socket, home in self.homes.items() if socket not in stopped)
+                and not self.env.timers
+                and not any(driver.busy for key, driver in self.env.drivers.items() if key[0] not in stopped))
+
+    def reset_die(self, socket):
+        """Reset one die with its bridge: its agents and home stop, and the model forgets what they held.
+
+        Returns the lines whose only up-to-date copy was in that die, which the reset loses.
+        """
+        self.env.stop_socket(socket)
+        gone = {id(agent) for agent in self.dies[socket].agents} | {id(self.homes[socket])}
+        self.env.timers = [timer for timer in self.env.timers if not reaches(timer[1], gone)]
+        model = self.model
+        lost = set()
+        for key, request in list(model.requests.items()):
+            if request.socket == socket:
+                if request.wb_value is not None:
+                    lost.add(request.line)
+                del model.requests[key]
+        for table in (model.acks, model.die_snoops, model.cab_requests, model.cab_acks, model.home_snoops):
+            for key in [key for key in table if key[0] == socket]:
+                del table[key]
+        for (holder, line), state in list(model.view.items()):
+            if holder == socket:
+                if state == M:
+                    lost.add(line)
+                model.view[(holder, line)] = I
+        for line in list(model.local):
+            if model.home_of(line) == socket:
+                model.local[line] = I
+        for other in range(model.sockets):
+            if other != socket:
+                model.link_down(socket, other)
+        return lost
+
+    def settle_lost(self, lost_lines=(), homes=None):
+        """Take memory as the golden value of every line that a lost link or a reset die may have lost.
+
+        Lines homed in `homes` (by default every socket with a lost link), and lines whose only copy
+        was in a reset die, have no defined value after the loss, so quiescence then checks only the
+        other lines.
+        """
+        model = self.model
+        lost_homes = {socket for pair in model.lost for socket in pair} if homes is None else set(homes)
+        for line in model.golden:
+            if line in lost_lines or model.home_of(line) in lost_homes:
+                model.golden[line] = model.memory.get(line, 0)
 
     def completed(self):
         return sum(die.completed for die in self.dies.values())
@@ -573,6 +678,33 @@ class Bench:
         self.in_reset[socket] = False
         self.release_edge[socket] = self.edge_now()
         self.ready_rise[socket] = {}
+
+    def reset_alone(self, socket):
+        """Reset one bridge and its die while the rest keeps running.
+
+        The flits of that bridge are checked from reset again. Its peers' flits to it are checked
+        for form only, because the peers go on as if the link were up until they take it DOWN.
+        Returns the lines that the die reset loses.
+        """
+        self.ports[socket].rst_n.value = 0
+        self.in_reset[socket] = True
+        self.release_edge[socket] = None
+        for watch in self.watches:
+            if watch.sender == socket:
+                watch.reset()
+            elif watch.receiver == socket:
+                watch.lost = True
+        if self.world is None:
+            return set()
+        return self.world.reset_die(socket)
+
+    def lose_link(self, first, second):
+        """Stop the exact checks of the link between two sockets, which a fault is about to take DOWN."""
+        for watch in self.watches:
+            if {watch.sender, watch.receiver} == {first, second}:
+                watch.lost = True
+        if self.world is not None:
+            self.world.model.link_down(first, second)
 
     # Per-cycle work
     async def loop(self):
@@ -808,3 +940,289 @@ class Bench:
         seen = self.state_of(socket, line)
         if seen not in allowed:
             self.fail(f"socket {socket} holds line {line:#x} in {names[seen]}, expected {'/'.join(names[s] for s in allowed)}")
+
+
+# First cycles after a reset
+READY_BOUND = 4
+COUNTER_DECODE = CSR["CSR_CNT_BASE"] + 4 * (4 * CSR["CNT_DECODE"] + 0)
+COUNTER_PROTOCOL = CSR["CSR_CNT_BASE"] + 4 * (4 * CSR["CNT_PROTOCOL"] + 0)
+ALL_ERRORS = 0x7FE
+REPLAY_LIMIT_RESET = 8
+
+# Register writes of the reset window: (register, value, edge of the access cycle after release)
+APB_LOST_IN_RESET = ("CSR_REPLAY_LIMIT", 0x33, -1)
+APB_LOST_AT_SYNC = ("CSR_IRQ_ENABLE", 0x7FE, 1)
+APB_FIRST = ("CSR_REPLAY_TIMER", 0x777, 3)
+
+
+class ResetProbe:
+    """Drives one bridge's die ports and APB straight from the testbench across its reset release.
+
+    Each die input offers one beat from inside reset, so the transfer happens in the first cycle
+    in which ready is high: a ReadShared (a DECODE_MISS, as the range table is at its reset value),
+    a SnpShared from the local home, and a Comp and a CompData that no entry expects. Three APB
+    writes have their access cycles in reset, at the first edge after release and at the third.
+    """
+
+    def __init__(self, bench, socket, read_line, snoop_line, stray=True):
+        self.bench = bench
+        self.socket = socket
+        self.ports = bench.ports[socket]
+        self.read_line = read_line
+        self.snoop_line = snoop_line
+        self.stray = stray
+        self.offers = {
+            "req_in": [Msg(READ_SHARED, addr=self.read_line << LINE_SHIFT, txnid=7)],
+            "snp_in": [Msg(SNP_SHARED, addr=self.snoop_line << LINE_SHIFT, txnid=9)],
+            "rsp_in": [Msg(COMP, txnid=3, dbid=0, state=I)] if stray else [],
+            "dat_in": [Msg(COMP_DATA, txnid=4, dbid=5, state=1, data=0x1234)] if stray else [],
+        }
+        self.accepted = {name: [] for name in self.offers}
+        self.ready_first = {}
+        self.beats = []
+        self.release = None
+
+    def field(self, channel, name):
+        return getattr(self.ports, f"die_{channel}_{name}")
+
+    def present(self, channel):
+        queue = self.offers[channel]
+        if not queue:
+            self.field(channel, "valid").value = 0
+            return
+        msg = queue[0]
+        for name in FIELDS[channel.split("_")[0]]:
+            self.field(channel, name).value = msg.op if name == "opcode" else getattr(msg, name)
+        self.field(channel, "valid").value = 1
+
+    def start(self):
+        for channel in self.offers:
+            self.present(channel)
+        for channel in ("req_out", "snp_out", "rsp_out", "dat_out"):
+            self.field(channel, "ready").value = 1
+
+    def apb_drive(self, offset):
+        """APB inputs for the edge `offset` edges after release: back-to-back writes A, B and C."""
+        ports = self.ports
+        plan = {}
+        for register, value, access in (APB_LOST_IN_RESET, APB_LOST_AT_SYNC, APB_FIRST):
+            plan[access - 1] = (CSR[register], value, 0)
+            plan[access] = (CSR[register], value, 1)
+        if offset in plan:
+            address, value, enable = plan[offset]
+            ports.apb_psel.value = 1
+            ports.apb_penable.value = enable
+            ports.apb_pwrite.value = 1
+            ports.apb_paddr.value = address
+            ports.apb_pwdata.value = value
+        else:
+            self.bench.apb[self.socket].idle()
+
+    def sample(self, stamp):
+        """Look at one edge: transfers on the inputs, beats on the outputs, and the reset-window rule."""
+        offset = stamp - self.release if self.release is not None else None
+        in_reset = offset is None or offset <= 2
+        fired = []
+        for channel in self.offers:
+            ready = int(self.field(channel, "ready").value)
+            if ready and channel not in self.ready_first and offset is not None:
+                self.ready_first[channel] = offset
+            if ready and in_reset:
+                self.bench.fail(f"socket {self.socket} die_{channel}_ready high at edge {stamp}, "
+                                f"{offset} edges after release, while in reset")
+            if ready and int(self.field(channel, "valid").value):
+                fired.append(channel)
+                self.accepted[channel].append((offset, self.offers[channel][0]))
+        for channel in ("req_out", "snp_out", "rsp_out", "dat_out"):
+            if int(self.field(channel, "valid").value):
+                if in_reset:
+                    self.bench.fail(f"socket {self.socket} die_{channel}_valid high at edge {stamp}, "
+                                    f"{offset} edges after release, while in reset")
+                values = {name: int(self.field(channel, name).value) for name in FIELDS[channel.split("_")[0]]}
+                self.beats.append((offset, channel, Msg(values.pop("opcode"), **values)))
+        return fired
+
+    def advance(self, fired):
+        for channel in fired:
+            self.offers[channel].pop(0)
+            self.present(channel)
+        # Acknowledge the decode-error CompData, as a requester does
+        for offset, channel, msg in self.beats:
+            if channel == "dat_out" and msg.op == COMP_DATA and not getattr(msg, "acked", False):
+                msg.acked = True
+                self.offers["rsp_in"].append(Msg(COMP_ACK, txnid=msg.dbid))
+                if len(self.offers["rsp_in"]) == 1:
+                    self.present("rsp_in")
+
+    def finish(self):
+        for channel in self.offers:
+            self.field(channel, "valid").value = 0
+        for channel in ("req_out", "snp_out", "rsp_out", "dat_out"):
+            self.field(channel, "ready").value = 0
+        self.bench.apb[self.socket].idle()
+
+    def judge(self):
+        """Check the first-cycle transfers and the answers; the APB and error registers follow in check_registers."""
+        bench = self.bench
+        name = f"socket {self.socket} after reset"
+        for channel in self.offers:
+            rise = self.ready_first.get(channel)
+            if rise is None or rise > READY_BOUND:
+                bench.fail(f"{name}: die_{channel}_ready first high {rise} edges after release, bound {READY_BOUND}")
+            if channel in ("rsp_in", "dat_in") and not self.stray:
+                continue
+            first = self.accepted[channel][0][0] if self.accepted[channel] else None
+            if first is None or first != rise:
+                bench.fail(f"{name}: die_{channel} beat offered from reset taken {first} edges after release, "
+                           f"ready first high at {rise}")
+        bench.info(f"{name}: ready first high (edges after release) {self.ready_first}")
+        completions = [(offset, msg) for offset, channel, msg in self.beats if channel == "dat_out"]
+        if len(completions) != 1:
+            bench.fail(f"{name}: expected one CompData on dat_out for the ReadShared, saw {completions}")
+        else:
+            msg = completions[0][1]
+            if (msg.op, msg.txnid, msg.err, msg.dbid, msg.state, msg.data) != (COMP_DATA, 7, 1, ERR_DBID, I, 0):
+                bench.fail(f"{name}: ReadShared with the range table at reset: expected CompData txnid 7, err 1, "
+                           f"dbid {ERR_DBID}, state I, zero data, saw {msg}")
+        answers = [(offset, msg) for offset, channel, msg in self.beats if channel == "rsp_out"]
+        if len(answers) != 1:
+            bench.fail(f"{name}: expected one SnpResp on rsp_out for the snoop, saw {answers}")
+        else:
+            msg = answers[0][1]
+            if (msg.op, msg.txnid, msg.state, msg.err) != (SNP_RESP, 9, I, 0):
+                bench.fail(f"{name}: SnpShared during the filter clearing: expected SnpResp I txnid 9 without "
+                           f"error, saw {msg}")
+        others = [(offset, channel, msg) for offset, channel, msg in self.beats if channel in ("req_out", "snp_out")]
+        if others:
+            bench.fail(f"{name}: unexpected die beats {others}")
+        acks = [msg for _, msg in self.accepted["rsp_in"] if msg.op == COMP_ACK]
+        if len(acks) != 1:
+            bench.fail(f"{name}: the CompAck with txnid {ERR_DBID} was not taken")
+
+    async def check_registers(self):
+        """The writes in reset are lost and the first one after it took effect; the beats were logged."""
+        bench = self.bench
+        apb = bench.apb[self.socket]
+        name = f"socket {self.socket} after reset"
+        expected = {"CSR_REPLAY_LIMIT": REPLAY_LIMIT_RESET, "CSR_IRQ_ENABLE": 0, "CSR_REPLAY_TIMER": APB_FIRST[1]}
+        for register, value in expected.items():
+            seen = await apb.read(CSR[register])
+            if seen != value:
+                bench.fail(f"{name}: {register[4:]} reads {seen:#x}, expected {value:#x}")
+        status = await apb.read(CSR["CSR_ERR_STATUS"])
+        wanted = (1 << CSR["ERR_DECODE_MISS"]) | (int(self.stray) << CSR["ERR_PROTOCOL"])
+        if status != wanted:
+            bench.fail(f"{name}: ERR_STATUS {status:#x} after the first-cycle beats, expected {wanted:#x} "
+                       f"(DECODE_MISS for the ReadShared, PROTOCOL for the Comp and CompData)")
+        decode = await apb.read(COUNTER_DECODE)
+        protocol = await apb.read(COUNTER_PROTOCOL)
+        if (decode, protocol) != (1, 2 * int(self.stray)):
+            bench.fail(f"{name}: DECODE and PROTOCOL counters {decode}, {protocol}, expected 1 and {2 * int(self.stray)}")
+        bench.info(f"{name}: registers checked, ERR_STATUS {status:#x}, counters DECODE {decode} PROTOCOL {protocol}")
+        await apb.write(CSR["CSR_ERR_STATUS"], ALL_ERRORS)
+        await apb.write(CSR["CSR_IRQ_STATUS"], ALL_ERRORS)
+        await apb.write(COUNTER_DECODE, 0)
+
+
+async def reset_and_probe(bench, sockets, hold=8, home_line=home_line, stray=True, check=True):
+    """Hold the sockets in reset for `hold` edges, release them and probe each port from reset on.
+
+    The sockets must already be in reset, with nothing of the testbench driving their die ports.
+    home_line(home, index) names the lines that the probes read and snoop. Without stray, the
+    RSP and DAT inputs get no beat that no entry expects. Without check, failures stay in
+    bench.errors for the caller to raise.
+    """
+    probes = [ResetProbe(bench, socket, home_line((socket + 1) % len(bench.ports), 5), home_line(socket, 5), stray)
+              for socket in sockets]
+    for probe in probes:
+        probe.start()
+    start = bench.edge_now()
+    release = start + hold
+    while True:
+        edge = bench.edge_now()
+        if edge == release:
+            for probe in probes:
+                bench.release(probe.socket)
+                probe.release = edge
+        for probe in probes:
+            probe.apb_drive(edge + 1 - release)
+        await ReadOnly()
+        stamp = edge + 1
+        fired = [probe.sample(stamp) for probe in probes]
+        await RisingEdge(bench.clk)
+        for probe, channels in zip(probes, fired):
+            probe.advance(channels)
+        if edge > release + 40 and all(not any(probe.offers.values()) for probe in probes):
+            break
+        if edge > release + 400:
+            bench.fail(f"first-cycle beats of sockets {sockets} not all taken 400 edges after release")
+            break
+    for probe in probes:
+        probe.finish()
+        probe.judge()
+    for probe in probes:
+        await probe.check_registers()
+    if check:
+        bench.check("first-cycle accesses")
+
+
+# Completions after a lost link
+class LossOutcome:
+    """Watches one surviving socket's die while a link is lost: which completions must carry the error flag.
+
+    From strict_from on, every request for which fails(line) holds (every one by default) must
+    complete with err = 1. Home snoops of the pinned lines, which the lost socket holds, taken after
+    strict_from and before strict_until (the link seen DOWN) must be answered SnpResp I with err = 1.
+    Other home snoops of the lines in held after strict_from must be answered I, as the lost socket
+    counts as having answered I (2S only, where it is the only remote holder).
+    """
+
+    def __init__(self, bench, socket, pinned, fails=None, held=()):
+        self.bench = bench
+        self.socket = socket
+        self.pinned = set(pinned)
+        self.fails = fails or (lambda line: True)
+        self.held = set(held)
+        self.requests = {}
+        self.snoops = {}
+        self.strict_from = None
+        self.strict_until = None
+        self.counts = {"requests": 0, "errors": 0, "pinned": 0, "pinned_errors": 0, "other_snoops": 0,
+                       "other_snoop_errors": 0}
+        bench.listeners.append(self.observe)
+
+    def observe(self, edge, socket, channel, msg):
+        if socket != self.socket:
+            return
+        strict = self.strict_from is not None and edge > self.strict_from
+        if channel == "req_in":
+            self.requests[msg.txnid] = (edge, strict and self.fails(msg.line), msg)
+        elif (channel, msg.op) in (("dat_out", COMP_DATA), ("rsp_out", COMP)) and msg.txnid in self.requests:
+            accepted, must_fail, request = self.requests.pop(msg.txnid)
+            if must_fail:
+                self.counts["requests"] += 1
+                self.counts["errors"] += msg.err
+                if not msg.err:
+                    self.bench.fail(f"socket {socket} request op {request.op} line {request.line:#x} accepted at edge "
+                                    f"{accepted}, after the link was lost, completed at edge {edge} without error")
+        elif channel == "snp_in":
+            pinned = msg.line in self.pinned and self.strict_from is not None and self.strict_until is None
+            self.snoops[msg.txnid] = (edge, pinned, msg)
+        elif (channel, msg.op) in (("rsp_out", SNP_RESP), ("dat_out", SNP_RESP_DATA)) and msg.txnid in self.snoops:
+            accepted, pinned, snoop = self.snoops.pop(msg.txnid)
+            if pinned:
+                self.counts["pinned"] += 1
+                self.counts["pinned_errors"] += msg.err
+                if not msg.err or msg.state != I or msg.op != SNP_RESP:
+                    self.bench.fail(f"socket {socket} home snoop op {snoop.op} of line {snoop.line:#x}, which the lost "
+                                    f"socket holds, taken at edge {accepted} while the link waited: answered op {msg.op} "
+                                    f"state {msg.state} err {msg.err} at edge {edge}, expected SnpResp I with err 1")
+            elif self.strict_from is not None and accepted > self.strict_from and snoop.line in self.held:
+                self.counts["other_snoops"] += 1
+                self.counts["other_snoop_errors"] += msg.err
+                if msg.state != I:
+                    self.bench.fail(f"socket {socket} home snoop of line {snoop.line:#x} after the link was lost answered "
+                                    f"op {msg.op} state {msg.state}: the lost socket counts as having answered I")
+
+    def stop(self):
+        self.bench.listeners.remove(self.observe)
