@@ -1199,6 +1199,9 @@ class LossOutcome:
             self.requests[msg.txnid] = (edge, strict and self.fails(msg.line), msg)
         elif (channel, msg.op) in (("dat_out", COMP_DATA), ("rsp_out", COMP)) and msg.txnid in self.requests:
             accepted, must_fail, request = self.requests.pop(msg.txnid)
+            # Record the I that the requester installs from an error CompData, which the model leaves out
+            if msg.err and msg.op == COMP_DATA and self.bench.world is not None:
+                self.bench.world.model.view[(socket, request.line)] = I
             if must_fail:
                 self.counts["requests"] += 1
                 self.counts["errors"] += msg.err
