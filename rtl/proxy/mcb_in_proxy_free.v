@@ -16,46 +16,53 @@ module mcb_in_proxy_free #(
   localparam integer IndexW = $clog2(N);
   localparam integer CountW = IndexW + 1;
 
-  reg  [CountW-1:0] fresh_q;
-  wire              fresh_left;
-  wire              fifo_in_ready;
-  wire              fifo_out_valid;
-  wire [IndexW-1:0] fifo_out_data;
-  wire [CountW-1:0] fifo_count;
+  reg  [     N-1:0] free_q;
+  reg  [CountW-1:0] count_q;
+  wire              pick_load;
+  wire [IndexW-1:0] pick_load_index;
 
-  // Hand out every index once after reset, then recycle freed ones
-  assign fresh_left = (fresh_q != N[CountW-1:0]);
-  assign available = fresh_left || fifo_out_valid;
-  assign pop_index = fresh_left ? fresh_q[IndexW-1:0] : fifo_out_data;
-  assign count = (N[CountW-1:0] - fresh_q) + fifo_count;
-
+  // Free bits, all set after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fresh_q <= {CountW{1'b0}};
-    end else if (pop && fresh_left) begin
-      fresh_q <= fresh_q + 1'b1;
+      free_q <= {N{1'b1}};
+    end else begin
+      if (pop) begin
+        free_q[pop_index] <= 1'b0;
+      end
+      if (push) begin
+        free_q[push_index] <= 1'b1;
+      end
     end
   end
 
-  // Freed indices
-  mcb_fifo #(
-      .WIDTH(IndexW),
-      .DEPTH(N)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (fifo_in_ready),
-      .in_data  (push_index),
-      .out_valid(fifo_out_valid),
-      .out_ready(pop && !fresh_left),
-      .out_data (fifo_out_data),
-      .count    (fifo_count)
+  // Count free indices for the checker
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= N[CountW-1:0];
+    end else begin
+      count_q <= count_q + {{(CountW - 1) {1'b0}}, push} - {{(CountW - 1) {1'b0}}, pop};
+    end
+  end
+
+  assign count = count_q;
+
+  // Hand out free indices in rotating order, so they leave in index order after reset
+  mcb_rr_pick #(
+      .N(N)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (free_q),
+      .take      (pop),
+      .load      (pick_load),
+      .load_index(pick_load_index),
+      .pick_valid(available),
+      .pick_index(pop_index)
   );
 
-  // Only the checker reads the push room, as the indices never exceed the depth
+  // Only the picked index is read, as the pick clears its own request when taken
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_in_ready = fifo_in_ready;
+  wire unused_load = &{1'b0, pick_load, pick_load_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
