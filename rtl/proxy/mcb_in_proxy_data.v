@@ -59,11 +59,13 @@ module mcb_in_proxy_data #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "mcb_defs.vh"
+  `include "mcb_flit.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer IndexW = $clog2(ENTRIES);
   localparam integer QueueDepth = 4;
-  localparam integer QueueW = 128 + 512 + 2;
+  localparam integer HdrW = MCB_HDR_DBID_LSB + MCB_TXNID_W;
+  localparam integer QueueW = HdrW + 512 + 2;
   localparam integer CountW = $clog2(QueueDepth) + 1;
 
   // Bank 0 holds entry lines, bank 1 victim lines
@@ -74,7 +76,7 @@ module mcb_in_proxy_data #(
   reg  [IndexW-1:0] buffer_index_q;
   reg  [     511:0] buffer_data_q;
   reg               held_landing_q;
-  reg  [     127:0] held_hdr_q;
+  reg  [  HdrW-1:0] held_hdr_q;
   reg  [       1:0] held_link_q;
   reg               wd_landing_q;
   reg               wd_bank_q;
@@ -225,15 +227,17 @@ module mcb_in_proxy_data #(
 
   always @(posedge clk) begin
     if (bank0_held_read) begin
-      held_hdr_q  <= held_read_hdr;
+      held_hdr_q  <= held_read_hdr[HdrW-1:0];
       held_link_q <= held_read_link;
     end
   end
 
+  // Queue only the header bits below the end of the dbid field, as a response header carries
+  // zeros above it
   assign direct_ready = queue_in_ready && !held_landing_q;
   assign queue_in_valid = held_landing_q || direct_valid;
   assign queue_in_data = held_landing_q ? {held_link_q, held_hdr_q, bank0_rdata} :
-      {direct_link, direct_hdr, direct_data};
+      {direct_link, direct_hdr[HdrW-1:0], direct_data};
 
   // CompData queue to the links
   mcb_fifo #(
@@ -252,8 +256,8 @@ module mcb_in_proxy_data #(
   );
 
   assign ltx_dat_data = queue_out_data[511:0];
-  assign ltx_dat_hdr  = queue_out_data[639:512];
-  assign ltx_dat_link = queue_out_data[641:640];
+  assign ltx_dat_hdr  = {{(128 - HdrW) {1'b0}}, queue_out_data[512+:HdrW]};
+  assign ltx_dat_link = queue_out_data[512+HdrW+:2];
 
   // WriteData register
   always @(posedge clk or negedge rst_n) begin
@@ -286,5 +290,10 @@ module mcb_in_proxy_data #(
   assign prx_dat_out_state = MCB_STATE_I;
   assign prx_dat_out_dirty = 1'b1;
   assign prx_dat_out_err = 1'b0;
+
+  // Header bits above the dbid field, always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_hdr = &{1'b0, direct_hdr[127:HdrW], held_read_hdr[127:HdrW]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
