@@ -32,6 +32,7 @@ module mcb_snoop_engine_table #(
     input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
     input wire                       dec_wake,
     input wire                       dec_home,
+    input wire                       dec_unforward,
     input wire                       dec_ordered,
 
     // Snoop sent
@@ -132,6 +133,10 @@ module mcb_snoop_engine_table #(
   localparam [2:0] HoldGrant = 3'd2;
   localparam [2:0] HoldWb = 3'd3;
   localparam [2:0] HoldTake = 3'd4;
+
+  // Proxy request kinds
+  localparam [1:0] KindUnique = 2'd2;
+  localparam [1:0] KindUniqueFwd = 2'd3;
 
   // Entries another held entry can wait for
   wire [ENTRIES-1:0] rel_free;
@@ -300,7 +305,7 @@ module mcb_snoop_engine_table #(
         end
       end
 
-      // Fields written at allocation only
+      // Fields written at allocation, and the kind at a hold
       always @(posedge clk) begin
         if (hit_alloc) begin
           line_q      <= alloc_line;
@@ -308,6 +313,11 @@ module mcb_snoop_engine_table #(
           op_q        <= alloc_op;
           fwd_link_q  <= alloc_fwd_link;
           fwd_txnid_q <= alloc_fwd_txnid;
+        end
+        // A local snoop ahead of a remote phase may have downgraded the owner, so the phase
+        // no longer forwards and ends in the home phase
+        if (hit_dec && dec_unforward && (op_q == KindUniqueFwd)) begin
+          op_q <= KindUnique;
         end
       end
 
