@@ -38,6 +38,7 @@ rtl/proxy/mcb_in_proxy_fields.v
 rtl/proxy/mcb_in_proxy_free.v
 rtl/proxy/mcb_in_proxy_grant.v
 rtl/proxy/mcb_in_proxy_issue.v
+rtl/proxy/mcb_in_proxy_remote.v
 rtl/proxy/mcb_in_proxy_report.v
 rtl/proxy/mcb_in_proxy_state.v
 rtl/proxy/mcb_in_proxy.v

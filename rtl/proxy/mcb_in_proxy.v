@@ -149,6 +149,8 @@ module mcb_in_proxy #(
   localparam integer GrantW = $clog2(GRANT_ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer RetryPass = 3;
+  localparam [1:0] FltAlloc = 2'd0;
+  localparam [1:0] FltRetry = 2'd3;
 
   // Entry fields
   wire [      ENTRIES*LineW-1:0] ent_line;
@@ -158,6 +160,7 @@ module mcb_in_proxy #(
   wire [     ENTRIES*GrantW-1:0] ent_grant;
   wire [         ENTRIES*10-1:0] ent_dbid;
   wire [          ENTRIES*2-1:0] ent_state;
+  wire [          ENTRIES*2-1:0] ent_home_state;
   wire [      ENTRIES*LineW-1:0] ent_victim_line;
   wire [ ENTRIES*PRESENCE_W-1:0] ent_victim_pres;
   wire [          ENTRIES*2-1:0] ent_fop;
@@ -281,11 +284,33 @@ module mcb_in_proxy #(
   wire                           ack_unknown;
 
   // Grant table
-  wire [                    1:0] grant_write_valid;
-  wire [           2*GrantW-1:0] grant_write_index;
+  wire [                    2:0] grant_write_valid;
+  wire [           3*GrantW-1:0] grant_write_index;
   wire [      GRANT_ENTRIES-1:0] grant_valid;
   wire [GRANT_ENTRIES*LineW-1:0] grant_line;
   wire [    GRANT_ENTRIES*2-1:0] grant_link;
+
+  // Remote phase (4S)
+  wire                           s1_present;
+  wire                           remote_present;
+  wire                           direct_valid;
+  wire [             IndexW-1:0] direct_index;
+  wire [              LineW-1:0] direct_line;
+  wire [                    2:0] direct_op;
+  wire                           remote_alloc;
+  wire                           remote_start;
+  wire                           remote_home_alloc;
+  wire                           remote_home_done;
+  wire                           remote_end;
+  wire                           remote_grant;
+  wire                           remote_comp;
+  wire                           remote_data;
+  wire [            ENTRIES-1:0] ent_remote;
+  wire [          ENTRIES*2-1:0] ent_remote_kind;
+  wire [ ENTRIES*PRESENCE_W-1:0] ent_remote_targets;
+  wire [ ENTRIES*PRESENCE_W-1:0] ent_remote_clear;
+  wire [            ENTRIES-1:0] ent_remote_data;
+  wire [         ENTRIES*10-1:0] ent_grant_dbid;
 
   // Headers of the CompData sent to a requester
   reg  [                  127:0] direct_hdr;
@@ -380,13 +405,15 @@ module mcb_in_proxy #(
       .home_state     (home_dat_state),
       .decide_valid   (decide_valid),
       .decide_index   (decide_index),
+      .remote_valid   (remote_grant),
+      .remote_index   (done_entry),
       .ent_line       (ent_line),
       .ent_link       (ent_link),
       .ent_op         (ent_op),
       .ent_txnid      (ent_txnid),
       .ent_grant      (ent_grant),
       .ent_dbid       (ent_dbid),
-      .ent_state      (ent_state),
+      .ent_state      (ent_home_state),
       .ent_victim_line(ent_victim_line),
       .ent_victim_pres(ent_victim_pres),
       .ent_fop        (ent_fop)
@@ -403,7 +430,7 @@ module mcb_in_proxy #(
       .entry_index            (entry_index),
       .s0_op_good             (s0_op_good),
       .s1_activate            (s1_activate),
-      .s1_direct              (s1_direct),
+      .s1_direct              (s1_present),
       .s1_read                (s1_read),
       .s1_index               (s1_index_q),
       .retry_load             (retry_load),
@@ -463,6 +490,12 @@ module mcb_in_proxy #(
       .se_local_done_addr     (se_local_done_addr),
       .alloc_issue            (flt_req_valid && flt_req_ready),
       .alloc_issue_index      (flt_req_tag[IndexW-1:0]),
+      .remote_start           (remote_start),
+      .remote_home_alloc      (remote_home_alloc),
+      .remote_present         (remote_present),
+      .remote_home_done       (remote_home_done),
+      .remote_grant           (remote_grant),
+      .remote_comp            (remote_comp),
       .ent_line               (ent_line),
       .ent_link               (ent_link),
       .ent_op                 (ent_op),
@@ -531,16 +564,18 @@ module mcb_in_proxy #(
   assign line_read_index = line_read_err ? line_read_err_index : free_index;
   assign line_read = ent_line[LineW*line_read_index+:LineW];
 
-  // Grant writes: 0 at a direct CompData, 1 at a deferred decision
-  assign grant_write_valid = {decide_valid, home_dat_take && home_dat_direct};
+  // Grant writes: 0 at a direct CompData, 1 at a deferred decision, 2 at a remote-phase grant
+  assign grant_write_valid = {remote_grant, decide_valid, home_dat_take && home_dat_direct};
   assign grant_write_index = {
-    ent_grant[GrantW*decide_index+:GrantW], ent_grant[GrantW*home_dat_entry+:GrantW]
+    ent_grant[GrantW*done_entry+:GrantW],
+    ent_grant[GrantW*decide_index+:GrantW],
+    ent_grant[GrantW*home_dat_entry+:GrantW]
   };
 
   // Grant table
   mcb_in_proxy_grant #(
       .GRANT_ENTRIES(GRANT_ENTRIES),
-      .WRITES       (2)
+      .WRITES       (3)
   ) u_grant (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -586,6 +621,12 @@ module mcb_in_proxy #(
       .ent_wb            (ent_wb),
       .ent_taken         (ent_taken_q),
       .ent_checked       (ent_checked_q),
+      .ent_read          (ent_read),
+      .ent_grant_dbid    (ent_grant_dbid),
+      .ent_remote        (ent_remote),
+      .ent_remote_kind   (ent_remote_kind),
+      .ent_remote_targets(ent_remote_targets),
+      .ent_remote_clear  (ent_remote_clear),
       .offer_line        (offer_line),
       .offer_lookup_hit  (offer_lookup_hit),
       .victim_answer     (victim_backinv_valid),
@@ -594,10 +635,10 @@ module mcb_in_proxy #(
       .se_request        (se_flag_q),
       .rsp_request       (rsp_flag_q),
       .ack_request       (ack_flag_q),
-      .direct_valid      (s1_direct),
-      .direct_index      (s1_index_q),
-      .direct_line       (s1_line_q),
-      .direct_op         (s1_op_q),
+      .direct_valid      (direct_valid),
+      .direct_index      (direct_index),
+      .direct_line       (direct_line),
+      .direct_op         (direct_op),
       .req_load          (req_load),
       .req_load_index    (req_load_index),
       .req_fire_wd       (req_fire_wd),
@@ -676,6 +717,85 @@ module mcb_in_proxy #(
     );
   end
 
+  // Grant indices as dbids, for the Comp of a forwarded line
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_grant_dbid
+      assign ent_grant_dbid[10*g+:10] = grant_dbid(ent_grant[GrantW*g+:GrantW]);
+    end
+  endgenerate
+
+  // Remote phase (4S). In 2S no other socket is present, so every read goes to the local home
+  // at activation, in parallel with its ALLOC.
+  assign remote_alloc = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
+      ent_read[flt_entry] && (flt_rsp_status != FltRetry) && !victim_backinv_valid;
+  generate
+    if (PRESENCE_W > 1) begin : g_remote
+      // Present a read with no other holder in the cycle of its ALLOC answer when the output is
+      // free, instead of through the request pick
+      assign s1_present = 1'b0;
+      assign remote_present = remote_home_alloc && req_out_free;
+      assign direct_valid = remote_present;
+      assign direct_index = flt_entry;
+      assign direct_line = ent_line[LineW*flt_entry+:LineW];
+      assign direct_op = ent_op[3*flt_entry+:3];
+      mcb_in_proxy_remote #(
+          .ENTRIES   (ENTRIES),
+          .PRESENCE_W(PRESENCE_W)
+      ) u_remote (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .alloc_valid    (remote_alloc),
+          .alloc_index    (flt_entry),
+          .alloc_op       (ent_op[3*flt_entry+:3]),
+          .alloc_link     (ent_link[2*flt_entry+:2]),
+          .alloc_presence (flt_rsp_presence),
+          .alloc_u        (flt_rsp_u),
+          .done_valid     (se_done_valid),
+          .done_index     (done_entry),
+          .done_fwd_sent  (se_done_fwd_sent),
+          .done_dirty     (se_done_dirty),
+          .done_data_valid(se_done_data_valid),
+          .new_valid      (s0_new),
+          .new_index      (entry_index),
+          .home_state     (ent_home_state),
+          .start_valid    (remote_start),
+          .home_alloc     (remote_home_alloc),
+          .home_done      (remote_home_done),
+          .end_valid      (remote_end),
+          .grant_valid    (remote_grant),
+          .grant_comp     (remote_comp),
+          .grant_data     (remote_data),
+          .ent_remote_q   (ent_remote),
+          .ent_kind_q     (ent_remote_kind),
+          .ent_targets_q  (ent_remote_targets),
+          .ent_clear_q    (ent_remote_clear),
+          .ent_data_q     (ent_remote_data),
+          .ent_state      (ent_state)
+      );
+    end else begin : g_no_remote
+      assign s1_present         = s1_direct;
+      assign remote_present     = 1'b0;
+      assign direct_valid       = s1_direct;
+      assign direct_index       = s1_index_q;
+      assign direct_line        = s1_line_q;
+      assign direct_op          = s1_op_q;
+      assign remote_start       = 1'b0;
+      assign remote_home_alloc  = 1'b0;
+      assign remote_home_done   = 1'b0;
+      assign remote_end         = 1'b0;
+      assign remote_grant       = 1'b0;
+      assign remote_comp        = 1'b0;
+      assign remote_data        = 1'b0;
+      assign ent_remote         = {ENTRIES{1'b0}};
+      assign ent_remote_kind    = {ENTRIES * 2{1'b0}};
+      assign ent_remote_targets = {ENTRIES * PRESENCE_W{1'b0}};
+      assign ent_remote_clear   = {ENTRIES * PRESENCE_W{1'b0}};
+      assign ent_remote_data    = {ENTRIES{1'b0}};
+      assign ent_state          = ent_home_state;
+    end
+  endgenerate
+
   // Grant index as a dbid
   function automatic [9:0] grant_dbid(input [GrantW-1:0] index);
     /* verilator lint_off UNUSEDSIGNAL */
@@ -702,7 +822,7 @@ module mcb_in_proxy #(
       .take_index        (take_entry),
       .prx_wb_data_valid (prx_wb_data_valid),
       .prx_wb_data       (prx_wb_data),
-      .victim_write_valid(victim_write),
+      .victim_write_valid(victim_write || remote_data),
       .victim_write_index(done_entry),
       .victim_write_data (se_done_data),
       .direct_valid      (prx_dat_in_valid && home_dat_direct),
@@ -718,6 +838,7 @@ module mcb_in_proxy #(
       .held_read_index   (held_index),
       .held_read_hdr     (held_hdr),
       .held_read_link    (ent_link[2*held_index+:2]),
+      .held_read_bank    (ent_remote_data[held_index]),
       .held_read_take    (held_take),
       .wd_read_valid     (wd_valid),
       .wd_read_index     (wd_index),
@@ -855,7 +976,11 @@ module mcb_in_proxy #(
     ent_alloc_done_q,
     ent_granted_q,
     ent_reserved_q,
-    ent_released_q
+    ent_released_q,
+    remote_alloc,
+    remote_end,
+    s1_direct,
+    s1_op_q
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -34,6 +34,7 @@ module mcb_in_proxy_data #(
     input  wire [$clog2(ENTRIES)-1:0] held_read_index,
     input  wire [              127:0] held_read_hdr,
     input  wire [                1:0] held_read_link,
+    input  wire                       held_read_bank,
     output wire                       held_read_take,
     // WriteData to the local home, index 128 and up for victims
     input  wire                       wd_read_valid,
@@ -74,6 +75,8 @@ module mcb_in_proxy_data #(
   reg  [IndexW-1:0] buffer_index_q;
   reg  [     511:0] buffer_data_q;
   reg               held_landing_q;
+  reg               held_bank_q;
+  wire              bank1_held_read;
   reg  [     127:0] held_hdr_q;
   reg  [       1:0] held_link_q;
   reg               wd_landing_q;
@@ -113,7 +116,7 @@ module mcb_in_proxy_data #(
   assign bank0_link = link_write_valid && link_write_ready && !bank0_take;
   assign bank0_held_write = held_write_valid && !bank0_take && !buffer_valid_q && !link_write_valid;
   assign held_write_ready = !bank0_take && !buffer_valid_q && !link_write_valid;
-  assign bank0_held_read = held_read_valid && !bank0_take && !buffer_valid_q &&
+  assign bank0_held_read = held_read_valid && !held_read_bank && !bank0_take && !buffer_valid_q &&
       !link_write_valid && !held_write_valid && !held_landing_q &&
       (queue_count <= QueueDepth[CountW-1:0] - 2);
   assign wd_bank = wd_read_index[IndexW];
@@ -122,7 +125,12 @@ module mcb_in_proxy_data #(
       !wd_landing_q;
   assign bank1_wd_read = wd_read_valid && wd_bank && !victim_write_valid && !prx_dat_out_valid &&
       !wd_landing_q;
-  assign held_read_take = bank0_held_read;
+  // Dirty data of a remote phase (4S) waits in bank 1, behind victim writes and
+  // WriteData reads
+  assign bank1_held_read = held_read_valid && held_read_bank && !victim_write_valid &&
+      !bank1_wd_read && !held_landing_q &&
+      (queue_count <= QueueDepth[CountW-1:0] - 2);
+  assign held_read_take = bank0_held_read || bank1_held_read;
   assign wd_read_take = bank0_wd_read || bank1_wd_read;
   assign link_write_ready = !buffer_valid_q;
 
@@ -148,8 +156,9 @@ module mcb_in_proxy_data #(
     end
   end
 
-  assign bank1_ce   = victim_write_valid || bank1_wd_read;
-  assign bank1_addr = victim_write_valid ? victim_write_index : wd_read_index[IndexW-1:0];
+  assign bank1_ce = victim_write_valid || bank1_wd_read || bank1_held_read;
+  assign bank1_addr = victim_write_valid ? victim_write_index :
+      bank1_held_read ? held_read_index : wd_read_index[IndexW-1:0];
 
   mcb_ram_sp #(
       .DEPTH(ENTRIES),
@@ -219,20 +228,22 @@ module mcb_in_proxy_data #(
     if (!rst_n) begin
       held_landing_q <= 1'b0;
     end else begin
-      held_landing_q <= bank0_held_read;
+      held_landing_q <= held_read_take;
     end
   end
 
   always @(posedge clk) begin
-    if (bank0_held_read) begin
+    if (held_read_take) begin
       held_hdr_q  <= held_read_hdr;
       held_link_q <= held_read_link;
+      held_bank_q <= bank1_held_read;
     end
   end
 
   assign direct_ready = queue_in_ready && !held_landing_q;
   assign queue_in_valid = held_landing_q || direct_valid;
-  assign queue_in_data = held_landing_q ? {held_link_q, held_hdr_q, bank0_rdata} :
+  assign queue_in_data = held_landing_q ?
+      {held_link_q, held_hdr_q, held_bank_q ? bank1_rdata : bank0_rdata} :
       {direct_link, direct_hdr, direct_data};
 
   // CompData queue to the links

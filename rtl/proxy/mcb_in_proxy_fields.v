@@ -31,6 +31,9 @@ module mcb_in_proxy_fields #(
     input  wire [                              1:0] home_state,
     input  wire                                     decide_valid,
     input  wire [              $clog2(ENTRIES)-1:0] decide_index,
+    // Grant at the end of a remote phase (4S)
+    input  wire                                     remote_valid,
+    input  wire [              $clog2(ENTRIES)-1:0] remote_index,
     // Fields by entry
     output reg  [                   ENTRIES*42-1:0] ent_line,
     output reg  [                    ENTRIES*2-1:0] ent_link,
@@ -60,6 +63,7 @@ module mcb_in_proxy_fields #(
       wire victim_here = victim_valid && (victim_index == g);
       wire home_here = home_valid && (home_index == g);
       wire decide_here = decide_valid && (decide_index == g);
+      wire remote_here = remote_valid && (remote_index == g);
 
       always @(posedge clk) begin
         if (new_here) begin
@@ -83,7 +87,7 @@ module mcb_in_proxy_fields #(
 
       // Filter operation of the entry's next request
       always @(posedge clk) begin
-        if (decide_here || (home_here && home_direct)) begin
+        if (decide_here || (home_here && home_direct) || remote_here) begin
           ent_fop[2*g+:2] <= FltRelease;
         end else if (activate_here) begin
           ent_fop[2*g+:2] <= activate_read ? FltAlloc : FltUpdate;

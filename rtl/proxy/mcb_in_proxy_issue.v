@@ -20,6 +20,13 @@ module mcb_in_proxy_issue #(
     input  wire [           ENTRIES-1:0] ent_wb,
     input  wire [           ENTRIES-1:0] ent_taken,
     input  wire [           ENTRIES-1:0] ent_checked,
+    // Remote phases (4S) and the grant of a read
+    input  wire [           ENTRIES-1:0] ent_read,
+    input  wire [        ENTRIES*10-1:0] ent_grant_dbid,
+    input  wire [           ENTRIES-1:0] ent_remote,
+    input  wire [         ENTRIES*2-1:0] ent_remote_kind,
+    input  wire [ENTRIES*PRESENCE_W-1:0] ent_remote_targets,
+    input  wire [ENTRIES*PRESENCE_W-1:0] ent_remote_clear,
     // Offer guards for a WriteBack: a snoop lookup of its line in flight, a victim answer
     output wire [                  41:0] offer_line,
     input  wire                          offer_lookup_hit,
@@ -78,11 +85,11 @@ module mcb_in_proxy_issue #(
     output reg                           flt_req_u_value,
     output reg                           se_req_valid,
     input  wire                          se_req_ready,
-    output wire [                   1:0] se_req_kind,
+    output reg  [                   1:0] se_req_kind,
     output reg  [                  47:0] se_req_addr,
     output reg  [        PRESENCE_W-1:0] se_req_targets,
-    output wire [                   1:0] se_req_fwd_link,
-    output wire [                   9:0] se_req_fwd_txnid,
+    output reg  [                   1:0] se_req_fwd_link,
+    output reg  [                   9:0] se_req_fwd_txnid,
     output reg  [                   6:0] se_req_entry,
     output reg                           ltx_rsp_valid,
     input  wire                          ltx_rsp_ready,
@@ -311,13 +318,16 @@ module mcb_in_proxy_issue #(
             link_of[flt_index]
         ) : {PRESENCE_W{1'b0}};
         flt_req_u_write <= (fop_of[flt_index] != FltAlloc) && !ent_wb[flt_index];
+        if ((fop_of[flt_index] == FltRelease) && ent_read[flt_index]) begin
+          flt_req_clear_mask <= ent_remote_clear[PRESENCE_W*flt_index+:PRESENCE_W];
+        end
         flt_req_u_value <= (fop_of[flt_index] == FltRelease) &&
             ((state_of[flt_index] == MCB_STATE_E) || (state_of[flt_index] == MCB_STATE_M));
       end
     end
   end
 
-  // Back-invalidation requests
+  // Back-invalidation and remote-phase requests
   mcb_rr_pick #(
       .N(ENTRIES)
   ) u_se_pick (
@@ -339,12 +349,24 @@ module mcb_in_proxy_issue #(
       se_req_addr    <= 48'd0;
       se_req_targets <= {PRESENCE_W{1'b0}};
       se_req_entry   <= 7'd0;
+      se_req_kind    <= SeBackInv;
+      se_req_fwd_link <= 2'd0;
+      se_req_fwd_txnid <= 10'd0;
     end else if (se_advance) begin
       se_req_valid <= se_valid;
       if (se_valid) begin
         se_req_addr    <= {victim_line_of[se_index], 6'd0};
         se_req_targets <= victim_pres_of[se_index];
         se_req_entry   <= se_entry_wide[6:0];
+        se_req_kind    <= SeBackInv;
+        // Remote phase of a read (4S), forwarding to its requester
+        if (ent_remote[se_index]) begin
+          se_req_addr      <= {line_of[se_index], 6'd0};
+          se_req_targets   <= ent_remote_targets[PRESENCE_W*se_index+:PRESENCE_W];
+          se_req_kind      <= ent_remote_kind[2*se_index+:2];
+          se_req_fwd_link  <= link_of[se_index];
+          se_req_fwd_txnid <= txnid_of[se_index];
+        end
       end
     end
   end
@@ -352,9 +374,6 @@ module mcb_in_proxy_issue #(
   assign flt_tag_wide = entry_txnid(1'b0, flt_index);
   assign se_entry_wide = entry_txnid(1'b0, se_index);
   assign offer_tag_wide = entry_txnid(1'b0, req_index[IndexW-1:0]);
-  assign se_req_kind = SeBackInv;
-  assign se_req_fwd_link = 2'd0;
-  assign se_req_fwd_txnid = 10'd0;
 
   // Comp to requesters
   mcb_rr_pick #(
@@ -381,6 +400,13 @@ module mcb_in_proxy_issue #(
       ltx_rsp_valid <= rsp_valid;
       if (rsp_valid) begin
         ltx_rsp_hdr  <= response_hdr(MCB_LOP_COMP, 1'b0, MCB_STATE_I, txnid_of[rsp_index], 10'd0);
+        // Grant of a read whose line was forwarded (4S)
+        if (ent_read[rsp_index]) begin
+          ltx_rsp_hdr <= response_hdr(
+            MCB_LOP_COMP, 1'b0, state_of[rsp_index], txnid_of[rsp_index],
+                ent_grant_dbid[10*rsp_index+:10]
+          );
+        end
         ltx_rsp_link <= link_of[rsp_index];
       end
     end

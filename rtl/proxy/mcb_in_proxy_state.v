@@ -75,6 +75,13 @@ module mcb_in_proxy_state #(
     input  wire [               47:0] se_local_done_addr,
     input  wire                       alloc_issue,
     input  wire [$clog2(ENTRIES)-1:0] alloc_issue_index,
+    // Remote phase (4S)
+    input  wire                       remote_start,
+    input  wire                       remote_home_alloc,
+    input  wire                       remote_present,
+    input  wire                       remote_home_done,
+    input  wire                       remote_grant,
+    input  wire                       remote_comp,
     // Entry fields
     input  wire [     ENTRIES*42-1:0] ent_line,
     input  wire [      ENTRIES*2-1:0] ent_link,
@@ -429,7 +436,7 @@ module mcb_in_proxy_state #(
         ent_active_q[s1_index]  <= 1'b1;
         flt_flag_q[s1_index]    <= 1'b1;
         ent_flt_out_q[s1_index] <= 1'b1;
-        if (!s1_direct && s1_read) begin
+        if (!s1_direct && s1_read && (UseU == 0)) begin
           req_flag_q[{1'b0, s1_index}] <= 1'b1;
         end
       end
@@ -559,6 +566,34 @@ module mcb_in_proxy_state #(
       // Comp to the requester
       if (rsp_load) begin
         ent_rsp_sent_q[rsp_load_index] <= 1'b1;
+      end
+
+      // Remote phase (4S): snoops after the ALLOC, then a home phase or a grant without one.
+      // A back-invalidation's new line has no other holder, so its read goes to the home.
+      if (UseU != 0) begin
+        if (remote_start) begin
+          se_flag_q[flt_entry] <= 1'b1;
+        end
+        if (remote_home_alloc && !remote_present) begin
+          req_flag_q[{1'b0, flt_entry}] <= 1'b1;
+        end
+        if (remote_home_done || (done_expected && ent_read[done_entry])) begin
+          req_flag_q[{1'b0, done_entry}] <= 1'b1;
+        end
+        if (remote_grant) begin
+          ent_granted_q[done_entry]  <= 1'b1;
+          ent_decided_q[done_entry]  <= 1'b1;
+          ent_ack_sent_q[done_entry] <= 1'b1;
+          flt_flag_q[done_entry]     <= 1'b1;
+          if (remote_comp) begin
+            rsp_flag_q[done_entry] <= 1'b1;
+          end else begin
+            held_flag_q[done_entry] <= 1'b1;
+          end
+        end
+        if (rsp_load && ent_read[rsp_load_index]) begin
+          ent_data_sent_q[rsp_load_index] <= 1'b1;
+        end
       end
 
       // Free
