@@ -972,6 +972,20 @@ one of these.
   grant is S for a ReadShared, and the state the local home gave (E or M) for
   a ReadUnique or CleanUnique.
 
+A remote phase with SnpUnique leaves every snooped socket in I, so their
+presence is cleared in the filter write that records the grant and U. A
+forwarding SnpShared leaves the forwarder in S, and no presence is cleared.
+A socket that answers a remote-phase snoop with clean data and no forwarding
+(a clean holder under SnpUnique) has its data dropped, because the local home
+holds the same value.
+
+The remote phase takes one of the 8 reserved snoop-table entries. It waits
+there, before any snoop is sent, for a local-home snoop of its line that has
+passed its holds, and for the grant-table hold of each snooped socket. When it
+has waited for a local-home snoop, a forwarding SnpUnique is sent without
+forwarding, because that snoop may have downgraded the owner after U was
+read. Such a phase ends with no data at Q, and the home phase runs.
+
 Every grant to a remote socket writes U (4S) and is recorded in the grant
 table until Q's CompAck returns. The proxy reserves a grant-table entry
 before it presents a request to the local home or starts a remote phase, and
@@ -1162,6 +1176,11 @@ every hold ends when RSP and DAT traffic drains.
    * - Remote request for a line that is being back-invalidated
      - The request waits until the back-invalidation ends, then allocates
        again.
+   * - Remote phase while a local-home snoop for L has passed its holds and
+       is in the snoop table
+     - The remote phase waits in the snoop table until that snoop leaves it,
+       then snoops without forwarding (see "Inbound requests at the home
+       bridge").
    * - A transaction's own remote-phase and back-invalidation snoops
      - Exempt from the line holds above, but not from the grant-table hold.
 
@@ -1189,7 +1208,7 @@ the lookup's hold decision cannot lose it.
        line (``prx_busy_end_valid``).
    * - Local-home snoop waiting for a WriteBack at the local home
      - The local home's Comp for that WriteBack, broadcast with its line.
-   * - Snoop waiting behind another snoop-table entry
+   * - Snoop or remote phase waiting behind another snoop-table entry
      - That entry leaves the table.
    * - Local-home snoop whose WriteBack take finds the take queue full
      - Taken data arrives for the oldest take, which frees a queue slot.
