@@ -513,6 +513,81 @@ async def test_dirty_owner_two_readshared(dut):
     await finish(bench, "test_dirty_owner_two_readshared")
 
 
+# Dirty data returned to the home without forwarding
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_dirty_data_at_home_to_requester(dut):
+    requester, owner = 1, 3
+    bench = await protocol_bench(dut)
+    world = bench.world
+    lines = world.lines[HOME][:14]
+    calibration, sweep = lines[0], lines[1:]
+
+    # Find when a ReadShared's forwarding SnpUnique leaves the home with no local snoop about
+    await modify(bench, owner, calibration)
+    start_probe(bench)
+    begin = bench.edge_now()
+    await bench.operate(requester, "read_shared", calibration)
+    snoop = first(sent(bench, HOME, owner, (fl.OP_SNP_UNIQUE,), calibration), lambda h: True)
+    if snoop is None:
+        bench.fail(f"calibration: no SnpUnique of line {calibration:#x} reached socket {owner}")
+        bench.check("calibration")
+    lead = snoop[0] - begin
+    bench.info(f"calibration: the forwarding SnpUnique left the home {lead} edges after the ReadShared was issued")
+
+    # Send a local SnpShared around that time, one edge later on each line. A remote phase that
+    # waited for the local snoop sends its SnpUnique without forwarding, and when the local snoop
+    # in turn waits for the remote phase the owner still returns its dirty line to the home.
+    outcomes = {}
+    for step, line in enumerate(sweep):
+        value = await modify(bench, owner, line)
+        delay = max(0, lead - 10 + step)
+        label = f"line {line:#x}, local SnpShared {delay} edges after the ReadShared"
+        start_probe(bench)
+        begin = bench.edge_now()
+        world.agent(requester, line).operate("read_shared", line)
+        await bench.cycles(delay)
+        answered = []
+        world.homes[HOME]._snoop_cab(line, SNP_SHARED, lambda: answered.append(bench.edge_now()))
+        await bench.wait_until(lambda: answered and world.idle(), 3000, f"{label} to complete")
+        await bench.cycles(4 * bench.half_delay + 40)
+        request = first(sent(bench, requester, HOME, (fl.OP_READ_SHARED,), line), lambda h: True)
+        tracker = request[1].txnid if request else None
+        home_data = [h for _, h in sent(bench, HOME, requester, (fl.OP_COMP_DATA,)) if h.txnid == tracker]
+        forwarded = [h for _, h in sent(bench, owner, requester, (fl.OP_COMP_DATA,)) if h.txnid == tracker]
+        reads = cab_reads(bench, HOME, line, after=begin)
+        if forwarded:
+            outcome = "forwarded"
+        elif home_data and not reads and home_data[0].state == M:
+            outcome = "dirty data at the home"
+        elif reads:
+            outcome = "home phase"
+        else:
+            outcome = "none"
+        outcomes[line] = outcome
+        bench.info(f"{label}: {outcome}, home CompData {[(name(h.state), h.fwd) for h in home_data]}, "
+                   f"forwarded {[name(h.state) for h in forwarded]}, CA-B reads {len(reads)}")
+        if outcome == "none":
+            bench.fail(f"{label}: socket {requester} got neither forwarded data, the home's CompData M, nor a home phase")
+        if outcome == "dirty data at the home":
+            answer = [h for _, h in sent(bench, owner, HOME, (fl.OP_SNP_RESP_DATA,), line) if h.dirty]
+            comps = [h for _, h in sent(bench, HOME, requester, (fl.OP_COMP,)) if h.txnid == tracker]
+            if not answer or comps or len(home_data) != 1 or home_data[0].fwd:
+                bench.fail(f"{label}: expected the owner's dirty SnpRespData, one CompData M with fwd 0 and no Comp, "
+                           f"saw owner data {len(answer)}, Comp {len(comps)}")
+            if world.agent(requester, line).data.get(line) != value:
+                bench.fail(f"{label}: socket {requester} did not receive the owner's dirty value")
+        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
+        if holders and bench.state_of(HOME, line) != I:
+            bench.fail(f"{label}: sockets {holders} hold the line unique while the local core holds it")
+        for socket in (requester, owner):
+            if bench.state_of(socket, line) != I and world.agent(socket, line).data.get(line) != world.model.golden.get(line):
+                bench.fail(f"{label}: socket {socket} holds a stale value")
+        bench.check(label)
+    if "dirty data at the home" not in outcomes.values():
+        bench.fail(f"no line of the sweep reached the outcome with dirty data at the home: {sorted(set(outcomes.values()))}")
+    await finish(bench, "test_dirty_data_at_home_to_requester")
+
+
 # Model cases
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_model_cleanunique_gets_compdata(dut):
@@ -711,6 +786,7 @@ TEST_NAMES = [
     "test_snoop_combines_three_peers",
     "test_snpunique_between_compdata_and_comp",
     "test_dirty_owner_two_readshared",
+    "test_dirty_data_at_home_to_requester",
     "test_model_cleanunique_gets_compdata",
     "test_model_unique_bit_every_grant",
     "test_model_backinv_after_snoop_of_writeback",
