@@ -291,6 +291,8 @@ module mcb_snoop_engine #(
   wire s1_local = local_fire || (retry_fire && retry_local);
   wire [LineW-1:0] s1_line = local_fire ? se_snp_in_addr[MCB_ADDR_W-1:OffsetW] :
       proxy_fire ? se_req_addr[MCB_ADDR_W-1:OffsetW] : ent_line[retry_pick_idx*LineW+:LineW];
+  wire s1_bi = proxy_fire ? (se_req_kind == KindBackInv) :
+      (!retry_local && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
 
   // Lookups start in the cycle of the handshake
   assign se_lk_valid  = s1_valid && s1_local;
@@ -337,6 +339,7 @@ module mcb_snoop_engine #(
   reg s2_valid_q;
   reg [IdxW-1:0] s2_idx_q;
   reg s2_local_q;
+  reg s2_bi_q;
   reg [LineW-1:0] s2_line_q;
   reg s2_late_q;
 
@@ -371,6 +374,7 @@ module mcb_snoop_engine #(
   reg s3_valid_q;
   reg [IdxW-1:0] s3_idx_q;
   reg s3_local_q;
+  reg s3_bi_q;
   reg [LineW-1:0] s3_line_q;
   reg s3_late_q;
   reg s3_own_hit_q;
@@ -382,11 +386,13 @@ module mcb_snoop_engine #(
       s2_valid_q <= 1'b0;
       s2_idx_q <= {IdxW{1'b0}};
       s2_local_q <= 1'b0;
+      s2_bi_q <= 1'b0;
       s2_line_q <= {LineW{1'b0}};
       s2_late_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s3_idx_q <= {IdxW{1'b0}};
       s3_local_q <= 1'b0;
+      s3_bi_q <= 1'b0;
       s3_line_q <= {LineW{1'b0}};
       s3_late_q <= 1'b0;
       s3_own_hit_q <= 1'b0;
@@ -396,11 +402,13 @@ module mcb_snoop_engine #(
       s2_valid_q <= s1_valid;
       s2_idx_q <= s1_idx;
       s2_local_q <= s1_local;
+      s2_bi_q <= s1_bi;
       s2_line_q <= s1_line;
       s2_late_q <= event_match(s1_line);
       s3_valid_q <= s2_valid_q;
       s3_idx_q <= s2_idx_q;
       s3_local_q <= s2_local_q;
+      s3_bi_q <= s2_bi_q;
       s3_line_q <= s2_line_q;
       s3_late_q <= s2_late_q || event_match(s2_line_q);
       s3_own_hit_q <= (|own_vec_s2) || s1_own_s2;
@@ -441,9 +449,11 @@ module mcb_snoop_engine #(
   wire fast_s3 = local_s3 && miss_s3 && fab_miss_room;
 
   // Proxy request outcomes
-  // A back-invalidation or remote phase waits for the passed local snoops of its line
-  wire bi_wait_s3 = s3_own_hit_q;
-  wire grant_proxy_s3 = !bi_wait_s3 && ((prx_cam_grant & targets_s3) != {PW{1'b0}});
+  wire bi_wait_s3 = s3_bi_q && s3_own_hit_q;
+  // A remote phase (4S) waits for the passed local snoops of its line like a back-invalidation
+  wire remote_wait_s3 = !s3_bi_q && s3_own_hit_q;
+  wire proxy_wait_s3 = bi_wait_s3 || remote_wait_s3;
+  wire grant_proxy_s3 = !proxy_wait_s3 && ((prx_cam_grant & targets_s3) != {PW{1'b0}});
 
   reg [3:0] dec_state;
   reg [2:0] dec_hold_kind;
@@ -474,7 +484,7 @@ module mcb_snoop_engine #(
         dec_hold_kind = HoldGrant;
       end
     end else begin
-      if (bi_wait_s3) begin
+      if (proxy_wait_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldEntry;
       end else if (grant_proxy_s3) begin
@@ -752,7 +762,7 @@ module mcb_snoop_engine #(
       .dec_wait_idx    (s3_own_idx_q),
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
-      .dec_unforward   (!s3_local_q && bi_wait_s3),
+      .dec_unforward   (!s3_local_q && remote_wait_s3),
       .dec_ordered     (s3_local_q && pass_s3),
       .send_valid      (snd_load),
       .send_idx        (send_pick_idx),
