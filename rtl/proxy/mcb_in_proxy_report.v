@@ -35,11 +35,6 @@ module mcb_in_proxy_report #(
     input  wire                       se_wb_take_valid,
     input  wire                       take_ok,
     input  wire [                6:0] se_wb_take_entry,
-    // Filter answer
-    input  wire                       flt_answer,
-    input  wire [$clog2(ENTRIES)-1:0] flt_entry,
-    input  wire [                1:0] flt_rsp_status,
-    input  wire [      NUM_LINKS-1:0] flt_rsp_presence,
     input  wire [$clog2(ENTRIES)-1:0] done_entry,
     // Entry free
     input  wire                       free_done,
@@ -50,7 +45,6 @@ module mcb_in_proxy_report #(
     input  wire [               41:0] line_read,
     // Entry fields
     input  wire [      ENTRIES*2-1:0] ent_link,
-    input  wire [      ENTRIES*2-1:0] ent_fop,
     input  wire [     ENTRIES*42-1:0] ent_victim_line,
     input  wire [        ENTRIES-1:0] ent_wb,
     input  wire [        ENTRIES-1:0] ent_active,
@@ -77,11 +71,6 @@ module mcb_in_proxy_report #(
   // One presence bit per link, so a credit bit is a presence bit
   localparam integer PRESENCE_W = NUM_LINKS;
 
-  localparam [1:0] FltAlloc = 2'd0;
-  localparam [1:0] FltHit = 2'd0;
-
-  wire [       1:0] flt_link;
-  wire              flt_other_holder;
   wire [IndexW-1:0] victim_index;
   wire [ LineW-1:0] victim_line;
 
@@ -93,16 +82,7 @@ module mcb_in_proxy_report #(
   reg  [       1:0] err_link_q;
   reg               err_use_line_q;
   reg  [IndexW-1:0] err_entry_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the low seven bits reach the id
-  wire [IndexW+6:0] flt_entry_wide = {7'd0, flt_entry};
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flt_link = ent_link[2*flt_entry+:2];
-  assign flt_other_holder = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
-      (flt_rsp_status == FltHit) && ((flt_rsp_presence & ~link_bit(
-      flt_link
-  )) != {PRESENCE_W{1'b0}});
   assign line_read_err = err_use_line_q;
   assign line_read_err_index = err_entry_q;
 
@@ -194,14 +174,6 @@ module mcb_in_proxy_report #(
         err_addr_q    <= 48'd0;
         err_id_q      <= se_done_valid ? {3'd0, se_done_entry} : {3'd0, se_wb_take_entry};
         err_link_q    <= 2'd0;
-      end else if (flt_other_holder) begin
-        // The remote phase is not built, so a read meeting another remote holder is reported
-        err_pending_q  <= 1'b1;
-        err_kind_q     <= MCB_ERR_PROTOCOL;
-        err_id_q       <= {3'd0, flt_entry_wide[6:0]};
-        err_link_q     <= flt_link;
-        err_use_line_q <= 1'b1;
-        err_entry_q    <= flt_entry;
       end
     end
   end
