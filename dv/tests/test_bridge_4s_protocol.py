@@ -90,13 +90,15 @@ async def modify(bench, socket, line):
     return agent.data[line]
 
 
-def check_remote_phase(bench, label, requester, line, request, snooped, forwarder, grant, home_phase, dirty=None):
+def check_remote_phase(bench, label, requester, line, request, snooped, forwarder, grant, home_phase, dirty=None,
+                       asked=None):
     """Check one read's remote phase at the link level against the decision table.
 
     snooped maps each socket the home must snoop to its snoop opcode; forwarder is the socket that
-    must forward (None when no data may go straight to the requester); grant is the state the
-    requester must be given; home_phase says whether a CA-B read must follow the remote phase.
-    Returns the edges of the main events, or None when a check failed.
+    must forward (None when no data may go straight to the requester); asked is the socket whose
+    snoop must carry fwd = 1 when it differs from forwarder (a forwarding snoop answered without
+    data); grant is the state the requester must be given; home_phase says whether a CA-B read
+    must follow the remote phase. Returns the edges of the main events, or None when a check failed.
     """
     problems = []
     home = HOME
@@ -124,11 +126,11 @@ def check_remote_phase(bench, label, requester, line, request, snooped, forwarde
             continue
         stamp, header = snoops[0]
         forwarding = target == forwarder
-        wanted = (LINK_OPCODE[expected], int(forwarding))
+        wanted = (LINK_OPCODE[expected], int(forwarding or target == asked))
         if (header.opcode, header.fwd) != wanted:
             problems.append(f"home snooped socket {target} with opcode {header.opcode} fwd {header.fwd}, expected opcode "
                             f"{wanted[0]} fwd {wanted[1]}")
-        if forwarding and (header.fwd_socket != requester or header.dbid != tracker):
+        if (forwarding or target == asked) and (header.fwd_socket != requester or header.dbid != tracker):
             problems.append(f"forwarding snoop to socket {target} names fwd socket {header.fwd_socket} and dbid "
                             f"{header.dbid}, expected socket {requester} and tracker entry {tracker}")
         edges[f"snoop {target}"] = stamp
@@ -179,8 +181,10 @@ def check_remote_phase(bench, label, requester, line, request, snooped, forwarde
     elif reads:
         problems.append(f"home phase ran (CA-B {[e[3].op for e in reads]}) although data went to the requester")
 
-    # Die of the requester
-    data = die_events(bench, requester, "dat_out", lambda m: m.op == COMP_DATA, after=req[0])
+    # Die of the requester, for this read only
+    die_req = first(die_events(bench, requester, "req_in", lambda m: m.line == line), lambda e: True)
+    die_txnid = die_req[3].txnid if die_req else None
+    data = die_events(bench, requester, "dat_out", lambda m: m.op == COMP_DATA and m.txnid == die_txnid, after=req[0])
     if len(data) != 1 or data[0][3].state != grant:
         problems.append(f"socket {requester}'s die received CompData {[name(e[3].state) for e in data]}, {name(grant)} expected")
     else:
@@ -290,7 +294,7 @@ async def test_home_phase_when_nothing_forwarded(dut):
                f"to the home phase")
     await bench.operate(1, "read_shared", line)
     edges = await read_and_check(bench, "ReadShared, holder returns no data", 2, "read_shared", line,
-                                 snooped={1: SNP_SHARED}, forwarder=None, grant=S, home_phase=True)
+                                 snooped={1: SNP_SHARED}, forwarder=None, grant=S, home_phase=True, asked=1)
     answers = sent(bench, 1, HOME, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), line=None)
     if edges is not None and [(h.opcode, h.fwd) for _, h in answers] != [(fl.OP_SNP_RESP, 0)]:
         bench.fail(f"socket 1 answered {[(h.opcode, h.fwd) for _, h in answers]}, one SnpResp with fwd 0 expected")
