@@ -573,7 +573,8 @@ async def test_dirty_data_at_home_to_requester(dut):
         if outcome == "none":
             bench.fail(f"{label}: socket {requester} got neither forwarded data, the home's CompData M, nor a home phase")
         if outcome == "dirty data at the home":
-            answer = [h for _, h in sent(bench, owner, HOME, (fl.OP_SNP_RESP_DATA,), line) if h.dirty]
+            snoops = {h.txnid for _, h in sent(bench, HOME, owner, SNOOP_OPCODES, line)}
+            answer = [h for _, h in sent(bench, owner, HOME, (fl.OP_SNP_RESP_DATA,)) if h.dirty and h.txnid in snoops]
             comps = [h for _, h in sent(bench, HOME, requester, (fl.OP_COMP,)) if h.txnid == tracker]
             if not answer or comps or len(home_data) != 1 or home_data[0].fwd:
                 bench.fail(f"{label}: expected the owner's dirty SnpRespData, one CompData M with fwd 0 and no Comp, "
@@ -796,36 +797,5 @@ TEST_NAMES = [
     "test_model_backinv_after_snoop_of_writeback",
 ]
 
-NO_REMOTE_PHASE = "the proxy runs the 2S flow, so"
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_protocol = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_readshared_clean_holders_forward": f"{NO_REMOTE_PHASE} a ReadShared that meets a clean remote holder "
-        "goes to the local home instead of a forwarding SnpShared",
-        "test_readshared_unique_owner": f"{NO_REMOTE_PHASE} a ReadShared that meets a remote owner in E is granted S "
-        "by the local home while the owner keeps E",
-        "test_unique_request_shared_holders": f"{NO_REMOTE_PHASE} a ReadUnique is granted E while other sockets still "
-        "hold the line in S",
-        "test_unique_request_unique_owner": f"{NO_REMOTE_PHASE} a ReadUnique that meets a remote owner in M gets the "
-        "local home's stale data",
-        "test_home_phase_when_nothing_forwarded": f"{NO_REMOTE_PHASE} the remote holder is never snooped before the "
-        "home phase",
-        "test_forward_before_comp": f"{NO_REMOTE_PHASE} a read of a line held in M by another socket gets the local "
-        "home's stale data instead of forwarded data",
-        "test_forward_after_comp": f"{NO_REMOTE_PHASE} a read of a line held in M by another socket gets the local "
-        "home's stale data instead of forwarded data",
-        "test_snoop_combines_three_peers": "a ReadShared that meets another remote holder is logged as a protocol "
-        "error while the three sharers are set up (the three-peer gather itself answers as specified)",
-        "test_snpunique_between_compdata_and_comp": f"{NO_REMOTE_PHASE} a ReadUnique of a line held in M by another "
-        "socket gets the local home's stale data",
-        "test_dirty_owner_two_readshared": f"{NO_REMOTE_PHASE} a ReadShared of a line held in M by another socket "
-        "gets the local home's stale data",
-        "test_model_cleanunique_gets_compdata": f"{NO_REMOTE_PHASE} a CleanUnique is granted E while the other "
-        "socket still holds the line in S",
-        "test_model_unique_bit_every_grant": f"{NO_REMOTE_PHASE} there is no domain-unique bit, and a ReadShared "
-        "after another socket's ReadUnique and store gets the local home's stale data",
-    },
-)
+test_bridge_4s_protocol = bridge_4s_cases(__name__, TEST_NAMES)
