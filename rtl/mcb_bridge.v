@@ -790,6 +790,7 @@ module mcb_bridge #(
   wire                  se_done_valid;
   wire [           6:0] se_done_entry;
   wire                  se_done_fwd_sent;
+  wire [           1:0] se_done_fwd_socket;
   wire                  se_done_dirty;
   wire                  se_done_data_valid;
   wire [         511:0] se_done_data;
@@ -1027,6 +1028,7 @@ module mcb_bridge #(
       .se_done_valid          (se_done_valid),
       .se_done_entry          (se_done_entry),
       .se_done_fwd_sent       (se_done_fwd_sent),
+      .se_done_fwd_socket     (se_done_fwd_socket),
       .se_done_dirty          (se_done_dirty),
       .se_done_data_valid     (se_done_data_valid),
       .se_done_data           (se_done_data),
@@ -1190,6 +1192,7 @@ module mcb_bridge #(
       .se_done_valid       (se_done_valid),
       .se_done_entry       (se_done_entry),
       .se_done_fwd_sent    (se_done_fwd_sent),
+      .se_done_fwd_socket  (se_done_fwd_socket),
       .se_done_dirty       (se_done_dirty),
       .se_done_data_valid  (se_done_data_valid),
       .se_done_data        (se_done_data),

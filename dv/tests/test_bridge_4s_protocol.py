@@ -90,13 +90,15 @@ async def modify(bench, socket, line):
     return agent.data[line]
 
 
-def check_remote_phase(bench, label, requester, line, request, snooped, forwarder, grant, home_phase, dirty=None):
+def check_remote_phase(bench, label, requester, line, request, snooped, forwarder, grant, home_phase, dirty=None,
+                       asked=None):
     """Check one read's remote phase at the link level against the decision table.
 
     snooped maps each socket the home must snoop to its snoop opcode; forwarder is the socket that
-    must forward (None when no data may go straight to the requester); grant is the state the
-    requester must be given; home_phase says whether a CA-B read must follow the remote phase.
-    Returns the edges of the main events, or None when a check failed.
+    must forward (None when no data may go straight to the requester); asked is the socket whose
+    snoop must carry fwd = 1 when it differs from forwarder (a forwarding snoop answered without
+    data); grant is the state the requester must be given; home_phase says whether a CA-B read
+    must follow the remote phase. Returns the edges of the main events, or None when a check failed.
     """
     problems = []
     home = HOME
@@ -124,11 +126,11 @@ def check_remote_phase(bench, label, requester, line, request, snooped, forwarde
             continue
         stamp, header = snoops[0]
         forwarding = target == forwarder
-        wanted = (LINK_OPCODE[expected], int(forwarding))
+        wanted = (LINK_OPCODE[expected], int(forwarding or target == asked))
         if (header.opcode, header.fwd) != wanted:
             problems.append(f"home snooped socket {target} with opcode {header.opcode} fwd {header.fwd}, expected opcode "
                             f"{wanted[0]} fwd {wanted[1]}")
-        if forwarding and (header.fwd_socket != requester or header.dbid != tracker):
+        if (forwarding or target == asked) and (header.fwd_socket != requester or header.dbid != tracker):
             problems.append(f"forwarding snoop to socket {target} names fwd socket {header.fwd_socket} and dbid "
                             f"{header.dbid}, expected socket {requester} and tracker entry {tracker}")
         edges[f"snoop {target}"] = stamp
@@ -179,8 +181,10 @@ def check_remote_phase(bench, label, requester, line, request, snooped, forwarde
     elif reads:
         problems.append(f"home phase ran (CA-B {[e[3].op for e in reads]}) although data went to the requester")
 
-    # Die of the requester
-    data = die_events(bench, requester, "dat_out", lambda m: m.op == COMP_DATA, after=req[0])
+    # Die of the requester, for this read only
+    die_req = first(die_events(bench, requester, "req_in", lambda m: m.line == line), lambda e: True)
+    die_txnid = die_req[3].txnid if die_req else None
+    data = die_events(bench, requester, "dat_out", lambda m: m.op == COMP_DATA and m.txnid == die_txnid, after=req[0])
     if len(data) != 1 or data[0][3].state != grant:
         problems.append(f"socket {requester}'s die received CompData {[name(e[3].state) for e in data]}, {name(grant)} expected")
     else:
@@ -290,7 +294,7 @@ async def test_home_phase_when_nothing_forwarded(dut):
                f"to the home phase")
     await bench.operate(1, "read_shared", line)
     edges = await read_and_check(bench, "ReadShared, holder returns no data", 2, "read_shared", line,
-                                 snooped={1: SNP_SHARED}, forwarder=None, grant=S, home_phase=True)
+                                 snooped={1: SNP_SHARED}, forwarder=None, grant=S, home_phase=True, asked=1)
     answers = sent(bench, 1, HOME, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), line=None)
     if edges is not None and [(h.opcode, h.fwd) for _, h in answers] != [(fl.OP_SNP_RESP, 0)]:
         bench.fail(f"socket 1 answered {[(h.opcode, h.fwd) for _, h in answers]}, one SnpResp with fwd 0 expected")
@@ -513,6 +517,82 @@ async def test_dirty_owner_two_readshared(dut):
     await finish(bench, "test_dirty_owner_two_readshared")
 
 
+# Dirty data returned to the home without forwarding
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_dirty_data_at_home_to_requester(dut):
+    requester, owner = 1, 3
+    bench = await protocol_bench(dut)
+    world = bench.world
+    lines = world.lines[HOME][:14]
+    calibration, sweep = lines[0], lines[1:]
+
+    # Find when a ReadShared's forwarding SnpUnique leaves the home with no local snoop about
+    await modify(bench, owner, calibration)
+    start_probe(bench)
+    begin = bench.edge_now()
+    await bench.operate(requester, "read_shared", calibration)
+    snoop = first(sent(bench, HOME, owner, (fl.OP_SNP_UNIQUE,), calibration), lambda h: True)
+    if snoop is None:
+        bench.fail(f"calibration: no SnpUnique of line {calibration:#x} reached socket {owner}")
+        bench.check("calibration")
+    lead = snoop[0] - begin
+    bench.info(f"calibration: the forwarding SnpUnique left the home {lead} edges after the ReadShared was issued")
+
+    # Send a local SnpShared around that time, one edge later on each line. A remote phase that
+    # waited for the local snoop sends its SnpUnique without forwarding, and when the local snoop
+    # in turn waits for the remote phase the owner still returns its dirty line to the home.
+    outcomes = {}
+    for step, line in enumerate(sweep):
+        value = await modify(bench, owner, line)
+        delay = max(0, lead - 10 + step)
+        label = f"line {line:#x}, local SnpShared {delay} edges after the ReadShared"
+        start_probe(bench)
+        begin = bench.edge_now()
+        world.agent(requester, line).operate("read_shared", line)
+        await bench.cycles(delay)
+        answered = []
+        world.homes[HOME]._snoop_cab(line, SNP_SHARED, lambda: answered.append(bench.edge_now()))
+        await bench.wait_until(lambda: answered and world.idle(), 3000, f"{label} to complete")
+        await bench.cycles(4 * bench.half_delay + 40)
+        request = first(sent(bench, requester, HOME, (fl.OP_READ_SHARED,), line), lambda h: True)
+        tracker = request[1].txnid if request else None
+        home_data = [h for _, h in sent(bench, HOME, requester, (fl.OP_COMP_DATA,)) if h.txnid == tracker]
+        forwarded = [h for _, h in sent(bench, owner, requester, (fl.OP_COMP_DATA,)) if h.txnid == tracker]
+        reads = cab_reads(bench, HOME, line, after=begin)
+        if forwarded:
+            outcome = "forwarded"
+        elif home_data and not reads and home_data[0].state == M:
+            outcome = "dirty data at the home"
+        elif reads:
+            outcome = "home phase"
+        else:
+            outcome = "none"
+        outcomes[line] = outcome
+        bench.info(f"{label}: {outcome}, home CompData {[(name(h.state), h.fwd) for h in home_data]}, "
+                   f"forwarded {[name(h.state) for h in forwarded]}, CA-B reads {len(reads)}")
+        if outcome == "none":
+            bench.fail(f"{label}: socket {requester} got neither forwarded data, the home's CompData M, nor a home phase")
+        if outcome == "dirty data at the home":
+            snoops = {h.txnid for _, h in sent(bench, HOME, owner, SNOOP_OPCODES, line)}
+            answer = [h for _, h in sent(bench, owner, HOME, (fl.OP_SNP_RESP_DATA,)) if h.dirty and h.txnid in snoops]
+            comps = [h for _, h in sent(bench, HOME, requester, (fl.OP_COMP,)) if h.txnid == tracker]
+            if not answer or comps or len(home_data) != 1 or home_data[0].fwd:
+                bench.fail(f"{label}: expected the owner's dirty SnpRespData, one CompData M with fwd 0 and no Comp, "
+                           f"saw owner data {len(answer)}, Comp {len(comps)}")
+            if world.agent(requester, line).data.get(line) != value:
+                bench.fail(f"{label}: socket {requester} did not receive the owner's dirty value")
+        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
+        if holders and bench.state_of(HOME, line) != I:
+            bench.fail(f"{label}: sockets {holders} hold the line unique while the local core holds it")
+        for socket in (requester, owner):
+            if bench.state_of(socket, line) != I and world.agent(socket, line).data.get(line) != world.model.golden.get(line):
+                bench.fail(f"{label}: socket {socket} holds a stale value")
+        bench.check(label)
+    if "dirty data at the home" not in outcomes.values():
+        bench.fail(f"no line of the sweep reached the outcome with dirty data at the home: {sorted(set(outcomes.values()))}")
+    await finish(bench, "test_dirty_data_at_home_to_requester")
+
+
 # Model cases
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_model_cleanunique_gets_compdata(dut):
@@ -711,41 +791,11 @@ TEST_NAMES = [
     "test_snoop_combines_three_peers",
     "test_snpunique_between_compdata_and_comp",
     "test_dirty_owner_two_readshared",
+    "test_dirty_data_at_home_to_requester",
     "test_model_cleanunique_gets_compdata",
     "test_model_unique_bit_every_grant",
     "test_model_backinv_after_snoop_of_writeback",
 ]
 
-NO_REMOTE_PHASE = "the proxy runs the 2S flow, so"
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_protocol = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_readshared_clean_holders_forward": f"{NO_REMOTE_PHASE} a ReadShared that meets a clean remote holder "
-        "goes to the local home instead of a forwarding SnpShared",
-        "test_readshared_unique_owner": f"{NO_REMOTE_PHASE} a ReadShared that meets a remote owner in E is granted S "
-        "by the local home while the owner keeps E",
-        "test_unique_request_shared_holders": f"{NO_REMOTE_PHASE} a ReadUnique is granted E while other sockets still "
-        "hold the line in S",
-        "test_unique_request_unique_owner": f"{NO_REMOTE_PHASE} a ReadUnique that meets a remote owner in M gets the "
-        "local home's stale data",
-        "test_home_phase_when_nothing_forwarded": f"{NO_REMOTE_PHASE} the remote holder is never snooped before the "
-        "home phase",
-        "test_forward_before_comp": f"{NO_REMOTE_PHASE} a read of a line held in M by another socket gets the local "
-        "home's stale data instead of forwarded data",
-        "test_forward_after_comp": f"{NO_REMOTE_PHASE} a read of a line held in M by another socket gets the local "
-        "home's stale data instead of forwarded data",
-        "test_snoop_combines_three_peers": "a ReadShared that meets another remote holder is logged as a protocol "
-        "error while the three sharers are set up (the three-peer gather itself answers as specified)",
-        "test_snpunique_between_compdata_and_comp": f"{NO_REMOTE_PHASE} a ReadUnique of a line held in M by another "
-        "socket gets the local home's stale data",
-        "test_dirty_owner_two_readshared": f"{NO_REMOTE_PHASE} a ReadShared of a line held in M by another socket "
-        "gets the local home's stale data",
-        "test_model_cleanunique_gets_compdata": f"{NO_REMOTE_PHASE} a CleanUnique is granted E while the other "
-        "socket still holds the line in S",
-        "test_model_unique_bit_every_grant": f"{NO_REMOTE_PHASE} there is no domain-unique bit, and a ReadShared "
-        "after another socket's ReadUnique and store gets the local home's stale data",
-    },
-)
+test_bridge_4s_protocol = bridge_4s_cases(__name__, TEST_NAMES)

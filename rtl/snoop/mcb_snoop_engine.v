@@ -88,6 +88,7 @@ module mcb_snoop_engine #(
     output wire         se_done_valid,
     output wire [  6:0] se_done_entry,
     output wire         se_done_fwd_sent,
+    output wire [  1:0] se_done_fwd_socket,
     output wire         se_done_dirty,
     output wire         se_done_data_valid,
     output wire [511:0] se_done_data,
@@ -231,7 +232,7 @@ module mcb_snoop_engine #(
   wire    [      ENTRIES-1:0] ent_data;
   wire    [      ENTRIES-1:0] ent_dirty;
   wire    [      ENTRIES-1:0] ent_any_dirty;
-  wire    [      ENTRIES-1:0] ent_fwd_sent;
+  wire    [   ENTRIES*PW-1:0] ent_fwd_from;
   wire    [      ENTRIES-1:0] ent_home;
   wire    [    ENTRIES*2-1:0] ent_fwd_link;
   wire    [   ENTRIES*10-1:0] ent_fwd_txnid;
@@ -443,7 +444,10 @@ module mcb_snoop_engine #(
 
   // Local-home snoop outcomes, holds first
   wire local_s3 = s3_valid_q && s3_local_q;
-  wire hold_busy_s3 = prx_cam_busy && !s3_ordered_q;
+  // A remote phase (4S) on the line holds the snoop like a back-invalidation, until its entry
+  // leaves the table
+  wire remote_own_s3 = s3_own_hit_q && (ent_op[s3_own_idx_q*2+:2] != KindBackInv);
+  wire hold_busy_s3 = (prx_cam_busy || remote_own_s3) && !s3_ordered_q;
   wire hold_wb_s3 = !hold_busy_s3 && prx_cam_wb_home;
   wire pass_s3 = !hold_busy_s3 && !prx_cam_wb_home;
   wire miss_s3 = pass_s3 && (presence_s3 == {PW{1'b0}});
@@ -461,7 +465,10 @@ module mcb_snoop_engine #(
 
   // Proxy request outcomes
   wire bi_wait_s3 = s3_bi_q && s3_own_hit_q;
-  wire grant_proxy_s3 = !bi_wait_s3 && ((prx_cam_grant & targets_s3 & ~down_q) != {PW{1'b0}});
+  // A remote phase (4S) waits for the passed local snoops of its line like a back-invalidation
+  wire remote_wait_s3 = !s3_bi_q && s3_own_hit_q;
+  wire proxy_wait_s3 = bi_wait_s3 || remote_wait_s3;
+  wire grant_proxy_s3 = !proxy_wait_s3 && ((prx_cam_grant & targets_s3 & ~down_q) != {PW{1'b0}});
 
   reg [3:0] dec_state;
   reg [2:0] dec_hold_kind;
@@ -492,7 +499,7 @@ module mcb_snoop_engine #(
         dec_hold_kind = HoldGrant;
       end
     end else begin
-      if (bi_wait_s3) begin
+      if (proxy_wait_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldEntry;
       end else if (grant_proxy_s3) begin
@@ -663,7 +670,7 @@ module mcb_snoop_engine #(
       .ent_data          (ent_data),
       .ent_dirty         (ent_dirty),
       .ent_any_dirty     (ent_any_dirty),
-      .ent_fwd_sent      (ent_fwd_sent),
+      .ent_fwd_from      (ent_fwd_from),
       .ent_home          (ent_home),
       .ent_fwd_link      (ent_fwd_link),
       .ent_fwd_txnid     (ent_fwd_txnid),
@@ -741,6 +748,7 @@ module mcb_snoop_engine #(
       .se_done_valid     (se_done_valid),
       .se_done_entry     (se_done_entry),
       .se_done_fwd_sent  (se_done_fwd_sent),
+      .se_done_fwd_socket(se_done_fwd_socket),
       .se_done_dirty     (se_done_dirty),
       .se_done_data_valid(se_done_data_valid),
       .se_done_data      (se_done_data),
@@ -778,6 +786,7 @@ module mcb_snoop_engine #(
       .dec_wait_idx    (s3_own_idx_q),
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
+      .dec_unforward   (!s3_local_q && remote_wait_s3),
       .dec_ordered     (s3_local_q && pass_s3),
       .dec_err         (s3_local_q && lost_s3 && !dec_hold),
       .send_valid      (snd_load),
@@ -836,7 +845,7 @@ module mcb_snoop_engine #(
       .ent_data        (ent_data),
       .ent_dirty       (ent_dirty),
       .ent_any_dirty   (ent_any_dirty),
-      .ent_fwd_sent    (ent_fwd_sent),
+      .ent_fwd_from    (ent_fwd_from),
       .ent_home        (ent_home),
       .ent_fwd_link    (ent_fwd_link),
       .ent_fwd_txnid   (ent_fwd_txnid),

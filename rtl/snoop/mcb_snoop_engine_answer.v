@@ -21,7 +21,7 @@ module mcb_snoop_engine_answer #(
     input wire [          ENTRIES-1:0] ent_data,
     input wire [          ENTRIES-1:0] ent_dirty,
     input wire [          ENTRIES-1:0] ent_any_dirty,
-    input wire [          ENTRIES-1:0] ent_fwd_sent,
+    input wire [ENTRIES*NUM_LINKS-1:0] ent_fwd_from,
     input wire [          ENTRIES-1:0] ent_home,
     input wire [        ENTRIES*2-1:0] ent_fwd_link,
     input wire [       ENTRIES*10-1:0] ent_fwd_txnid,
@@ -124,6 +124,7 @@ module mcb_snoop_engine_answer #(
     output wire         se_done_valid,
     output wire [  6:0] se_done_entry,
     output wire         se_done_fwd_sent,
+    output wire [  1:0] se_done_fwd_socket,
     output wire         se_done_dirty,
     output wire         se_done_data_valid,
     output wire [511:0] se_done_data,
@@ -189,6 +190,13 @@ module mcb_snoop_engine_answer #(
     end
   endfunction
 
+  function [1:0] link_socket;
+    input [LinkW-1:0] link;
+    begin
+      link_socket = (link < cfg_socket_id) ? link : link + 2'd1;
+    end
+  endfunction
+
   // Candidates of the output engines
   reg     [ENTRIES-1:0] send_vec;
   reg     [ENTRIES-1:0] upd_vec;
@@ -224,7 +232,7 @@ module mcb_snoop_engine_answer #(
   wire [1:0] snd_fwd_link = ent_fwd_link[send_pick_idx*2+:2];
   wire snd_fwd_kind = !snd_local && ((snd_op == KindSharedFwd) || (snd_op == KindUniqueFwd));
   wire snd_fwd = snd_fwd_kind && (snd_bit == lowest_bit(ent_targets[send_pick_idx*PW+:PW]));
-  wire [1:0] snd_fwd_socket = (snd_fwd_link < cfg_socket_id) ? snd_fwd_link : snd_fwd_link + 2'd1;
+  wire [1:0] snd_fwd_socket = link_socket(snd_fwd_link);
 
   reg [4:0] snd_lop;
   always @* begin
@@ -448,7 +456,8 @@ module mcb_snoop_engine_answer #(
   // Completion pulse with the line buffer read
   assign se_done_valid = fb_valid_q && !fb_local;
   assign se_done_entry = ent_txnid[fb_idx_q*10+:7];
-  assign se_done_fwd_sent = ent_fwd_sent[fb_idx_q];
+  assign se_done_fwd_sent = (ent_fwd_from[fb_idx_q*PW+:PW] != {PW{1'b0}});
+  assign se_done_fwd_socket = link_socket(bit_link(ent_fwd_from[fb_idx_q*PW+:PW]));
   assign se_done_dirty = ent_any_dirty[fb_idx_q];
   assign se_done_data_valid = ent_data[fb_idx_q] && ent_dirty[fb_idx_q];
   assign se_done_data = ram_rdata;

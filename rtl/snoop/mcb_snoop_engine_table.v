@@ -32,6 +32,7 @@ module mcb_snoop_engine_table #(
     input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
     input wire                       dec_wake,
     input wire                       dec_home,
+    input wire                       dec_unforward,
     input wire                       dec_ordered,
     input wire                       dec_err,
 
@@ -108,7 +109,7 @@ module mcb_snoop_engine_table #(
     output wire [          ENTRIES-1:0] ent_data,
     output wire [          ENTRIES-1:0] ent_dirty,
     output wire [          ENTRIES-1:0] ent_any_dirty,
-    output wire [          ENTRIES-1:0] ent_fwd_sent,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_fwd_from,
     output wire [          ENTRIES-1:0] ent_home,
     output wire [        ENTRIES*2-1:0] ent_fwd_link,
     output wire [       ENTRIES*10-1:0] ent_fwd_txnid,
@@ -143,6 +144,8 @@ module mcb_snoop_engine_table #(
 
   // Proxy request kinds
   localparam [1:0] KindBackInv = 2'd0;
+  localparam [1:0] KindUnique = 2'd2;
+  localparam [1:0] KindUniqueFwd = 2'd3;
 
   // A back-invalidation allocated as a local snoop leaves
   wire [PW-1:0] alloc_drop = (retire_valid && !alloc_local && (alloc_op == KindBackInv) &&
@@ -169,7 +172,7 @@ module mcb_snoop_engine_table #(
       reg data_q;
       reg dirty_q;
       reg any_dirty_q;
-      reg fwd_sent_q;
+      reg [PW-1:0] fwd_from_q;
       reg home_q;
       reg [1:0] fwd_link_q;
       reg [9:0] fwd_txnid_q;
@@ -235,7 +238,7 @@ module mcb_snoop_engine_table #(
           data_q      <= 1'b0;
           dirty_q     <= 1'b0;
           any_dirty_q <= 1'b0;
-          fwd_sent_q  <= 1'b0;
+          fwd_from_q  <= {PW{1'b0}};
           home_q      <= 1'b0;
           wake_q      <= 1'b0;
           ordered_q   <= 1'b0;
@@ -253,7 +256,7 @@ module mcb_snoop_engine_table #(
             data_q      <= 1'b0;
             dirty_q     <= 1'b0;
             any_dirty_q <= 1'b0;
-            fwd_sent_q  <= 1'b0;
+            fwd_from_q  <= {PW{1'b0}};
             home_q      <= 1'b0;
             wake_q      <= 1'b0;
             ordered_q   <= 1'b0;
@@ -301,7 +304,7 @@ module mcb_snoop_engine_table #(
                 ((hit_ans_dat && ans_dat_kept) ? ans_dat_bit : {PW{1'b0}});
             any_dirty_q <= any_dirty_q || (hit_ans_rsp && ans_rsp_dirty) ||
                 (hit_ans_dat && ans_dat_dirty);
-            fwd_sent_q <= fwd_sent_q || (hit_ans_rsp && ans_rsp_fwd);
+            fwd_from_q <= fwd_from_q | ((hit_ans_rsp && ans_rsp_fwd) ? ans_rsp_bit : {PW{1'b0}});
             data_q <= data_q || (hit_ans_dat && ans_dat_write);
             dirty_q <= dirty_q || (hit_ans_dat && ans_dat_write && ans_dat_dirty);
           end
@@ -338,7 +341,7 @@ module mcb_snoop_engine_table #(
         end
       end
 
-      // Fields written at allocation only
+      // Fields written at allocation, and the kind at a hold
       always @(posedge clk) begin
         if (hit_alloc) begin
           line_q      <= alloc_line;
@@ -346,6 +349,11 @@ module mcb_snoop_engine_table #(
           op_q        <= alloc_op;
           fwd_link_q  <= alloc_fwd_link;
           fwd_txnid_q <= alloc_fwd_txnid;
+        end
+        // A local snoop ahead of a remote phase may have downgraded the owner, so the phase
+        // no longer forwards and ends in the home phase
+        if (hit_dec && dec_unforward && (op_q == KindUniqueFwd)) begin
+          op_q <= KindUnique;
         end
       end
 
@@ -365,7 +373,7 @@ module mcb_snoop_engine_table #(
       assign ent_data[e] = data_q;
       assign ent_dirty[e] = dirty_q;
       assign ent_any_dirty[e] = any_dirty_q;
-      assign ent_fwd_sent[e] = fwd_sent_q;
+      assign ent_fwd_from[e*PW+:PW] = fwd_from_q;
       assign ent_home[e] = home_q;
       assign ent_fwd_link[e*2+:2] = fwd_link_q;
       assign ent_fwd_txnid[e*10+:10] = fwd_txnid_q;
