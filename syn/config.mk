@@ -22,6 +22,16 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Keep the units of a full top
+# A flattened top is too large for one ABC run, so every module above about
+# 1,000 NAND2 equivalents keeps its boundary and is mapped by its own ABC run.
+# Timing is still of the whole netlist, across the kept boundaries.
+MCB_FULL_TOPS = mcb_bridge_2s mcb_bridge_4s
+ifneq ($(filter $(DESIGN_NAME),$(MCB_FULL_TOPS)),)
+  export SYNTH_HIERARCHICAL ?= 1
+  export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+endif
+
 # RAM macros picked by mcb_ram_sp in each design
 MCB_MACROS_ALL = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
                  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \

@@ -24,7 +24,9 @@ TOP_ROWS = 12
 
 # Output pins of the ASAP7 cells and the fakeram macros
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L", "GCLK", "rd_out"}
-INSTANCE = re.compile(r"^\s*([A-Za-z_][\w]*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\($")
+MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_$][\w$]*)\s*\($")
+KEYWORDS = ("module", "input", "output", "wire", "assign")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 ASSIGN = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?)\s*;$")
 
@@ -59,7 +61,7 @@ def parse_summary(path):
 
 
 def parse_stat(path):
-    # Read the cell types of the flow's flat statistics
+    # Read the cell types of the flow's statistics, over the whole hierarchy
     types = {}
     total = None
     try:
@@ -67,10 +69,16 @@ def parse_stat(path):
             lines = stat.read().splitlines()
     except OSError as error:
         fail(f"cannot read {path} ({error.strerror})")
+    for index, line in enumerate(lines):
+        if line.strip() == "=== design hierarchy ===":
+            lines = lines[index:]
+            break
     for line in lines:
         words = line.split()
         if len(words) == 3 and words[2] == "cells" and words[0].isdigit():
             total = int(words[0])
+        elif total is not None and len(words) == 3 and words[2] == "submodules":
+            break
         elif total is not None and len(words) == 3 and words[0].isdigit():
             types[words[2]] = (int(words[0]), float(words[1]))
         elif total is not None and types and not words:
@@ -94,19 +102,31 @@ def instance_scope(name):
 
 
 def parse_netlist(path):
-    cells = {}
-    aliases = {}
+    """Read every module as its cells (type, input nets, output nets) and aliases"""
+    modules = {}
     try:
         netlist = open(path, encoding="utf-8", errors="replace")
     except OSError as error:
         fail(f"cannot read {path} ({error.strerror})")
     with netlist:
+        cells = None
+        aliases = None
         current = None
         for line in netlist:
+            if cells is None:
+                match = MODULE.match(line)
+                if match:
+                    cells = {}
+                    aliases = {}
+                    modules[match.group(1).lstrip("\\")] = (cells, aliases)
+                continue
             if current is None:
+                if line.strip() == "endmodule":
+                    cells = None
+                    continue
                 match = INSTANCE.match(line)
-                if match and match.group(1) not in ("module", "input", "output", "wire", "assign"):
-                    current = [match.group(1), [], []]
+                if match and match.group(1) not in KEYWORDS:
+                    current = [match.group(1).lstrip("\\"), [], []]
                     cells[match.group(2)] = current
                     continue
                 match = ASSIGN.match(line)
@@ -121,12 +141,11 @@ def parse_netlist(path):
                 nets = [net.strip() for net in match.group(2).strip("{} ").split(",")]
                 side = 2 if match.group(1) in OUTPUT_PINS else 1
                 current[side].extend(net for net in nets if net)
-    return cells, aliases
+    return modules
 
 
-def scope_counts(netlist_path):
-    """Charge every cell to the instance of the nearest register or macro it feeds"""
-    cells, aliases = parse_netlist(netlist_path)
+def local_owners(cells, aliases, modules):
+    """Charge every cell of one module to the nearest register, macro or instance it feeds"""
 
     def root(net):
         seen = 0
@@ -140,15 +159,17 @@ def scope_counts(netlist_path):
         for net in outputs:
             driver[root(net)] = name
 
-    # Walk back from the registers and macros, breadth first
+    # Walk back from the registers, macros and kept instances, breadth first
     owner = {}
     queue = collections.deque()
     for name in sorted(cells):
         kind = cells[name][0]
-        if "DFF" in kind or "DHL" in kind or "DLL" in kind or kind.startswith("fakeram"):
-            owner[name] = ".".join(instance_scope(name)) or "(top)"
+        if kind in modules:
+            owner[name] = name.lstrip("\\")
             queue.append(name)
-    sequential = len(queue)
+        elif "DFF" in kind or "DHL" in kind or "DLL" in kind or kind.startswith("fakeram"):
+            owner[name] = ".".join(instance_scope(name))
+            queue.append(name)
     while queue:
         name = queue.popleft()
         for net in cells[name][1]:
@@ -157,14 +178,50 @@ def scope_counts(netlist_path):
                 owner[source] = owner[name]
                 queue.append(source)
     for name in cells:
-        owner.setdefault(name, "(output ports only)")
-    return len(cells), sequential, owner
+        owner.setdefault(name, "")
+    return owner
 
 
-def print_scopes(owner, depth):
+def scope_counts(netlist_path, top):
+    """Count leaf cells by instance path, expanding every kept module"""
+    modules = parse_netlist(netlist_path)
+    if top not in modules:
+        fail(f"{netlist_path} has no module {top}")
+    memo = {}
+
+    def expand(module, depth):
+        if module in memo:
+            return memo[module]
+        if depth > 64:
+            fail(f"{netlist_path} nests modules too deeply at {module}")
+        cells, aliases = modules[module]
+        owner = local_owners(cells, aliases, modules)
+        counts = collections.Counter()
+        sequential = 0
+        for name, (kind, _, _) in cells.items():
+            if kind in modules:
+                prefix = tuple(name.lstrip("\\").split("."))
+                sub_counts, sub_sequential = expand(kind, depth + 1)
+                for scope, count in sub_counts.items():
+                    counts[prefix + scope] += count
+                sequential += sub_sequential
+                continue
+            scope = owner[name]
+            counts[tuple(scope.split(".")) if scope else ()] += 1
+            if "DFF" in kind or "DHL" in kind or "DLL" in kind or kind.startswith("fakeram"):
+                sequential += 1
+        memo[module] = (counts, sequential)
+        return memo[module]
+
+    counts, sequential = expand(top, 0)
+    kept = len(modules) - 1
+    return sum(counts.values()), sequential, counts, kept
+
+
+def print_scopes(scopes, depth):
     counts = collections.Counter()
-    for scope in owner.values():
-        counts[".".join(scope.split(".")[:depth])] += 1
+    for scope, count in scopes.items():
+        counts[".".join(scope[:depth]) or "(top)"] += count
     print(f"cells by submodule, depth {depth} (top {min(TOP_ROWS, len(counts))} of {len(counts)})")
     for scope, count in counts.most_common(TOP_ROWS):
         print(f"  {count:9d}  {scope}")
@@ -209,7 +266,7 @@ def main():
         if types.get(macro, (0, 0.0))[0] != count:
             fail(f"{stat_path} and the timed netlist disagree on {macro}")
     print(f"report: reading {netlist_path}")
-    netlist_cells, sequential, owner = scope_counts(netlist_path)
+    netlist_cells, sequential, scopes, kept = scope_counts(netlist_path, values["design"])
     if netlist_cells != cells:
         fail(f"{netlist_path} holds {netlist_cells} cells, the timed netlist {cells}")
 
@@ -217,6 +274,7 @@ def main():
     print(f"design            {values['design']}")
     print(f"cells             {cells} ({sequential} registers and macros)")
     print(f"area              {area:.1f} um2")
+    print(f"kept modules      {kept}")
     print(f"RAM macros        {macros}")
     for macro, count in sorted(macro_types.items()):
         print(f"  {count:9d}  {macro}")
@@ -230,10 +288,11 @@ def main():
     print(f"cells by type (top {min(TOP_ROWS, len(types))} of {len(types)}, count and area um2)")
     for name, (count, cell_area) in sorted(types.items(), key=lambda item: -item[1][0])[:TOP_ROWS]:
         print(f"  {count:9d} {cell_area:11.1f}  {name}")
-    # Logic is charged to the register or macro it feeds, as the flat netlist keeps
-    # instance paths only in register and macro names.
-    print_scopes(owner, 1)
-    print_scopes(owner, 2)
+    # Kept modules are counted exactly. Logic flattened into a module is charged to
+    # the register, macro or kept instance it feeds, as only their names keep the
+    # instance path.
+    print_scopes(scopes, 1)
+    print_scopes(scopes, 2)
 
     if setup_wns < 0:
         print(f"report: setup NOT MET in {values['design']}")

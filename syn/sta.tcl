@@ -37,9 +37,14 @@ proc path_depth {path_end} {
   return $depth
 }
 
+# Collect the leaf cells
+# A hierarchical netlist keeps its units as instances, so the count and the
+# area take every level and skip the hierarchical instances themselves.
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+
 # Sum the cell area
 set area 0.0
-foreach cell [get_cells *] {
+foreach cell $leaf_cells {
   set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
 }
 
@@ -52,10 +57,10 @@ set internal_wns [expr {[llength $internal] ? [get_property $internal slack] : "
 puts "sta: writing $summary"
 set out [open $summary w]
 puts $out "design $design"
-puts $out "cells [llength [get_cells *]]"
+puts $out "cells [llength $leaf_cells]"
 puts $out "area [format %.1f $area]"
 puts $out "setup_problems $setup_problems"
-set macro_cells [get_cells -quiet -filter {ref_name =~ fakeram*} *]
+set macro_cells [get_cells -hierarchical -quiet -filter {ref_name =~ fakeram*} *]
 puts $out "macros [llength $macro_cells]"
 foreach cell $macro_cells {
   set macro [get_property [get_property $cell liberty_cell] name]
