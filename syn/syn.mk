@@ -9,9 +9,6 @@ SYN_TOP ?= mcb_bridge_4s
 SYN_FILELIST ?= $(if $(filter mcb_bridge_2s,$(SYN_TOP)),rtl/mcb_2s.f,rtl/mcb_4s.f)
 UNIT_FILELIST ?= rtl/mcb_2s.f
 
-# ABC runs of a hierarchical top at once, each a process of its own
-SYN_THREADS ?= 4
-
 # Flow command and result folder of one design
 # $(1) design, $(2) file list
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -29,8 +26,7 @@ define syn_run
 	rm -rf $$work; mkdir -p $$work; \
 	echo "synth: $$design from $(2), log $$work/flow.log"; \
 	SECONDS=0; \
-	TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYN_THREADS) \
-	  $(call syn_flow,$(1),$(2)) $(call syn_results,$(1))/1_2_yosys.v \
+	TMPDIR=/tmp $(call syn_flow,$(1),$(2)) $(call syn_results,$(1))/1_2_yosys.v \
 	  > $$work/flow.log 2>&1 || \
 	  { echo "synth: $$design FAILED"; tail -n 15 $$work/flow.log; exit 1; }; \
 	echo "synth: $$design synthesized in $$SECONDS s"
