@@ -291,8 +291,11 @@ def main():
     # Kept modules are counted exactly. Logic flattened into a module is charged to
     # the register, macro or kept instance it feeds, as only their names keep the
     # instance path.
-    print_scopes(scopes, 1)
-    print_scopes(scopes, 2)
+    depth = 1
+    while depth < 4 and len({scope[:depth] for scope in scopes if len(scope) >= depth}) < 2:
+        depth += 1
+    print_scopes(scopes, depth)
+    print_scopes(scopes, depth + 1)
 
     if setup_wns < 0:
         print(f"report: setup NOT MET in {values['design']}")
