@@ -149,9 +149,26 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
 
-The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and an estimate of cells per submodule.
+The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
-`make synth SYN_TOP=mcb_bridge_2s` (the whole 2S top with its 64K-entry filter) has not finished on this machine, so the whole-top cell count, slack and worst paths are not known (see known issues).
+A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
+
+| Top | Cells | Area | RAM macros | Setup WNS and TNS | Hold WNS | Make target |
+|---|---|---|---|---|---|---|
+| 2S | 844,997 (95,968 registers and macros) | 219,539 um2 | 256 x fakeram7_256x34, 59 x fakeram7_64x28, 33 x fakeram7_128x64 | -91.6 ps, -8,165 ps over 262 endpoints | +54.9 ps | `make synth SYN_TOP=mcb_bridge_2s` |
+| 4S | not finished | | | | | `make synth` |
+
+The 2S top does not meet 400 MHz. Its worst three paths are:
+
+| Slack | Stages | Start | End |
+|---|---|---|---|
+| -91.6 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[105]` |
+| -91.5 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[121]` |
+| -87.1 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[107]` |
+
+Every one of the 262 failing endpoints starts at the snoop engine's retry pick and ends in the proxy's entry state (224 at `req_flag_q`, 38 at `ent_victim_sent_q`). The path crosses three units in one cycle. The retry pick selects the lookup address `se_lk_addr` in the snoop engine (0.78 ns), the filter compares it and drives `flt_req_ready` (0.50 ns), and the proxy's issue stage takes its request pick (`u_issue/u_req_pick`), whose `load_index` selects the entry flags that are written (1.30 ns). No unit run sees this path, because each unit times its own ports against the 500 ps port delay.
+
+Cells of the 2S top by unit: proxy 334,659, tracker 131,639, link 126,969, filter 106,271, snoop engine 103,277, fabric port 26,068, APB registers 11,753, routes 4,350. The largest parts of the proxy are its state (60,345), issue (59,618) and fields (53,970). The run took 1 h 11 min on a machine loaded with other jobs: Yosys ran for 1 h 04 min (59 CPU-minutes, 41 of them in 116 sequential ABC runs) with a peak of 3.8 GB, and OpenSTA and the report took 6 min.
 
 Protocol models, `make model` (rumur, two threads, 300 s limit per run), not run again in this release:
 
