@@ -292,7 +292,8 @@ def main():
     # the register, macro or kept instance it feeds, as only their names keep the
     # instance path.
     depth = 1
-    while depth < 4 and len({scope[:depth] for scope in scopes if len(scope) >= depth}) < 2:
+    while (len({scope[:depth] for scope in scopes if len(scope) >= depth}) < 2
+           and any(len(scope) > depth for scope in scopes)):
         depth += 1
     print_scopes(scopes, depth)
     print_scopes(scopes, depth + 1)
