@@ -158,7 +158,7 @@ A whole top is synthesized with its units kept as modules of their own (every mo
 | 2S | 844,997 (95,968 registers and macros) | 219,539 um2 | 256 x fakeram7_256x34, 59 x fakeram7_64x28, 33 x fakeram7_128x64 | -91.6 ps, -8,165 ps over 262 endpoints | +54.9 ps | `make synth SYN_TOP=mcb_bridge_2s` |
 | 4S | not finished | | | | | `make synth` |
 
-The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116, so it needs roughly 1.5 times the 2S run on the same machine.
+The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116.
 
 The 2S top does not meet 400 MHz. Its worst three paths are:
 
