@@ -55,6 +55,8 @@ module mcb_snoop_engine_sva #(
     input logic                        pause_q,
     input logic                        retry_pick_valid,
     input logic                        retry_fire,
+    input logic [ $clog2(ENTRIES)-1:0] retry_pick_idx,
+    input logic [                41:0] retry_line_q,
     input logic [         ENTRIES-1:0] ent_wake,
     input logic [                 3:0] dec_state,
     input logic [                 2:0] dec_hold_kind,
@@ -211,111 +213,116 @@ module mcb_snoop_engine_sva #(
 
   // Hold outputs until taken
   a_rsp_out_hold :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && se_rsp_out_valid && !se_rsp_out_ready |=> se_rsp_out_valid && $stable(
       se_rsp_out_payload
   ));
   a_dat_out_hold :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && se_dat_out_valid && !se_dat_out_ready |=> se_dat_out_valid && $stable(
       se_dat_out_payload
   ));
   a_snp_out_hold :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && ltx_snp_valid && !ltx_snp_ready |=> ltx_snp_valid && $stable(
       ltx_snp_payload
   ));
   a_up_hold :
-  assert property (@(posedge clk) seen && se_up_valid && !se_up_ready |=> se_up_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) seen && se_up_valid && !se_up_ready |=> se_up_valid && $stable(
       se_up_addr
   ));
 
   // Snoops go only to links the build has
   a_snp_link :
-  assert property (@(posedge clk) seen && ltx_snp_valid |-> int'(ltx_snp_link) < NUM_LINKS);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && ltx_snp_valid |-> int'(ltx_snp_link) < NUM_LINKS);
 
   // Local-home snoops never hold the reserved entries
   a_local_count :
-  assert property (@(posedge clk) seen |-> int'(local_count_q) == local_live);
+  assert property (@(posedge clk) disable iff (!rst_n) seen |-> int'(local_count_q) == local_live);
   a_local_max :
-  assert property (@(posedge clk) seen |-> local_live <= LocalMax);
+  assert property (@(posedge clk) disable iff (!rst_n) seen |-> local_live <= LocalMax);
   a_snp_ready_room :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && se_snp_in_valid && se_snp_in_ready |-> local_live < LocalMax);
 
   // The fast answer needs a filter miss and no hold
   a_fast_miss :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && fast_s3 && !passed_q[s3_idx_q] |-> !prx_cam_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
 
   // A SnpBackInv never overtakes a local snoop of its line that was in the table first
   a_back_inv_after_local :
-  assert property (@(posedge clk) seen && ltx_snp_valid && snp_back_inv |-> !blocker);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && ltx_snp_valid && snp_back_inv |-> !blocker);
 
   // A SnpBackInv never goes to a socket whose presence was cleared after it was queued
   a_back_inv_cleared :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && ltx_snp_valid && snp_back_inv |-> (cleared_q[snp_idx] & snp_link_bit) == '0);
 
   // Taken WriteBacks stay within their queue
   a_take_room :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
 
   // No filter lookup in the cycle after a pause, and no die snoop taken into one
   a_lk_pause :
-  assert property (@(posedge clk) seen && flt_lk_pause |=> !se_lk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && flt_lk_pause |=> !se_lk_valid);
   a_snp_ready_pause :
-  assert property (@(posedge clk) seen && flt_lk_pause |=> !se_snp_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && flt_lk_pause |=> !se_snp_in_ready);
 
   // The same for a pause asked by the fabric port, and miss answers only into room
   a_lk_rsp_pause :
-  assert property (@(posedge clk) seen && fab_rsp_pause |=> !se_lk_valid && !se_snp_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && fab_rsp_pause |=> !se_lk_valid && !se_snp_in_ready);
   a_miss_room :
-  assert property (@(posedge clk) seen && se_miss_valid |-> fab_miss_room);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && se_miss_valid |-> fab_miss_room);
 
   // A retry waiting behind an allocation takes the next cycle, unless the filter pauses
   a_retry_turn :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && retry_pick_valid && !retry_fire && !pause_q |=> retry_fire || pause_q);
 
   // Releasing events wake their held snoops within two cycles, also in the decision cycle
   for (genvar e = 0; e < ENTRIES; e++) begin : g_wake
     a_busy_end_wake :
-    assert property (@(posedge clk)
+    assert property (@(posedge clk) disable iff (!rst_n)
         seen && busy_wake_due[e] |-> ##2 (ent_wake[e] || ent_state[e*4+:4] != StHold));
     a_take_wake :
-    assert property (@(posedge clk)
+    assert property (@(posedge clk) disable iff (!rst_n)
         seen && take_wake_due[e] |=> ent_wake[e] || ent_state[e*4+:4] != StHold);
     a_retry_bound :
-    assert property (@(posedge clk) seen |-> waited_q[e] <= RetryBound);
+    assert property (@(posedge clk) disable iff (!rst_n) seen |-> waited_q[e] <= RetryBound);
   end
 
   // Each local snoop is announced as it leaves the table
   logic [41:0] retire_line;
   assign retire_line = ent_line[retire_pick_idx*42+:42];
   a_local_done :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && retire_pick_valid |=> se_local_done_valid &&
       se_local_done_line == $past(retire_line) &&
       ent_state[$past(retire_pick_idx)*4+:4] == StFree);
 
   // A local snoop that lost a socket it had snooped is answered with err, and err needs a lost link
   a_down_rsp_err :
-  assert property (@(posedge clk) seen && se_rsp_out_valid && must_err_q[rsp_out_idx] |-> se_rsp_out_err);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && se_rsp_out_valid && must_err_q[rsp_out_idx] |-> se_rsp_out_err);
   a_down_dat_err :
-  assert property (@(posedge clk) seen && se_dat_out_valid && must_err_q[dat_out_idx] |-> se_dat_out_err);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && se_dat_out_valid && must_err_q[dat_out_idx] |-> se_dat_out_err);
   a_err_needs_down :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       seen && (se_rsp_out_valid && se_rsp_out_err || se_dat_out_valid && se_dat_out_err) |-> down_seen_q != '0);
 
   // No snoop is loaded for a lost socket
   a_down_no_send :
-  assert property (@(posedge clk) seen && snd_load |-> (snd_bit & down_seen_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && snd_load |-> (snd_bit & down_seen_q) == '0);
+
+  // The registered retry line is the held pick's line
+  a_retry_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && retry_pick_valid |-> retry_line_q == ent_line[retry_pick_idx*42+:42]);
 
   // Completions are for proxy requests only
   a_done_proxy :
-  assert property (@(posedge clk) seen && se_done_valid |-> !fb_local);
+  assert property (@(posedge clk) disable iff (!rst_n) seen && se_done_valid |-> !fb_local);
 
 endmodule
 
@@ -384,6 +391,8 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .pause_q(pause_q),
     .retry_pick_valid(retry_pick_valid),
     .retry_fire(retry_fire),
+    .retry_pick_idx(retry_pick_idx),
+    .retry_line_q(retry_line_q),
     .ent_wake(ent_wake),
     .dec_state(dec_state),
     .dec_hold_kind(dec_hold_kind),

@@ -265,6 +265,9 @@ module mcb_snoop_engine #(
   wire [IdxW-1:0] free_pick_idx;
   wire retry_pick_valid;
   wire [IdxW-1:0] retry_pick_idx;
+  wire retry_load;
+  wire [IdxW-1:0] retry_load_idx;
+  reg [LineW-1:0] retry_line_q;
   wire retire_pick_valid;
   wire [IdxW-1:0] retire_pick_idx;
 
@@ -302,7 +305,7 @@ module mcb_snoop_engine #(
   wire s1_valid = alloc_fire || retry_fire;
   wire s1_local = local_fire || (retry_fire && retry_local);
   wire [LineW-1:0] s1_line = local_fire ? se_snp_in_addr[MCB_ADDR_W-1:OffsetW] :
-      proxy_fire ? se_req_addr[MCB_ADDR_W-1:OffsetW] : ent_line[retry_pick_idx*LineW+:LineW];
+      proxy_fire ? se_req_addr[MCB_ADDR_W-1:OffsetW] : retry_line_q;
   wire s1_bi = proxy_fire ? (se_req_kind == KindBackInv) :
       (!retry_local && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
 
@@ -876,11 +879,19 @@ module mcb_snoop_engine #(
       .rst_n     (rst_n),
       .request   (retry_vec),
       .take      (retry_fire),
-      .load      (),
-      .load_index(),
+      .load      (retry_load),
+      .load_index(retry_load_idx),
       .pick_valid(retry_pick_valid),
       .pick_index(retry_pick_idx)
   );
+
+  // Register the held retry's line at its pick, off the lookup address path. A held entry stays
+  // in its hold until the retry takes it, so its line cannot change before then.
+  always @(posedge clk) begin
+    if (retry_load) begin
+      retry_line_q <= ent_line[retry_load_idx*LineW+:LineW];
+    end
+  end
 
   mcb_rr_pick #(
       .N(ENTRIES)
