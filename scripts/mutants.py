@@ -15,12 +15,15 @@ import threading
 import time
 from pathlib import Path
 
+import mutant_guard
+
 ROOT = Path(__file__).resolve().parents[1]
 FILE_LISTS = ["rtl/mcb_2s.f", "rtl/mcb_4s.f"]
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
 HEADER = """\
-# Each row is a deliberate bug, kept here to test the tests. `make mutants` applies one row at a
-# time to a copy of the tree under the build folder, never to the RTL itself.
+# Each row is a deliberate bug, kept here to test the tests. `make mutants` writes the rows only into
+# copies of the tree under the build folder, never into the RTL itself: the rows of one testbench
+# into one shared copy, each behind its own run-time selector, and any other row into its own copy.
 # Rows keep their ids, and later draws only add rows. Status is ci once the unit's own tests pass
 # and pending before. An extra column may hold "waived: <reason>" for at most two survivors.
 # The test column names a test file, or one case of it as file::case (a test name or parameter id).
@@ -292,45 +295,63 @@ def lint_messages(tree, files, top):
     return result.returncode, {re.sub(r":(\d+):\d+:", r":\1:", text) for text in lines if text.startswith("%")}
 
 
-def run_one(row, args):
-    start = time.monotonic()
-    tree = Path(args.build).resolve() / row["id"]
-
-    def done(status, detail=""):
-        return row, status, time.monotonic() - start, detail
-
-    # Copy the tree
+def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     for part in ("rtl", "dv", "scripts"):
         shutil.copytree(ROOT / part, tree / part, ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
     shutil.copy2(ROOT / "Makefile", tree / "Makefile")
 
-    # Check the old text is still in place
-    problem = row_problem(tree, row)
-    if problem:
-        return done("gone", problem)
-    target = tree / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
 
-    # Apply the fault and compare lint with the original
-    files = read_file_lists(tree, FILE_LISTS)
-    top = Path(row["file"]).stem
-    before = clean_lint(top)
+def mutated_lines(root, row):
+    lines = (root / row["file"]).read_text().splitlines(keepends=True)
+    number = int(row["line"])
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    code, after = lint_messages(tree, files, top)
-    if code != 0 and after - before:
-        return done("error", "lint: " + "; ".join(sorted(after - before))[:300])
+    return "".join(lines)
 
-    # Run the row's case, or its whole file, with a wall-clock limit
-    transcript = tree / "pytest.log"
-    tests = [test_parts(row["test"])[0]] if args.whole_file else row["nodes"]
+
+def lint_problem(row, folder):
+    """New lint messages of the row's one-line mutant, against the unmutated tree, or None."""
+    target = folder / row["file"]
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text(mutated_lines(ROOT, row))
+    files = [str(target) if name == row["file"] else name for name in read_file_lists(ROOT, FILE_LISTS)]
+    top = Path(row["file"]).stem
+    before = clean_lint(top)
+    code, after = lint_messages(ROOT, files, top)
+    after = {text.replace(str(target), row["file"]) for text in after}
+    if code != 0 and after - before:
+        return "lint: " + "; ".join(sorted(after - before))[:300]
+    return None
+
+
+class Slots:
+    """Job slots shared by every simulation and build; a build may take several at once."""
+
+    def __init__(self, count):
+        self.count = count
+        self.semaphore = threading.Semaphore(count)
+        self.lock = threading.Lock()
+
+    def take(self, count=1):
+        count = min(count, self.count)
+        with self.lock:
+            for _ in range(count):
+                self.semaphore.acquire()
+        return count
+
+    def give(self, count=1):
+        for _ in range(count):
+            self.semaphore.release()
+
+
+def run_pytest(tree, tests, transcript, args, environment):
+    """Run pytest on tests in tree with a wall-clock limit. Returns (status, detail), with status passed,
+    failed (a test failed, which includes the testbench's own cycle watchdog), or error (a build
+    failure, a time-out, or no test result)."""
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-x", "-s", f"--rootdir={tree}",
-               f"--junitxml={tree / 'pytest.xml'}", *tests]
-    environment = {**os.environ, "TMPDIR": "/tmp", "MCB_BUILD_JOBS": str(args.build_jobs),
-                   "MCB_VERILATOR_OPT": args.verilator_opt, "MCB_CXX_OPT": args.cxx_opt}
+               f"--junitxml={transcript.with_suffix('.xml')}", *tests]
+    environment = {**os.environ, "TMPDIR": "/tmp", **environment}
     with transcript.open("w") as handle:
         process = subprocess.Popen(command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT, env=environment,
                                    start_new_session=True)
@@ -341,20 +362,176 @@ def run_one(row, args):
             # Stop the simulator too, which runs in pytest's process group
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return done("error", f"time-out after {args.timeout} s, see {transcript}")
+            return "error", f"time-out after {args.timeout} s, see {transcript}"
         finally:
             RUNNING.discard(process.pid)
 
     # Sort a build failure from a test failure; a cocotb time-out is a test failure
     text = transcript.read_text(errors="replace")
-    build_failed = (re.search(r"%Error: Exiting due to|^make(\[\d+\])?: \*\*\*|ERROR at setup", text, re.M)
+    build_failed = (re.search(r"%Error: Exiting due to|^make(\[\d+\])?: \*\*\*|ERROR at setup|build failed in an earlier",
+                              text, re.M)
                     or any((tree / "build").glob("sim/*/build.failed")))
     failed = re.findall(r"^FAILED (\S+)", text, re.M)
     if code == 0:
-        return done("survived", f"see {transcript}")
+        return "passed", f"see {transcript}"
     if code == 1 and failed and not build_failed:
-        return done("killed", failed[0])
-    return done("error", f"pytest exit {code}, {'build failed' if build_failed else 'no test result'}, see {transcript}")
+        return "failed", failed[0]
+    return "error", f"pytest exit {code}, {'build failed' if build_failed else 'no test result'}, see {transcript}"
+
+
+def build_environment(args, jobs, shared=False):
+    if shared:
+        return {"MCB_BUILD_JOBS": str(jobs), "MCB_VERILATOR_OPT": args.schema_verilator_opt,
+                "MCB_CXX_OPT": args.schema_cxx_opt}
+    return {"MCB_BUILD_JOBS": str(jobs), "MCB_VERILATOR_OPT": args.verilator_opt, "MCB_CXX_OPT": args.cxx_opt}
+
+
+def row_tests(row, args):
+    return [test_parts(row["test"])[0]] if args.whole_file else row["nodes"]
+
+
+def run_one(row, args, slots):
+    """One row in its own copy of the tree, with its own build."""
+    start = time.monotonic()
+    tree = Path(args.build).resolve() / row["id"]
+
+    def done(status, detail=""):
+        return row, status, time.monotonic() - start, detail
+
+    # Copy the tree and check the old text is still in place
+    taken = slots.take()
+    try:
+        copy_tree(tree)
+        problem = row_problem(tree, row)
+        if problem:
+            return done("gone", problem)
+
+        # Apply the fault after comparing its lint with the original
+        problem = lint_problem(row, tree / "lint")
+        if problem:
+            return done("error", problem)
+        (tree / row["file"]).write_text(mutated_lines(tree, row))
+
+        # Run the row's case, or its whole file
+        status, detail = run_pytest(tree, row_tests(row, args), tree / "pytest.log", args,
+                                    build_environment(args, args.build_jobs))
+    finally:
+        slots.give(taken)
+    return done({"passed": "survived", "failed": "killed"}.get(status, status), detail)
+
+
+def testbench_of(test):
+    """The shared testbench build of a test file, or None for a file whose tests build their own."""
+    name = Path(test_parts(test)[0]).name
+    for prefix, bench in (("test_bridge_2s", "bridge_2s"), ("test_bridge_4s", "bridge_4s"),
+                          ("test_filter.py", "filter"), ("test_link_pair.py", "link_pair")):
+        if name.startswith(prefix):
+            return bench
+    return None
+
+
+def guarded_tree(tree, rows):
+    """Copy the tree and write every row behind its selector. Returns the rows that could not be
+    guarded, each with the reason."""
+    copy_tree(tree)
+    rows = list(rows)
+    refused = []
+    while True:
+        try:
+            by_file = {}
+            for row in rows:
+                by_file.setdefault(row["file"], []).append(
+                    (int(re.sub(r"\D", "", row["id"])), int(row["line"]), row["old"], row["new"]))
+            for name, guards in by_file.items():
+                (tree / name).write_text(mutant_guard.guard_file((ROOT / name).read_text(), guards))
+            return refused
+        except mutant_guard.Unguardable as problem:
+            ident = str(problem).split(":")[0]
+            found = [row for row in rows if int(re.sub(r"\D", "", row["id"])) == int(ident)]
+            if not found:
+                raise
+            rows.remove(found[0])
+            refused.append((found[0], str(problem)))
+            copy_tree(tree)
+
+
+def run_group(bench, rows, args, slots, report):
+    """The rows of one testbench in one guarded copy, built once.
+
+    Each distinct case first runs with selector 0, which must pass, and then once per row with that
+    row's selector. A row counts as killed only when its case fails with its selector and passes
+    with selector 0."""
+    start = time.monotonic()
+    tree = Path(args.build).resolve() / bench
+    refused = guarded_tree(tree, rows)
+    for row, problem in refused:
+        log(f"{row['id']} cannot be guarded ({problem}), so it gets its own build")
+        report(run_one(row, args, slots))
+    rows = [row for row in rows if row not in [item[0] for item in refused]]
+    if not rows:
+        return
+    identifiers = [int(re.sub(r"\D", "", row["id"])) for row in rows]
+    log(f"run: {bench}: {len(rows)} rows behind selectors in {tree}")
+
+    # Lint each row's one-line mutant
+    good = []
+    for row in rows:
+        problem = lint_problem(row, tree / "lint" / row["id"])
+        if problem:
+            report((row, "error", time.monotonic() - start, problem))
+        else:
+            good.append(row)
+    if not good:
+        return
+    transcripts = tree / "logs"
+    transcripts.mkdir(exist_ok=True)
+    cases = list(dict.fromkeys(tuple(row_tests(row, args)) for row in good))
+    controls = {}
+
+    # Build once with the first case and selector 0
+    taken = slots.take(args.schema_build_jobs)
+    try:
+        log(f"run: {bench}: building the guarded copy with {taken} jobs and selector 0 on {' '.join(cases[0])}")
+        controls[cases[0]] = run_pytest(tree, list(cases[0]), transcripts / "control-0.log", args,
+                                        {**build_environment(args, taken, True), "MCB_MUTANT": "0"})
+    finally:
+        slots.give(taken)
+    log(f"run: {bench}: selector 0 {controls[cases[0]][0]} {' '.join(cases[0])} after "
+        f"{time.monotonic() - start:.0f} s")
+
+    # Run the other cases with selector 0 and every row with its own selector
+    def one(job):
+        kind, item = job
+        taken = slots.take()
+        try:
+            if kind == "control":
+                index = cases.index(item)
+                return job, run_pytest(tree, list(item), transcripts / f"control-{index}.log", args,
+                                       {**build_environment(args, 1, True), "MCB_MUTANT": "0"})
+            return job, run_pytest(tree, row_tests(item, args), transcripts / f"{item['id']}.log", args,
+                                   {**build_environment(args, 1, True), "MCB_MUTANT": str(identifiers[rows.index(item)])})
+        finally:
+            slots.give(taken)
+
+    jobs = [("control", case) for case in cases[1:]] + [("row", row) for row in good]
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for (kind, item), outcome in pool.map(one, jobs):
+            if kind == "control":
+                controls[item] = outcome
+                log(f"run: {bench}: selector 0 {outcome[0]} {' '.join(item)}")
+            else:
+                results[item["id"]] = outcome
+
+    # Credit each row against its case's selector-0 run
+    for row in good:
+        status, detail = results[row["id"]]
+        control_status, control_detail = controls[tuple(row_tests(row, args))]
+        if control_status != "passed":
+            status, detail = "error", f"the guarded copy with selector 0 did not pass: {control_detail}"
+        else:
+            status = {"passed": "survived", "failed": "killed"}.get(status, status)
+        report((row, status, time.monotonic() - start, detail))
 
 
 def record(table, found):
@@ -402,25 +579,61 @@ def run(args):
     # Start the longest runs first
     chosen.sort(key=lambda row: test_parts(row["test"])[0] != DEFAULT_TEST)
     scope = "whole files" if args.whole_file else "named cases"
-    log(f"run: {len(chosen)} mutants against {scope}, {args.jobs} at a time with {args.build_jobs} build jobs each, "
-        f"Verilator {args.verilator_opt or 'default'}, C++ {args.cxx_opt or 'default'}, copies in {args.build}")
+    log(f"run: {len(chosen)} mutants against {scope}, {args.jobs} jobs at a time, copies in {args.build}; "
+        f"an own copy builds with {args.build_jobs} jobs, Verilator {args.verilator_opt or 'default'} and "
+        f"C++ {args.cxx_opt or 'default'}, a shared copy with {args.schema_build_jobs} jobs, "
+        f"Verilator {args.schema_verilator_opt or 'default'} and C++ {args.schema_cxx_opt or 'default'}")
     counts = {"killed": 0, "survived": 0, "error": 0, "gone": 0}
-    failures = 0
+    tally = {"failures": 0}
     found = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args): row for row in chosen}
-        for future in concurrent.futures.as_completed(futures):
-            try:
-                row, status, seconds, detail = future.result()
-            except Exception as problem:  # noqa: BLE001
-                row, status, seconds, detail = futures[future], "error", 0, f"runner failed: {problem!r}"
+    lock = threading.Lock()
+    reported = set()
+
+    def report(outcome):
+        row, status, seconds, detail = outcome
+        with lock:
+            reported.add(row["id"])
             counts[status] += 1
             excused = status == "survived" and row["id"] in waived
-            failures += status != "killed" and not excused
+            tally["failures"] += status != "killed" and not excused
             note = " (waived)" if excused else ""
             if status == "killed":
                 found[row["id"]] = f"{test_parts(row['test'])[0]}::{node_case(detail)}"
             log(f"{row['id']} {status}{note} {seconds:.0f} s {row['file']}:{row['line']} {row['test']}: {detail}")
+
+    # Group the rows that share a testbench, unless a group has one row only
+    groups = {}
+    single = []
+    for row in chosen:
+        bench = None if args.per_row else testbench_of(row["test"])
+        if bench:
+            groups.setdefault(bench, []).append(row)
+        else:
+            single.append(row)
+    for bench in [bench for bench, rows in groups.items() if len(rows) < 2]:
+        single += groups.pop(bench)
+    slots = Slots(args.jobs)
+
+    def guarded(bench):
+        try:
+            run_group(bench, groups[bench], args, slots, report)
+        except Exception as problem:  # noqa: BLE001
+            for row in groups[bench]:
+                if row["id"] not in reported:
+                    report((row, "error", 0, f"runner failed: {problem!r}"))
+
+    def alone(row):
+        try:
+            report(run_one(row, args, slots))
+        except Exception as problem:  # noqa: BLE001
+            report((row, "error", 0, f"runner failed: {problem!r}"))
+
+    # Start the largest group first; every simulation and build waits for a job slot
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups) + len(single)) as pool:
+        waits = [pool.submit(guarded, bench) for bench in sorted(groups, key=lambda bench: -len(groups[bench]))]
+        waits += [pool.submit(alone, row) for row in single]
+        concurrent.futures.wait(waits)
+    failures = tally["failures"]
 
     log(f"run: {counts['killed']} killed, {counts['survived']} survived, {counts['error']} error"
         + (f", {counts['gone']} gone" if counts["gone"] else ""))
@@ -469,6 +682,11 @@ def main():
     running.add_argument("--verilator-opt", default="-O0", help="Verilator optimization for mutant builds")
     running.add_argument("--cxx-opt", default="-O0", help="C++ optimization for mutant builds")
     running.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per mutant")
+    running.add_argument("--schema-build-jobs", type=int, default=4, help="compile jobs for a shared guarded copy")
+    running.add_argument("--schema-verilator-opt", default="",
+                         help="Verilator optimization for a shared copy, whose build runs many cases")
+    running.add_argument("--schema-cxx-opt", default="-O1", help="C++ optimization for a shared copy")
+    running.add_argument("--per-row", action="store_true", help="give every row its own copy and build")
     running.add_argument("--whole-file", action="store_true", help="run each row's whole test file, not its case")
     running.add_argument("--record", action="store_true", help="write each killing case into the test column")
     applying = commands.add_parser("apply", help="write one row's mutated file")

@@ -7,6 +7,7 @@ MUTANTS_COUNT ?= 30
 MUTANTS_SEED ?= 1
 MUTANTS_JOBS ?= $(shell nproc)
 MUTANTS_BUILD_JOBS ?= 1
+MUTANTS_SHARED_BUILD_JOBS ?= $(MUTANTS_JOBS)
 MUTANTS_TIMEOUT ?= 3600
 MUTANTS_IDS ?=
 
@@ -20,6 +21,7 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANTS_TABLE) --build $(BUILD)/mutants \
-	  --jobs $(MUTANTS_JOBS) --build-jobs $(MUTANTS_BUILD_JOBS) --timeout $(MUTANTS_TIMEOUT) $(MUTANTS_IDS)
+	  --jobs $(MUTANTS_JOBS) --build-jobs $(MUTANTS_BUILD_JOBS) --schema-build-jobs $(MUTANTS_SHARED_BUILD_JOBS) \
+	  --timeout $(MUTANTS_TIMEOUT) $(MUTANTS_IDS)
 
 .DEFAULT_GOAL := $(mutants_default_goal)

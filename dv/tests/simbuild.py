@@ -164,6 +164,12 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
 def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS):
     """Run one cocotb test from a shared build, in its own folder with its own results and log."""
     label = label or testcase
+
+    # Select one guarded mutant of a mutants copy; selector 0 runs the unchanged design
+    mutant = os.environ.get("MCB_MUTANT")
+    if mutant:
+        plusargs = list(plusargs) + [f"+mcb_mutant={int(mutant)}"]
+        label = f"{label}-mutant{int(mutant)}"
     folder = build.directory.parent / f"{build.name}.runs" / test_module / label
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
