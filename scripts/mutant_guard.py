@@ -239,10 +239,10 @@ def guard(text, line_number, old_line, new_line, ident):
     if prefix + suffix == len(old_tokens):
         if prefix + suffix == len(new_tokens):
             raise Unguardable("the old and new text read the same")
-        if prefix:
-            prefix -= 1
-        else:
+        if suffix:
             suffix -= 1
+        else:
+            prefix -= 1
     start = first + prefix
     end = first + len(old_tokens) - suffix
     new_middle = new_tokens[prefix:len(new_tokens) - suffix]
@@ -287,7 +287,7 @@ def guard_file(text, rows):
     edits.sort()
     for before, after in zip(edits, edits[1:]):
         if after[0] < before[1]:
-            raise Unguardable(f"{before[3]} and {after[3]} change the same expression")
+            raise Unguardable(f"{after[3]}: changes the same expression as M{before[3]:02d}")
     places = {selector_place(text, start) for start, _, _, _ in edits}
     changes = [(start, end, guarded) for start, end, guarded, _ in edits] + [(place, place, DECLARATION)
                                                                              for place in places]

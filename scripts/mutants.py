@@ -447,7 +447,7 @@ def guarded_tree(tree, rows):
             return refused
         except mutant_guard.Unguardable as problem:
             ident = str(problem).split(":")[0]
-            found = [row for row in rows if int(re.sub(r"\D", "", row["id"])) == int(ident)]
+            found = [row for row in rows if re.sub(r"\D", "", row["id"]).lstrip("0") == ident.lstrip("0")]
             if not found:
                 raise
             rows.remove(found[0])
