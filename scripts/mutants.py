@@ -326,18 +326,25 @@ def lint_problem(row, folder):
 
 
 class Slots:
-    """Job slots shared by every simulation and build; a build may take several at once."""
+    """Job slots shared by every simulation and build; a build may take several at once.
+
+    Nothing takes a slot before the first shared build has its slots, so the longest build starts
+    first."""
 
     def __init__(self, count):
         self.count = count
         self.semaphore = threading.Semaphore(count)
         self.lock = threading.Lock()
+        self.first = threading.Event()
 
-    def take(self, count=1):
+    def take(self, count=1, first=False):
         count = min(count, self.count)
+        if not first:
+            self.first.wait()
         with self.lock:
             for _ in range(count):
                 self.semaphore.acquire()
+        self.first.set()
         return count
 
     def give(self, count=1):
@@ -455,7 +462,7 @@ def guarded_tree(tree, rows):
             copy_tree(tree)
 
 
-def run_group(bench, rows, args, slots, report):
+def run_group(bench, rows, args, slots, report, first=False):
     """The rows of one testbench in one guarded copy, built once.
 
     Each distinct case first runs with selector 0, which must pass, and then once per row with that
@@ -463,33 +470,33 @@ def run_group(bench, rows, args, slots, report):
     with selector 0."""
     start = time.monotonic()
     tree = Path(args.build).resolve() / bench
-    refused = guarded_tree(tree, rows)
+    refused = []
+    try:
+        refused = guarded_tree(tree, rows)
+        rows = [row for row in rows if row not in [item[0] for item in refused]]
+        if rows:
+            run_guarded(bench, tree, rows, args, slots, report, first, start)
+    finally:
+        slots.first.set()
+
+    # Give each row that cannot be guarded its own build
     for row, problem in refused:
         log(f"{row['id']} cannot be guarded ({problem}), so it gets its own build")
         report(run_one(row, args, slots))
-    rows = [row for row in rows if row not in [item[0] for item in refused]]
-    if not rows:
-        return
+
+
+def run_guarded(bench, tree, rows, args, slots, report, first, start):
     identifiers = [int(re.sub(r"\D", "", row["id"])) for row in rows]
     log(f"run: {bench}: {len(rows)} rows behind selectors in {tree}")
 
-    # Lint each row's one-line mutant
-    good = []
-    for row in rows:
-        problem = lint_problem(row, tree / "lint" / row["id"])
-        if problem:
-            report((row, "error", time.monotonic() - start, problem))
-        else:
-            good.append(row)
-    if not good:
-        return
+    good = rows
     transcripts = tree / "logs"
     transcripts.mkdir(exist_ok=True)
     cases = list(dict.fromkeys(tuple(row_tests(row, args)) for row in good))
     controls = {}
 
     # Build once with the first case and selector 0
-    taken = slots.take(args.schema_build_jobs)
+    taken = slots.take(args.schema_build_jobs, first=first)
     try:
         log(f"run: {bench}: building the guarded copy with {taken} jobs and selector 0 on {' '.join(cases[0])}")
         controls[cases[0]] = run_pytest(tree, list(cases[0]), transcripts / "control-0.log", args,
@@ -498,6 +505,11 @@ def run_group(bench, rows, args, slots, report):
         slots.give(taken)
     log(f"run: {bench}: selector 0 {controls[cases[0]][0]} {' '.join(cases[0])} after "
         f"{time.monotonic() - start:.0f} s")
+    if controls[cases[0]][0] == "error":
+        for row in good:
+            report((row, "error", time.monotonic() - start, f"the guarded copy did not build or run: "
+                    f"{controls[cases[0]][1]}"))
+        return
 
     # Run the other cases with selector 0 and every row with its own selector
     def one(job):
@@ -508,6 +520,11 @@ def run_group(bench, rows, args, slots, report):
                 index = cases.index(item)
                 return job, run_pytest(tree, list(item), transcripts / f"control-{index}.log", args,
                                        {**build_environment(args, 1, True), "MCB_MUTANT": "0"})
+
+            # Lint the row's one-line mutant before its run
+            problem = lint_problem(item, tree / "lint" / item["id"])
+            if problem:
+                return job, ("lint", problem)
             return job, run_pytest(tree, row_tests(item, args), transcripts / f"{item['id']}.log", args,
                                    {**build_environment(args, 1, True), "MCB_MUTANT": str(identifiers[rows.index(item)])})
         finally:
@@ -516,18 +533,22 @@ def run_group(bench, rows, args, slots, report):
     jobs = [("control", case) for case in cases[1:]] + [("row", row) for row in good]
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for (kind, item), outcome in pool.map(one, jobs):
+        for future in concurrent.futures.as_completed([pool.submit(one, job) for job in jobs]):
+            (kind, item), outcome = future.result()
             if kind == "control":
                 controls[item] = outcome
                 log(f"run: {bench}: selector 0 {outcome[0]} {' '.join(item)}")
             else:
                 results[item["id"]] = outcome
+                log(f"run: {bench}: {item['id']} with its selector {outcome[0]}")
 
     # Credit each row against its case's selector-0 run
     for row in good:
         status, detail = results[row["id"]]
         control_status, control_detail = controls[tuple(row_tests(row, args))]
-        if control_status != "passed":
+        if status == "lint":
+            status = "error"
+        elif control_status != "passed":
             status, detail = "error", f"the guarded copy with selector 0 did not pass: {control_detail}"
         else:
             status = {"passed": "survived", "failed": "killed"}.get(status, status)
@@ -614,9 +635,9 @@ def run(args):
         single += groups.pop(bench)
     slots = Slots(args.jobs)
 
-    def guarded(bench):
+    def guarded(bench, first):
         try:
-            run_group(bench, groups[bench], args, slots, report)
+            run_group(bench, groups[bench], args, slots, report, first)
         except Exception as problem:  # noqa: BLE001
             for row in groups[bench]:
                 if row["id"] not in reported:
@@ -630,7 +651,10 @@ def run(args):
 
     # Start the largest group first; every simulation and build waits for a job slot
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups) + len(single)) as pool:
-        waits = [pool.submit(guarded, bench) for bench in sorted(groups, key=lambda bench: -len(groups[bench]))]
+        order = sorted(groups, key=lambda bench: -len(groups[bench]))
+        if not order:
+            slots.first.set()
+        waits = [pool.submit(guarded, bench, bench == order[0]) for bench in order]
         waits += [pool.submit(alone, row) for row in single]
         concurrent.futures.wait(waits)
     failures = tally["failures"]
