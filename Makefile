@@ -48,13 +48,13 @@ elab:
 	done
 
 # Tests spread over one worker per core, sharing each testbench build through dv/tests/simbuild.py,
-# which as a plugin also puts the top-level cases first
+# which as a plugin also puts the top-level cases first. The slowest cases are listed at the end.
 NPROC := $(shell nproc)
 TEST_JOBS ?= $(NPROC)
 
 test:
 	PYTHONPATH=dv/tests$${PYTHONPATH:+:$$PYTHONPATH} $(PYTHON) -m pytest -p no:cacheprovider -p simbuild \
-	  -n $(TEST_JOBS) --dist worksteal dv/tests
+	  -n $(TEST_JOBS) --dist worksteal --durations=25 dv/tests
 
 -include dv/protocol/model.mk
 -include syn/syn.mk
