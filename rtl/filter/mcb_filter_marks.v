@@ -22,6 +22,8 @@ module mcb_filter_marks #(
 );
 
   localparam integer WayW = $clog2(WAYS);
+  localparam integer Nodes = 2 * TAGS - 1;
+  localparam integer FirstLeaf = TAGS - 1;
 
   // Mark table
   reg  [      TAGS-1:0] valid_q;
@@ -30,13 +32,9 @@ module mcb_filter_marks #(
   wire [      TAGS-1:0] valid_next;
 
   // Issue stage
-  wire [      TAGS-1:0] set_hit;
-  wire [      TAGS-1:0] counted;
-  wire [ WAYS*TAGS-1:0] by_way;
   wire [      WAYS-1:0] busy_base;
-  wire [      TAGS-1:0] keep_select;
   wire                  keep_hit;
-  reg  [      WayW-1:0] keep_way;
+  wire [      WayW-1:0] keep_way;
   reg  [      WayW-1:0] c_way;
 
   // Compare stage
@@ -50,52 +48,59 @@ module mcb_filter_marks #(
   // left out: the free, the RELEASE's own tag, and the tag of the operation now in the
   // compare stage, whose new mark lies in another set because same-set requests stall.
   genvar tag;
+  genvar node;
   genvar way;
   generate
     for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_tag
       wire [WayW-1:0] mark_way = way_q[tag*WayW+:WayW];
+      wire chosen = c_tag == tag;
       wire freed = free_valid && (free_tag == tag);
       wire released = issue_release && (issue_tag == tag);
-      wire changing = (c_alloc || c_release) && (c_tag == tag);
+      wire set_hit = valid_q[tag] && (set_q[tag*SET_W+:SET_W] == issue_set);
+      wire counted = set_hit && !freed && !released && !((c_alloc || c_release) && chosen);
+      wire written = c_alloc && c_take && chosen;
 
-      assign set_hit[tag] = valid_q[tag] && (set_q[tag*SET_W+:SET_W] == issue_set);
-      assign counted[tag] = set_hit[tag] && !freed && !released && !changing;
-      for (way = 0; way < WAYS; way = way + 1) begin : g_way
-        assign by_way[way*TAGS+tag] = counted[tag] && (mark_way == way);
-      end
+      // Decode the busy way of a counted mark
+      wire [WAYS-1:0] busy = counted ? {{(WAYS - 1) {1'b0}}, 1'b1} << mark_way : {WAYS{1'b0}};
 
       // Keep the old mark of an ALLOC that ends in RETRY
-      assign keep_select[tag] = set_hit[tag] && c_alloc && (c_tag == tag) && !freed && !released;
+      wire keep = set_hit && c_alloc && chosen && !freed && !released;
+      wire [WayW-1:0] old_way = chosen ? mark_way : {WayW{1'b0}};
 
       // Apply the changes decided this cycle; a free in the same cycle is the later one
-      assign valid_next[tag] = !freed && !(c_release && (c_tag == tag)) &&
-          (valid_q[tag] || (c_alloc && c_take && (c_tag == tag)));
+      assign valid_next[tag] = !freed && !(c_release && chosen) && (valid_q[tag] || written);
 
       always @(posedge clk) begin
-        if (c_alloc && c_take && (c_tag == tag)) begin
+        if (written) begin
           set_q[tag*SET_W+:SET_W] <= c_set;
           way_q[tag*WayW+:WayW]   <= c_way;
         end
       end
     end
 
-    for (way = 0; way < WAYS; way = way + 1) begin : g_busy
-      assign busy_base[way] = |by_way[way*TAGS+:TAGS];
+    // Sum the tags over a binary tree with the tags as leaves, node n over nodes 2n+1 and 2n+2.
+    // Each tag gives its busy way one-hot, so every node is one word OR rather than the tree
+    // being one wide OR per way, which keeps the simulator's code small.
+    for (node = 0; node < Nodes; node = node + 1) begin : g_node
+      wire [WAYS-1:0] busy;
+      wire            keep;
+      wire [WayW-1:0] old_way;
+
+      if (node < FirstLeaf) begin : g_sum
+        assign busy = g_node[2*node+1].busy | g_node[2*node+2].busy;
+        assign keep = g_node[2*node+1].keep || g_node[2*node+2].keep;
+        assign old_way = g_node[2*node+1].old_way | g_node[2*node+2].old_way;
+      end else begin : g_leaf
+        assign busy = g_tag[node-FirstLeaf].busy;
+        assign keep = g_tag[node-FirstLeaf].keep;
+        assign old_way = g_tag[node-FirstLeaf].old_way;
+      end
     end
   endgenerate
 
-  assign keep_hit = |keep_select;
-
-  // Read the old way of the compare-stage tag
-  always @* begin : keep_read
-    integer index;
-    keep_way = {WayW{1'b0}};
-    for (index = 0; index < TAGS; index = index + 1) begin
-      if (c_tag == index[7:0]) begin
-        keep_way = way_q[index*WayW+:WayW];
-      end
-    end
-  end
+  assign busy_base = g_node[0].busy;
+  assign keep_hit = g_node[0].keep;
+  assign keep_way = g_node[0].old_way;
 
   // Register the marks and the busy ways for the compare stage
   always @(posedge clk or negedge rst_n) begin
