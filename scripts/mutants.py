@@ -77,8 +77,14 @@ def stop_running(signum, frame):
     os._exit(128 + signum)
 
 
+LOG_LOCK = threading.Lock()
+
+
 def log(text):
-    print(text, flush=True)
+    # Write each line whole, as several threads report at once
+    with LOG_LOCK:
+        sys.stdout.write(text + "\n")
+        sys.stdout.flush()
 
 
 def mask(text):
