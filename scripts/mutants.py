@@ -501,8 +501,10 @@ def run_guarded(bench, tree, rows, args, slots, report, first, start):
     cases = list(dict.fromkeys(tuple(row_tests(row, args)) for row in good))
     controls = {}
 
-    # Build once with the first case and selector 0
+    # Build once with the first case and selector 0. Every later run asks for the same number of build
+    # jobs, as the build is keyed on options that depend on it, and so finds the build in place.
     taken = slots.take(args.schema_build_jobs, first=first)
+    build_jobs = taken
     try:
         log(f"run: {bench}: building the guarded copy with {taken} jobs and selector 0 on {' '.join(cases[0])}")
         controls[cases[0]] = run_pytest(tree, list(cases[0]), transcripts / "control-0.log", args,
@@ -525,14 +527,14 @@ def run_guarded(bench, tree, rows, args, slots, report, first, start):
             if kind == "control":
                 index = cases.index(item)
                 return job, run_pytest(tree, list(item), transcripts / f"control-{index}.log", args,
-                                       {**build_environment(args, 1, True), "MCB_MUTANT": "0"})
+                                       {**build_environment(args, build_jobs, True), "MCB_MUTANT": "0"})
 
             # Lint the row's one-line mutant before its run
             problem = lint_problem(item, tree / "lint" / item["id"])
             if problem:
                 return job, ("lint", problem)
             return job, run_pytest(tree, row_tests(item, args), transcripts / f"{item['id']}.log", args,
-                                   {**build_environment(args, 1, True), "MCB_MUTANT": str(identifiers[rows.index(item)])})
+                                   {**build_environment(args, build_jobs, True), "MCB_MUTANT": str(identifiers[rows.index(item)])})
         finally:
             slots.give(taken)
 
