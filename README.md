@@ -84,13 +84,22 @@ in with `test_bridge_2s_<topic> = bridge_2s_cases(__name__, TEST_NAMES)` from
 as a known failure with its reason: it still runs, as a strict expected failure,
 so a fixed case fails the run until its entry is removed.
 
-`make mutants` runs the rows marked ci, one per core, each in its own copy of
-the tree built with Verilator `-O0` and C++ `-O0`, against the test case named
-in its test column (`file::case`). Only a failing test kills a row, and a
-cocotb time-out counts as one. A build error or wall-clock time-out is an
+`make mutants` runs the rows marked ci against the test case named in each
+row's test column (`file::case`). The rows of one testbench (the 2S top level,
+the link pair or the filter) are written into one copy of the tree under
+`build/mutants/<testbench>`, each behind a run-time selector. Every touched
+module reads the plusarg `+mcb_mutant=<n>` into an integer once, and the
+smallest expression in which a row's old and new text differ becomes
+`(mcb_mutant_select == n) ? (new) : (old)`. The copy is built once, with
+Verilator's default optimization and C++ `-O1`. Each distinct case first runs
+with selector 0 and must pass, and each row then runs its case with its own
+selector. Rows of other test files, and any row whose text cannot be guarded,
+get their own copy, built with Verilator `-O0` and C++ `-O0`. Only a failing
+test kills a row, and the testbench's cycle watchdog (a cocotb time-out) counts
+as one. A build error, a wall-clock time-out or a failing selector-0 run is an
 error, and a row whose old text is not at its named line stops the run before
 any build. The rows are deliberate test bugs, kept in `dv/mutants/table.tsv`,
-and are never applied to the RTL itself.
+and are never written into the RTL itself.
 
 ## Features
 
@@ -185,7 +194,7 @@ Targets and checks not met or not measured:
 - The snoop engine's wake-ups for a snoop held by a back-invalidation and for a full take queue, and their assertions, were never triggered. The cases in `test_bridge_2s_victims.py` try both and count them from the checker, and the releases they see are within the bound.
 - A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has produced it.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
-- CI time: on this 8-core machine, with two syntheses running beside it for most of the run, `.ci/run` took 68 min 29 s and 265 CPU-minutes: lint 55 s, `make test` 28 min 21 s (239 passed, 14 expected failures), elab 77 s, and `make mutants` about 38 minutes (each 2S row 5 to 25 minutes with eight rows at once). That run failed only because M12 survived, and its row is now out of CI (below). The aim of a run well within two hours on two cores is missed, because 265 CPU-minutes cannot finish in that time on two cores. Restricted to two cores (`taskset -c 0,1`) while other jobs loaded the machine, `.ci/run` of an earlier commit of this version, before the 4S testbench and about 40 top-level cases joined, took 92 min 44 s (lint 32 s, test 55 min, elab 79 s, mutants 35 min) and 129 CPU-minutes. With the 4S build and cases added, the two-core time is above two hours. The largest single costs are the C++ of `mcb_filter_marks` (one very long function per filter instance, about half of the 2S build's compile time) and the 4S build.
+- CI time: `.ci/run` prints the wall time and CPU-seconds of each target. The figures below were measured one target at a time on this 8-core machine while other jobs kept its load average between 15 and 30, so the wall times are long for their CPU time. `make lint` took 53 CPU-seconds (3 min 31 s) and `make elab` 113 CPU-seconds (6 min 12 s). `make mutants MUTANTS_JOBS=4` took 25.5 CPU-minutes (17 min 8 s) and killed 26 rows, with M27 surviving under its waiver. The 16 2S rows now share one guarded build (8 to 9 minutes with 4 jobs), 12 runs with selector 0 and one run per row, where each of them had its own 2S build before and the run took about 38 minutes. The 2S testbench build (`MCB_BUILD_JOBS=2`, default C++ optimization, measured with `/usr/bin/time -v`) took 18.5 CPU-minutes and 3.2 GB before `mcb_filter_marks` gathered its busy ways over a tree of one-hot words, and 11.4 CPU-minutes and 0.55 GB after. The marks module alone compiles in 35 instead of 278 CPU-seconds. `make test TEST_JOBS=4` took 110 CPU-minutes (63 min, 239 passed and 14 expected failures, beside the mutant run for its first 17 minutes). Spread evenly over two cores, the whole `.ci/run` would need about 72 minutes (lint 1, test 55, elab 2, mutants 13), within the two hours asked for, but `make lint test elab` would need about 58 minutes against the aim of about ten. The 4S build is the largest remaining single cost. It keeps VPI access to every signal, which the 2S build gave up for about half its C++, and `dv/tests/common/test_common.py` rebuilds its testbench for every case instead of sharing builds through `dv/tests/simbuild.py`.
 
 Features not yet built:
 
