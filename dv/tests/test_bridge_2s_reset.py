@@ -378,9 +378,6 @@ TEST_NAMES = [
     "test_replay_limit_remote_lines",
 ]
 
-SNOOPS_NOT_ANSWERED = ("home snoops of lines that the lost socket holds, taken while the link waited, are never "
-                       "answered after the link goes DOWN, because the snoop engine ignores link_down")
-
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_reset = bridge_2s_cases(
     __name__,
@@ -388,10 +385,5 @@ test_bridge_2s_reset = bridge_2s_cases(
     known_failures={
         "test_first_cycle_after_each_reset": "a Comp and a CompData that no entry expects, taken in the same cycle, "
         "add 1 to the PROTOCOL counter instead of 2",
-        "test_reset_both_mid_traffic": "the snoop-engine checker's a_local_done has no reset disable and fails when "
-        "the reset falls as a local snoop leaves the table",
-        "test_reset_socket0_alone": SNOOPS_NOT_ANSWERED,
-        "test_reset_socket1_alone": SNOOPS_NOT_ANSWERED,
-        "test_replay_limit_link_down": SNOOPS_NOT_ANSWERED,
     },
 )
