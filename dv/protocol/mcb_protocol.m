@@ -7,7 +7,10 @@
 -- snoop answers use two separate one-place channels that the home may take in
 -- either order, because that order matters.
 -- The remote-snoop table is the head of each SNP queue, which is exact with
--- one SNP credit. Link init, replay, link-down and error completions are left
+-- one SNP credit. A remote request can take its remote-phase decision while a
+-- local-home snoop of its line is out, because the two can cross between the
+-- proxy's lookup and the snoop table. Its remote phase then waits in the table
+-- for that snoop. Link init, replay, link-down and error completions are left
 -- out, and the local home always grants S to a ReadShared from CA-B.
 -- The constants below are overridden per run by make model. The 3-socket runs
 -- keep under five minutes by limiting which lines each socket uses (see
@@ -82,6 +85,7 @@ type
     value: Value;
     grant: CacheState;
     forwarded: boolean;
+    invalidate: array [Socket] of boolean;
   end;
 
   FilterEntry: record
@@ -103,6 +107,7 @@ type
     value: Value;
     forwarded: boolean;
     forwardDirty: boolean;
+    unforwarded: boolean;
   end;
 
   HomeNode: record
@@ -328,6 +333,7 @@ begin
     endif;
   endfor;
 
+  for s: Socket do proxy[q][a].invalidate[s] := false; endfor;
   if !others then
     if proxy[q][a].op = ReadShared then
       Present(q, a, ReadShared, 0, q, a);
@@ -337,7 +343,12 @@ begin
     proxy[q][a].state := P_HOME;
   else
     ClearGather(proxySnoop[a]);
-    proxySnoop[a].state := G_OUT;
+    if localSnoop[a].state = G_OUT then
+      proxySnoop[a].state := G_HELD;
+    else
+      proxySnoop[a].state := G_OUT;
+    endif;
+    proxySnoop[a].unforwarded := false;
     proxySnoop[a].forwardTo := q;
     proxySnoop[a].forwarder := lowest;
     proxySnoop[a].kept := I;
@@ -354,6 +365,7 @@ begin
       proxySnoop[a].send[s] := s != q & filter[a].present[s] &
                                (s = lowest | proxySnoop[a].op = SnpUnique);
       proxySnoop[a].wait[s] := proxySnoop[a].send[s];
+      proxy[q][a].invalidate[s] := proxySnoop[a].send[s] & proxySnoop[a].op = SnpUnique;
     endfor;
     if !forwarding then undefine proxySnoop[a].forwarder; endif;
     proxy[q][a].state := P_REMOTE;
@@ -365,6 +377,9 @@ procedure Grant(q: Socket; a: Addr);
 begin
   if granted[q][a] then error "second grant before CompAck"; endif;
   granted[q][a] := true;
+  for s: Socket do
+    if proxy[q][a].invalidate[s] then filter[a].present[s] := false; endif;
+  endfor;
   filter[a].unique := proxy[q][a].grant = E | proxy[q][a].grant = M;
   proxy[q][a].state := P_SEND;
 end;
@@ -395,7 +410,8 @@ begin
     g.dirty := true;
     g.value := m.value;
   endif;
-  if m.state = I & g.op != SnpBackInv & !IsActive(src, m.addr) then
+  -- Remote-phase presence is cleared with the grant
+  if m.state = I & !m.proxy & !IsActive(src, m.addr) then
     filter[m.addr].present[src] := false;
   endif;
 end;
@@ -653,7 +669,9 @@ endruleset;
 ruleset q: Socket; a: Addr do
   rule "proxy activates"
     proxy[q][a].state = P_WAIT & !granted[q][a] & !LineActive(a) & !VictimBusy(a) &
-    localSnoop[a].state = G_IDLE &
+    (localSnoop[a].state = G_IDLE |
+     (localSnoop[a].state = G_OUT & proxy[q][a].op != WriteBack & proxy[q][a].op != Evict &
+      filter[a].way & exists s: Socket do s != q & filter[a].present[s] endexists)) &
     (proxy[q][a].op = WriteBack | proxy[q][a].op = Evict | filter[a].way |
      WaysUsed(HomeOf(a)) < FILTER_WAYS |
      (HomeOf(Other(a)) = HomeOf(a) & filter[Other(a)].way &
@@ -728,6 +746,21 @@ ruleset a: Addr; s: Socket do
   end;
 endruleset;
 
+-- Drop the forward of a SnpUnique that waited, because the local snoop may
+-- have downgraded the owner after U was read.
+ruleset a: Addr do
+  rule "remote phase leaves its wait"
+    proxySnoop[a].state = G_HELD & localSnoop[a].state != G_OUT
+  ==>
+  begin
+    if proxySnoop[a].op = SnpUnique & !isundefined(proxySnoop[a].forwarder) then
+      undefine proxySnoop[a].forwarder;
+      proxySnoop[a].unforwarded := true;
+    endif;
+    proxySnoop[a].state := G_OUT;
+  end;
+endruleset;
+
 ruleset a: Addr do
   rule "proxy snoops done"
     proxySnoop[a].state = G_OUT &
@@ -754,6 +787,9 @@ ruleset a: Addr do
         if proxy[r][a].state = P_REMOTE then q := r; found := true; endif;
       endfor;
       if !found then error "remote phase without an owner"; endif;
+      if proxySnoop[a].unforwarded & (proxySnoop[a].forwarded | proxySnoop[a].dirty) then
+        error "data at Q from a remote phase that waited";
+      endif;
       if proxySnoop[a].forwarded then
         proxy[q][a].forwarded := true;
         if proxySnoop[a].op = SnpShared then
