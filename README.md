@@ -106,10 +106,10 @@ and are never written into the RTL itself.
 Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits.
-- Outbound tracker: 128 entries with a same-line CAM that holds a same-line die request at the REQ input until the entry retires, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose forwarder is lost (4S), die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
-- Inbound proxy (2S flow): 128 entries, one active transaction per line, filter allocation in parallel with the home phase, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops.
+- Outbound tracker: 128 entries with a same-line CAM that holds a same-line die request at the REQ input until the entry retires, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. In 4S it decides after the filter lookup: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written on every grant.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream.
-- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer.
+- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, remote phases that wait for a passed local-home snoop of their line, back-invalidations that leave out sockets a local snoop has cleared, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers: socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
@@ -138,10 +138,11 @@ Built and tested in this release:
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,039 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
-| WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle (0.294 in the previous version, before a WriteBack at the home waited for an empty die REQ path) | `make test` (`test_bridge_2s_writeback_stream.py`) |
+| WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
+| WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
 | Reads from one socket whose cache evicts its oldest line once it holds 8, L = 100, 40-cycle home | none stated | 0.427 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_reads_evicting`) |
 | Reads into four full filter sets (one per bank), each back-invalidating one line, L = 100 | none stated | 0.226 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_into_full_filter`) |
-| Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 6 | `make test` (`test_bridge_4s.py::test_idle_latency`) |
+| Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 12 (missed: the read now waits for the filter lookup that the 4S decision needs) | `make test` (`test_bridge_4s.py::test_idle_latency`) |
 | Sequential reads from one socket to one home, 4S, default credit split (43), L = 100, 40-cycle home | none stated for 4S | 0.258 lines a cycle | `make test` (`test_bridge_4s.py::test_seq_read_per_home`) |
 
 Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UNIT=<module>` on the 2S parameters:
@@ -181,14 +182,14 @@ Every one of the 262 failing endpoints starts at the snoop engine's retry pick a
 
 Cells of the 2S top by unit: proxy 334,659, tracker 131,639, link 126,969, filter 106,271, snoop engine 103,277, fabric port 26,068, APB registers 11,753, routes 4,350. The largest parts of the proxy are its state (60,345), issue (59,618) and fields (53,970). The run took 1 h 11 min on a machine loaded with other jobs: Yosys ran for 1 h 04 min (59 CPU-minutes, 41 of them in 116 sequential ABC runs) with a peak of 3.8 GB, and OpenSTA and the report took 6 min.
 
-Protocol models, `make model` (rumur, two threads, 300 s limit per run), not run again in this release:
+Protocol models, `make model` (rumur, two threads, 300 s limit per run). The three-socket runs were repeated for this version after the model gained the remote phase's presence clear at the grant and its wait for a passed local-home snoop, and the others were not run again:
 
 | Run | States | Result |
 |---|---|---|
 | protocol_2s_shared | 2,830,472 | pass |
 | protocol_2s_split | 4,852,456 | pass |
-| protocol_3s | 329,000 | pass |
-| protocol_3s_backinv | 5,996,064 | pass |
+| protocol_3s | 392,248 | pass |
+| protocol_3s_backinv | about 6.1 million when stopped | time-out at 300 s, undecided (5,996,064 states and a pass before the new rules) |
 | pipeline_1r | 3,151,448 | pass |
 | pipeline_2r | 3,800,226 | pass |
 
@@ -196,36 +197,42 @@ What each model leaves out is stated at the top of its file in `dv/protocol`, an
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: the first failing test below corrupts data.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, and two weaknesses below can still send stale or wrong data in rare cases that no test reaches.
 
 Failing tests:
 
-- `test_bridge_2s_crossing.py::test_crossing_backinv_after_proxy_answer` (corrupts data): a local-home snoop is answered from the proxy's copy of socket 1's WriteBack, which clears socket 1's presence, while the WriteBack's Comp waits for an RSP credit. A back-invalidation held on that line is then released and still sends SnpBackInv to socket 1, which answers dirty from its writeback buffer, and the bridge writes that old data to the local home over the home core's newer value. The held back-invalidation should read the line's presence again when it is released, and the specification does not yet say so.
-- `test_bridge_2s.py::test_writeback_crosses_snoop`: its two-snoop part expects the requester's CompAck to reach the home before its WriteBack, an order that the specification does not set. Each order, forced, is tested and passes in `test_bridge_2s_crossing.py`.
-- `test_bridge_4s_protocol.py`, 12 cases: the inbound decision table of 4S is not built (below), so reads that meet another remote holder get the local home's data or are logged as protocol errors. The cases are the forwarding SnpShared, invalidating forwards, M and E grants after a unique remote phase, the home phase only when nothing was forwarded, forwarded data before and after Comp, a SnpUnique between CompData and Comp, the three-peer combined answer, CleanUnique racing, dirty owners under ReadShared, and the model cases `model_cleanunique_gets_compdata` and `model_unique_bit_every_grant`.
+- `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 12 cycles from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. A 4S read is presented to the local home only after its filter allocation answer, which the decision table needs (it must know whether another remote socket holds the line), and the filter answers 3 cycles after the request. The 2S build presents at once and keeps 6.
+- `test_bridge_4s_linkdown.py::test_reset_one_of_four`: with one bridge of four reset, home 0's snoops of the lines that socket 3 holds, taken while its link waited, were never answered when it was marked. The snoop engine now handles link-down, so this case may pass in this version; it was not rerun before the mark was kept.
+- `test_bridge_2s_reset.py::test_first_cycle_after_each_reset`: a Comp and a CompData that no entry expects, taken in the same cycle, add 1 to the PROTOCOL counter instead of 2 (ERR_STATUS is right). The error log counts one protocol error a cycle.
 
 Targets and checks not met or not measured:
 
-- `make synth` of the 2S top: two runs did not finish. The first, of the previous version's RTL, was stopped by the kernel's out-of-memory killer in technology mapping, at 5.4 GB while other jobs filled the machine's 24 GB, after it had placed 256 x fakeram7_256x34 macros. The second, of this version's RTL before the last merges, was stopped after 75 CPU-minutes in ABC mapping, unfinished, to free the machine for the CI run, and the proxy's unit run was stopped at the same step after 82 CPU-minutes. No timing path of the whole top has been reached, so none is known to fail. `make synth` of the full 4S build has not run. `make pnr` and the gate-level test are not built.
-- `mcb_in_proxy` synthesis did not finish in this version, so its cell count, macros and slack are not known. Counted before technology mapping, its logic is about the same size as before (about 299,000 output bits). The largest shares are the pickers (18 %, before the smaller picker), the entry state (17 %), the entry fields (13 %), the two 128-deep free lists and the CompData queue (9 %), and 128-entry field reads in the grant, report and accept parts (8 % each). The free lists as a free-bit vector with a pick, and the index-only fields behind one registered read or a RAM, are the next reductions.
-- `make formal` proves the link layer to a depth of 22 cycles only. No run reaches sequence-number wrap (`make formal-cover`), two of the planted faults in `make formal-faults` are caught only at depth 22 and two are not caught in the bound (one of those is caught in simulation by the receiver checker). The proof checks safety only, so a go-back-N fault that stalls instead of skipping a flit is caught by the link-pair scoreboard, not by the proof. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC.
-- The new end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) has not been shown to fire on a planted fault.
-- The snoop engine's wake-ups for a snoop held by a back-invalidation and for a full take queue, and their assertions, were never triggered. The cases in `test_bridge_2s_victims.py` try both and count them from the checker, and the releases they see are within the bound.
-- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has produced it.
+- 400 MHz on the 2S top: `make synth SYN_TOP=mcb_bridge_2s` of the previous RTL of this version missed by 91.6 ps (-8,165 ps TNS over 262 endpoints, all on one path family from the snoop engine's retry pick through the filter's request ready into the proxy's request pick). The retry's line is now registered at its pick, which takes the 64-entry line read off that path; the figures above are for the RTL before that change, and a second run is listed below if it finished.
+- `make synth` of the full 4S build did not finish: it was stopped after 36 minutes in ABC mapping with 28 of its about 160 modules mapped. `make pnr` and the gate-level test are not built.
+- The proxy is still the largest unit (334,659 cells in the 2S top). Its free lists are now free-bit vectors and its CompData queue keeps only the used header bits, about 4 % less logic before mapping. The line compares (about a third of its gates: the entry lines against five incoming lines and the grant lines against two), the per-entry flag vectors and the common FIFO's flop store, which writes through a shifted part-select and takes 27,000 gates for the 4-deep CompData queue, are the next reductions.
+- `make model`: `protocol_3s_backinv` no longer finishes within its 300 s limit after the new remote-phase rules (about 6.1 million states when stopped, no error found), so it is undecided. `protocol_3s` passes with the new rules.
+- `make formal` proves the link layer to a depth of 22 cycles only. No run reaches sequence-number wrap (`make formal-cover`), two of the planted faults in `make formal-faults` are caught only at depth 22 and two are not caught in the bound (one of those is caught in simulation by the receiver checker). The proof checks safety only, and the CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC.
+- The new end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the six assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault.
+- The snoop engine's wake-up for a full take queue cannot happen (data returns 3 cycles after a take and at most one take happens a cycle, so its 4-entry queue holds 3 at most), so its assertion never fires. The back-invalidation wake-up is triggered by `test_bridge_2s_backinv.py::test_snoop_meets_victim_choice`.
+- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, when its table is full, or when the skid was full as a lookup was skipped, and is then answered in 5 cycles. No test has measured it.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - CI time: `.ci/run` prints the wall time and CPU-seconds of each target. The figures below were measured one target at a time on this 8-core machine while other jobs kept its load average between 15 and 30, so the wall times are long for their CPU time. `make lint` took 53 CPU-seconds (3 min 31 s) and `make elab` 113 CPU-seconds (6 min 12 s). `make mutants MUTANTS_JOBS=4` took 25.5 CPU-minutes (17 min 8 s) and killed 26 rows, with M27 surviving under its waiver. The 16 2S rows now share one guarded build (8 to 9 minutes with 4 jobs), 12 runs with selector 0 and one run per row, where each of them had its own 2S build before and the run took about 38 minutes. The 2S testbench build (`MCB_BUILD_JOBS=2`, default C++ optimization, measured with `/usr/bin/time -v`) took 18.5 CPU-minutes and 3.2 GB before `mcb_filter_marks` gathered its busy ways over a tree of one-hot words, and 11.4 CPU-minutes and 0.55 GB after. The marks module alone compiles in 35 instead of 278 CPU-seconds. `make test TEST_JOBS=4` took 110 CPU-minutes (63 min, 239 passed and 14 expected failures, beside the mutant run for its first 17 minutes). Spread evenly over two cores, the whole `.ci/run` would need about 72 minutes (lint 1, test 55, elab 2, mutants 13), within the two hours asked for, but `make lint test elab` would need about 58 minutes against the aim of about ten. The 4S build is the largest remaining single cost. It keeps VPI access to every signal, which the 2S build gave up for about half its C++, and `dv/tests/common/test_common.py` rebuilds its testbench for every case instead of sharing builds through `dv/tests/simbuild.py`.
 
 Features not yet built:
 
-- 4S inbound decision table: the proxy runs every request as in 2S, so remote phases, forwarding SnpShared and SnpUnique at the home and the domain-unique bit are missing. The 4S build has its four-instance testbench, and the 4S cases that need none of these pass.
-- Link-down completion is built in the tracker only. The proxy and snoop engine ignore `link_down`, so die snoops for a lost socket are not answered with the error flag and its presence is kept. Nothing tests link-down or the reset of one bridge alone at the top level.
+- Link-down in the proxy: inbound transactions from a lost socket finish towards the local home and their answers are discarded by the DOWN transmitter, as specified, but no test covers a lost requester with transactions in its proxy.
+- Back-invalidations to a lost socket have no top-level case.
 
 Mutants and other weaknesses:
 
-- Mutant rows: 27 rows run in CI, each against the one case that killed it (`make mutants`). M12 (the snoop engine's answer register load) survived its case, `test_bridge_2s_backinv.py::test_backinv_holds_filter_miss`, in this version's CI run: with the filter-miss answers on their own path, that register holds only table answers, and no killing case has been found yet, so the row is back to pending and out of CI. M13 is now killed by `test_bridge_2s_victims.py::test_victim_ways_reused`. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`).
+- Mutant rows: 28 rows run in CI, each against the one case that killed it (`make mutants`). M12 (the snoop engine's combined-answer register load) is killed again by `test_bridge_2s_backinv.py::test_snoop_answer_waits_at_output`, whose combined answers wait at a stalled die RSP output, and is back in CI. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
+- A back-invalidation that waits in the proxy and takes its snoop-table entry only after a local-home snoop of its victim has left the table still carries the presence that the filter gave at victim choice. If that snoop was answered from a socket's unpresented WriteBack, the back-invalidation can still snoop that socket, which answers from its writeback buffer with old data (the case fixed for a back-invalidation already in the table). It needs the 8 reserved snoop-table entries to be full, and no test reaches it.
+- The proxy reports a line as busy to the snoop engine one cycle after its victim compare as well, so a snoop that meets a victim chosen in its own lookup cycle waits. That adds a combinational path from the filter's answer into the snoop engine's decision, which the 2S top's timing run above did not yet include.
+- In 4S, a tracker entry whose read was completed with the error flag when its home link went DOWN is kept out of use until its forwarded CompData arrives or every link is DOWN, so up to the reads outstanding on that link (43 of 128) stay held until reset if no forward was under way. The link forms again only after a reset, which frees them.
 - The tracker's same-line check makes a combinational path from `die_req_in_addr` to `die_req_in_ready` inside the bridge. It is timed, and it relies on the fabric REQ skid being ready only while its second register is empty, which the assertion `a_req_line_untracked` checks.
-- In 4S, the home's Comp does not name the forwarding socket. With one non-home link DOWN, a read with Comp but no forwarded data is completed with the error flag even when its forwarder's link is still up, and a forwarded CompData that arrives later is either logged as a protocol error or, if the tracker entry was reused, given to the new read.
-- A WriteBack at the home waits for an empty die REQ path before it is offered, so at most about one leaves every 3 cycles, and direct reads go ahead of it.
+- A WriteBack at the home waits for an empty die REQ path before it is offered (`rtl/proxy/mcb_in_proxy_issue.v`), so WriteBacks are presented about 4 cycles apart, and direct reads go ahead of them. The tracker alone sends one a cycle.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
-- The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest). `protocol_3s_backinv` takes about 190 s against the 300 s limit and may time out on a loaded machine.
-- The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`). Dirty data returned to the home as CompData(M) in 4S has no test.
+- The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest). The models release holds by a retry, not by the RTL's events.
+- The reference model does not record the I state that a requester installs from an error CompData, and the 2S bench works around it. Golden-memory checks are off, during a link loss, for lines homed across the lost link and lines that the reset die held modified, because their data is not defined then; they are on again after recovery.
+- The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
+- `mcb_snoop_engine.v` has 644 lines of code outside its port list (instance wiring included) and was not split. `mcb_out_tracker.v` (528) and `mcb_in_proxy_state.v` (482) are close to the guideline.
