@@ -199,27 +199,14 @@ module mcb_fabric_die_in #(
   // Take no die snoop while the snoop engine skips a lookup, because a snoop taken in that cycle
   // would wait a cycle in the skid and miss its 4-cycle answer
   wire snp_in_ready_skid;
-  wire snp_in_open;
-  reg  snp_in_waiting_q;
-  assign snp_in_open = !se_snp_hold || snp_in_waiting_q;
-  assign die_snp_in_ready = snp_in_ready_skid && snp_in_open;
-
-  // Keep a snoop that a full skid refused presented through a skipped lookup, so the skid's
-  // input is never withdrawn. Such a snoop has already waited at the die port.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_in_waiting_q <= 1'b0;
-    end else begin
-      snp_in_waiting_q <= die_snp_in_valid && snp_in_open && !snp_in_ready_skid;
-    end
-  end
+  assign die_snp_in_ready = snp_in_ready_skid && !se_snp_hold;
 
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (die_snp_in_valid && snp_in_open),
+      .in_valid (die_snp_in_valid && !se_snp_hold),
       .in_ready (snp_in_ready_skid),
       .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
       .out_valid(snp_valid_s1),
