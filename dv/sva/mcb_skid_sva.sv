@@ -6,6 +6,7 @@ module mcb_skid_sva #(
     input logic             clk,
     input logic             rst_n,
     input logic             in_valid,
+    input logic             in_hold,
     input logic             in_ready,
     input logic [WIDTH-1:0] in_data,
     input logic             out_valid,
@@ -37,8 +38,10 @@ module mcb_skid_sva #(
   assert property (@(posedge clk) disable iff (!checking) skid_valid |-> out_valid);
   a_no_push_full :
   assert property (@(posedge clk) disable iff (!checking) count == 2'd2 |-> !in_ready);
+  a_hold_refuses :
+  assert property (@(posedge clk) disable iff (!checking) in_hold |-> !in_ready);
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!checking) count < 2'd2 |-> in_ready);
+  assert property (@(posedge clk) disable iff (!checking) count < 2'd2 && !in_hold |-> in_ready);
 
   // Count follows the handshakes, so nothing is popped when empty
   a_count_step :
@@ -64,6 +67,7 @@ bind mcb_skid mcb_skid_sva #(
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (in_valid),
+    .in_hold   (in_hold),
     .in_ready  (in_ready),
     .in_data   (in_data),
     .out_valid (out_valid),

@@ -6,6 +6,7 @@ module mcb_skid #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
+    input  wire             in_hold,
     output wire             in_ready,
     input  wire [WIDTH-1:0] in_data,
     output wire             out_valid,
@@ -19,7 +20,8 @@ module mcb_skid #(
   reg  [WIDTH-1:0] skid_data_q;
   reg              in_ready_q;
 
-  wire             push = in_valid && in_ready_q;
+  // A hold refuses the input for one cycle without touching the registered ready
+  wire             push = in_valid && in_ready_q && !in_hold;
   wire             out_free = !out_valid_q || out_ready;
 
   // Next occupancy
@@ -63,7 +65,7 @@ module mcb_skid #(
     end
   end
 
-  assign in_ready  = in_ready_q;
+  assign in_ready  = in_ready_q && !in_hold;
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
 

@@ -189,6 +189,7 @@ module mcb_fabric_die_in #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (die_req_in_valid),
+      .in_hold  (1'b0),
       .in_ready (die_req_in_ready),
       .in_data  ({die_req_in_opcode, die_req_in_addr[ADDR_W-1:OFFSET_W], die_req_in_txnid}),
       .out_valid(req_valid_s1),
@@ -198,16 +199,14 @@ module mcb_fabric_die_in #(
 
   // Take no die snoop while the snoop engine skips a lookup, because a snoop taken in that cycle
   // would wait a cycle in the skid and miss its 4-cycle answer
-  wire snp_in_ready_skid;
-  assign die_snp_in_ready = snp_in_ready_skid && !se_snp_hold;
-
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (die_snp_in_valid && !se_snp_hold),
-      .in_ready (snp_in_ready_skid),
+      .in_valid (die_snp_in_valid),
+      .in_hold  (se_snp_hold),
+      .in_ready (die_snp_in_ready),
       .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
       .out_valid(snp_valid_s1),
       .out_ready(snp_ready_s1),
@@ -220,6 +219,7 @@ module mcb_fabric_die_in #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(die_rsp_in_valid),
+      .in_hold(1'b0),
       .in_ready(die_rsp_in_ready),
       .in_data({
         die_rsp_in_opcode, die_rsp_in_txnid, die_rsp_in_dbid, die_rsp_in_state, die_rsp_in_err
@@ -235,6 +235,7 @@ module mcb_fabric_die_in #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(die_dat_in_valid),
+      .in_hold(1'b0),
       .in_ready(die_dat_in_ready),
       .in_data({
         die_dat_in_opcode,
