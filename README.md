@@ -123,7 +123,7 @@ Built and tested in this release:
 | Link receive, PHY flit to class output, idle | 3 (of the 6-cycle CompData budget) | 3 cycles, every class | `make test` (`test_link_pair.py::test_latency`) |
 | SNP and RSP wait with REQ and DAT at full rate from both sides, link pair | 16 cycles | 5 cycles at most | `make test` (`test_link_pair.py::test_full_rate`) |
 | SNP and RSP wait at full rate, 2S top level, L = 16 | 16 cycles | CompAck 2, SNP 1, SnpResp 2 cycles at most | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
-| Filter-miss answer at full rate, 2S top level | 4 cycles | 4 cycles at worst, 744 misses into sets under allocation | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
+| Filter-miss answer at full rate, 2S top level | 4 cycles | 4 cycles at worst, 733 misses into sets under allocation | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
 | Filter-miss answer into a set under read-modify-write, idle | 4 cycles | 4 cycles, 96 misses | `make test` (`test_bridge_2s_fullrate.py::test_snoop_miss_during_update`) |
 | DAT lines per flit, lines alone | 0.8 ceiling | 0.800 | `make test` (`test_link_pair.py::test_full_rate`) |
 | Replay, corrupted flit to its good copy, L = 100, link pair | L + 12 = 112 | 109 cycles at worst over 24 replays | `make test` (`test_link_pair.py::test_corruption`) |
@@ -136,7 +136,7 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
-| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,039 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
+| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,093 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
 | WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
@@ -214,7 +214,7 @@ Targets and checks not met or not measured:
 - `make formal` proves the link layer to a depth of 22 cycles only. No run reaches sequence-number wrap (`make formal-cover`), two of the planted faults in `make formal-faults` are caught only at depth 22 and two are not caught in the bound (one of those is caught in simulation by the receiver checker). The proof checks safety only, and the CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC.
 - The new end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the six assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault.
 - The snoop engine's wake-up for a full take queue cannot happen (data returns 3 cycles after a take and at most one take happens a cycle, so its 4-entry queue holds 3 at most), so its assertion never fires. The back-invalidation wake-up is triggered by `test_bridge_2s_backinv.py::test_snoop_meets_victim_choice`.
-- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, when its table is full, or when the skid was full as a lookup was skipped, and is then answered in 5 cycles. No test has measured it.
+- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has measured it.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - CI time: `.ci/run` prints the wall time and CPU-seconds of each target. The figures below were measured one target at a time on this 8-core machine while other jobs kept its load average between 15 and 30, so the wall times are long for their CPU time. `make lint` took 53 CPU-seconds (3 min 31 s) and `make elab` 113 CPU-seconds (6 min 12 s). `make mutants MUTANTS_JOBS=4` took 25.5 CPU-minutes (17 min 8 s) and killed 26 rows, with M27 surviving under its waiver. The 16 2S rows now share one guarded build (8 to 9 minutes with 4 jobs), 12 runs with selector 0 and one run per row, where each of them had its own 2S build before and the run took about 38 minutes. The 2S testbench build (`MCB_BUILD_JOBS=2`, default C++ optimization, measured with `/usr/bin/time -v`) took 18.5 CPU-minutes and 3.2 GB before `mcb_filter_marks` gathered its busy ways over a tree of one-hot words, and 11.4 CPU-minutes and 0.55 GB after. The marks module alone compiles in 35 instead of 278 CPU-seconds. `make test TEST_JOBS=4` took 110 CPU-minutes (63 min, 239 passed and 14 expected failures, beside the mutant run for its first 17 minutes). Spread evenly over two cores, the whole `.ci/run` would need about 72 minutes (lint 1, test 55, elab 2, mutants 13), within the two hours asked for, but `make lint test elab` would need about 58 minutes against the aim of about ten. The 4S build is the largest remaining single cost. It keeps VPI access to every signal, which the 2S build gave up for about half its C++, and `dv/tests/common/test_common.py` rebuilds its testbench for every case instead of sharing builds through `dv/tests/simbuild.py`.
 
