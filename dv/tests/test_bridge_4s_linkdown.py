@@ -211,8 +211,4 @@ TEST_NAMES = [
 test_bridge_4s_linkdown = bridge_4s_cases(
     __name__,
     TEST_NAMES,
-    known_failures={
-        "test_reset_one_of_four": "home 0's snoops of the lines that socket 3 holds, taken while its link waited, "
-        "are never answered after the link goes DOWN, because the snoop engine ignores link_down",
-    },
 )

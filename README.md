@@ -202,7 +202,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 Failing tests:
 
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 12 cycles from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. A 4S read is presented to the local home only after its filter allocation answer, which the decision table needs (it must know whether another remote socket holds the line), and the filter answers 3 cycles after the request. The 2S build presents at once and keeps 6.
-- `test_bridge_4s_linkdown.py::test_reset_one_of_four`: with one bridge of four reset, home 0's snoops of the lines that socket 3 holds, taken while its link waited, were never answered when it was marked. The snoop engine now handles link-down, so this case may pass in this version; it was not rerun before the mark was kept.
+- `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: its set-up fills a set so that line V becomes the victim, and with this version's changes (free entries picked in rotating order, a snoop meeting a victim chosen in its own lookup cycle held) V is no longer the victim, so no SnpBackInv of V reaches socket 2 and the case stops before its scenario. The case needs a set-up that does not depend on the victim order.
 - `test_bridge_2s_reset.py::test_first_cycle_after_each_reset`: a Comp and a CompData that no entry expects, taken in the same cycle, add 1 to the PROTOCOL counter instead of 2 (ERR_STATUS is right). The error log counts one protocol error a cycle.
 
 Targets and checks not met or not measured:
