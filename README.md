@@ -207,7 +207,7 @@ Failing tests:
 
 Targets and checks not met or not measured:
 
-- 400 MHz on the 2S top: `make synth SYN_TOP=mcb_bridge_2s` of the previous RTL of this version missed by 91.6 ps (-8,165 ps TNS over 262 endpoints, all on one path family from the snoop engine's retry pick through the filter's request ready into the proxy's request pick). The retry's line is now registered at its pick, which takes the 64-entry line read off that path; the figures above are for the RTL before that change, and a second run is listed below if it finished.
+- 400 MHz on the 2S top: `make synth SYN_TOP=mcb_bridge_2s` of the previous RTL of this version missed by 91.6 ps (-8,165 ps TNS over 262 endpoints, all on one path family from the snoop engine's retry pick through the filter's request ready into the proxy's request pick). The retry's line is now registered at its pick, which takes the 64-entry line read off that path. The figures above are for the RTL before that change, and a run of the changed RTL had mapped about half of its modules when this version was handed over, so the change is not yet timed.
 - `make synth` of the full 4S build did not finish: it was stopped after 36 minutes in ABC mapping with 28 of its about 160 modules mapped. `make pnr` and the gate-level test are not built.
 - The proxy is still the largest unit (334,659 cells in the 2S top). Its free lists are now free-bit vectors and its CompData queue keeps only the used header bits, about 4 % less logic before mapping. The line compares (about a third of its gates: the entry lines against five incoming lines and the grant lines against two), the per-entry flag vectors and the common FIFO's flop store, which writes through a shifted part-select and takes 27,000 gates for the 4-deep CompData queue, are the next reductions.
 - `make model`: `protocol_3s_backinv` no longer finishes within its 300 s limit after the new remote-phase rules (about 6.1 million states when stopped, no error found), so it is undecided. `protocol_3s` passes with the new rules.
