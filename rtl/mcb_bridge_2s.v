@@ -1,6 +1,8 @@
 // Two-socket bridge build
 
-module mcb_bridge_2s (
+module mcb_bridge_2s #(
+    parameter integer FILTER_SETS = 4096
+) (
     input wire clk,
     input wire rst_n,
 
@@ -92,7 +94,7 @@ module mcb_bridge_2s (
 
   mcb_bridge #(
       .NUM_LINKS  (1),
-      .FILTER_SETS(4096)
+      .FILTER_SETS(FILTER_SETS)
   ) u_bridge (
       .clk(clk),
       .rst_n(rst_n),

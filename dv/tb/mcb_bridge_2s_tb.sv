@@ -1,6 +1,8 @@
 // Two-socket bridge testbench top
 
-module mcb_bridge_2s_tb (
+module mcb_bridge_2s_tb #(
+    parameter integer FILTER_SETS = 4096
+) (
     input wire clk,
     input wire s0_rst_n,
     input wire s0_die_req_in_valid,
@@ -137,7 +139,9 @@ module mcb_bridge_2s_tb (
 );
 
   // Socket 0
-  mcb_bridge_2s u_socket0 (
+  mcb_bridge_2s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket0 (
       .clk(clk),
       .rst_n(s0_rst_n),
       .die_req_in_valid(s0_die_req_in_valid),
@@ -208,7 +212,9 @@ module mcb_bridge_2s_tb (
   );
 
   // Socket 1
-  mcb_bridge_2s u_socket1 (
+  mcb_bridge_2s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket1 (
       .clk(clk),
       .rst_n(s1_rst_n),
       .die_req_in_valid(s1_die_req_in_valid),

@@ -1,6 +1,8 @@
 // Four-socket bridge testbench top
 
-module mcb_bridge_4s_tb (
+module mcb_bridge_4s_tb #(
+    parameter integer FILTER_SETS = 4096
+) (
     input wire clk,
     input wire s0_rst_n,
     input wire s0_die_req_in_valid,
@@ -269,7 +271,9 @@ module mcb_bridge_4s_tb (
 );
 
   // Socket 0
-  mcb_bridge_4s u_socket0 (
+  mcb_bridge_4s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket0 (
       .clk(clk),
       .rst_n(s0_rst_n),
       .die_req_in_valid(s0_die_req_in_valid),
@@ -340,7 +344,9 @@ module mcb_bridge_4s_tb (
   );
 
   // Socket 1
-  mcb_bridge_4s u_socket1 (
+  mcb_bridge_4s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket1 (
       .clk(clk),
       .rst_n(s1_rst_n),
       .die_req_in_valid(s1_die_req_in_valid),
@@ -411,7 +417,9 @@ module mcb_bridge_4s_tb (
   );
 
   // Socket 2
-  mcb_bridge_4s u_socket2 (
+  mcb_bridge_4s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket2 (
       .clk(clk),
       .rst_n(s2_rst_n),
       .die_req_in_valid(s2_die_req_in_valid),
@@ -482,7 +490,9 @@ module mcb_bridge_4s_tb (
   );
 
   // Socket 3
-  mcb_bridge_4s u_socket3 (
+  mcb_bridge_4s #(
+      .FILTER_SETS(FILTER_SETS)
+  ) u_socket3 (
       .clk(clk),
       .rst_n(s3_rst_n),
       .die_req_in_valid(s3_die_req_in_valid),
