@@ -29,7 +29,8 @@ prove-m27:
 LINK_FORMAL_DEPTH ?= 22
 LINK_FORMAL_ENGINE ?= smtbmc --nopresat yices
 LINK_FORMAL_LIMIT ?= 10800
-LINK_FORMAL_FILES = rtl/common/mcb_fifo.v rtl/common/mcb_ram_sp.v rtl/common/mcb_rr_arb.v \
+LINK_FORMAL_FILES = rtl/common/mcb_fifo.v rtl/common/mcb_onehot_mux.v rtl/common/mcb_ram_sp.v \
+  rtl/common/mcb_rr_arb.v \
   $(sort $(wildcard rtl/link/mcb_link_tx*.v) $(wildcard rtl/link/mcb_link_rx*.v)) \
   dv/formal/mcb_crc32_null.v dv/formal/mcb_link_formal.sv
 

@@ -1,10 +1,10 @@
 # FIFO against a mutated copy
 
-# Every mcb_fifo register resets to zero, so zero initial values are the reset state, and the write
+# Every register of the RAM store resets to zero, so zero initial values are the reset state, and the write
 # buffer and output queue start at zero in both designs. The RAM is replaced by its port contract
 # (mcb_ram_sp_contract.v), whose bus and read data become ports of both designs.
 [gold]
-read_verilog -sv @ROOT@/rtl/common/mcb_fifo.v @ROOT@/dv/formal/mcb_ram_sp_contract.v
+read_verilog -sv @ROOT@/rtl/common/mcb_onehot_mux.v @ROOT@/rtl/common/mcb_fifo.v @ROOT@/dv/formal/mcb_ram_sp_contract.v
 chparam -set WIDTH @WIDTH@ -set DEPTH @DEPTH@ mcb_fifo
 prep -flatten -top mcb_fifo
 expose -input w:g_ram.ram_rdata
@@ -14,7 +14,7 @@ opt_clean
 setundef -zero -init
 
 [gate]
-read_verilog -sv @MUTANT@ @ROOT@/dv/formal/mcb_ram_sp_contract.v
+read_verilog -sv @ROOT@/rtl/common/mcb_onehot_mux.v @MUTANT@ @ROOT@/dv/formal/mcb_ram_sp_contract.v
 chparam -set WIDTH @WIDTH@ -set DEPTH @DEPTH@ mcb_fifo
 prep -flatten -top mcb_fifo
 expose -input w:g_ram.ram_rdata

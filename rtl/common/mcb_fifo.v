@@ -52,34 +52,52 @@ module mcb_fifo #(
     if (UseRam == 0) begin : g_flops
 
       localparam integer PtrW = $clog2(DEPTH);
+      localparam integer Last = DEPTH - 1;
+      localparam [PtrW-1:0] LastEntry = Last[PtrW-1:0];
 
-      reg [DEPTH*WIDTH-1:0] store_q;
       reg [PtrW-1:0] wr_ptr_q;
-      reg [PtrW-1:0] rd_ptr_q;
+      reg [DEPTH-1:0] rd_sel_q;
+      reg [DEPTH*WIDTH-1:0] store_q;
+      wire [DEPTH-1:0] store_write;
 
-      // Pointers
+      // Write pointer and one-hot read select
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wr_ptr_q <= {PtrW{1'b0}};
-          rd_ptr_q <= {PtrW{1'b0}};
+          rd_sel_q <= {{(DEPTH - 1) {1'b0}}, 1'b1};
         end else begin
           if (push) begin
-            wr_ptr_q <= wr_ptr_q + 1'b1;
+            wr_ptr_q <= (wr_ptr_q == LastEntry) ? {PtrW{1'b0}} : wr_ptr_q + 1'b1;
           end
           if (pop) begin
-            rd_ptr_q <= rd_ptr_q + 1'b1;
+            rd_sel_q <= {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};
           end
         end
       end
 
-      // Storage
-      always @(posedge clk) begin
-        if (push) begin
-          store_q[wr_ptr_q*WIDTH+:WIDTH] <= in_data;
+      // Storage, one write enable per entry
+      genvar e;
+      for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
+        localparam [PtrW-1:0] Index = e;
+
+        assign store_write[e] = push && (wr_ptr_q == Index);
+
+        always @(posedge clk) begin
+          if (store_write[e]) begin
+            store_q[e*WIDTH+:WIDTH] <= in_data;
+          end
         end
       end
 
-      assign out_data = store_q[rd_ptr_q*WIDTH+:WIDTH];
+      mcb_onehot_mux #(
+          .N    (DEPTH),
+          .WIDTH(WIDTH)
+      ) u_read_mux (
+          .select  (rd_sel_q),
+          .in_data (store_q),
+          .out_data(out_data)
+      );
+
       assign out_valid_next = (count_next != {CountW{1'b0}});
 
     end else begin : g_ram

@@ -110,7 +110,8 @@ FIFO_SHAPES = [
 
 @pytest.mark.parametrize("name,width,depth,macros", FIFO_SHAPES, ids=[s[0] for s in FIFO_SHAPES])
 def test_fifo(name, width, depth, macros):
-    sources = [RTL_COMMON / "mcb_ram_sp.v", RTL_COMMON / "mcb_fifo.v", SVA_DIR / "mcb_sva_start.sv", SVA_DIR / "mcb_fifo_sva.sv"]
+    sources = [RTL_COMMON / "mcb_ram_sp.v", RTL_COMMON / "mcb_onehot_mux.v", RTL_COMMON / "mcb_fifo.v",
+               SVA_DIR / "mcb_sva_start.sv", SVA_DIR / "mcb_fifo_sva.sv"]
     defines = {}
     if macros:
         sources += MACRO_MODELS
