@@ -164,7 +164,7 @@ DAT each have a round-robin merge per link between the tracker and the proxy.
 The snoop engine sends SNP messages. The top also keeps one pending presence
 drop per link that has gone DOWN and hands them to the filter one at a time,
 turns each link's replay-limit level into a single error report, and gathers
-the error reports for the CSR, units first and then seven kinds per link.
+the error report slots for the CSR, units first and then seven kinds per link.
 
 Pipelines and latency
 =====================
@@ -360,8 +360,15 @@ cycle, which frees the answer stage three cycles after the ask. Unused opcodes
 on the die inputs and REQ decode errors take turns at the error report through
 an ``mcb_rr_arb``.
 
-The CSR block holds the registers of the interface specification, counts the
-link events and keeps the first error by a fixed source priority.
+The CSR block holds the registers of the interface specification and the error
+log. Each unit reports its errors through report slots, one for every error it
+can find in one cycle: the fabric port has one, the tracker seven (four of its
+own and three of its remote-snoop table), the proxy six and the snoop engine
+three, and each link seven, one per kind. Every valid slot sets its kind's
+status bits. The CSR tallies the valid slots of each counter and link in one
+cycle, registers the tallies, and adds them to the saturating counters in the
+next, so the 32-bit adders stay off the report path. The first valid slot, in
+the order units then links, is captured.
 
 Outbound tracker
 ================

@@ -1604,10 +1604,19 @@ held, and later errors change only ERR_STATUS, IRQ_STATUS and the counters.
 When a write to ERR_STATUS leaves every ERR_STATUS bit 0, ERR_KIND[31] is
 cleared and the next error is captured. The other capture fields keep their
 values until then. When an error report and a W1C write to the same bit fall
-in one cycle, the bit stays set. When several errors are reported in one cycle,
-all of them set their bits and counters and one of them is captured, chosen by
-a fixed priority that you must not rely on. ``irq`` is high while
-IRQ_STATUS & IRQ_ENABLE is not zero.
+in one cycle, the bit stays set. ``irq`` is high while IRQ_STATUS & IRQ_ENABLE
+is not zero.
+
+Every error is logged, however many are found in one cycle. Each of them sets
+its ERR_STATUS and IRQ_STATUS bits and adds one to its counter, so a counter can
+rise by more than one in a cycle (a Comp and a CompData that no entry expects,
+taken from the die in the same cycle, add 2 to PROTOCOL). One of them is
+captured, chosen by a fixed priority that you must not rely on. A counter that
+would pass 0xFFFFFFFF stays at 0xFFFFFFFF. A counter includes an error one
+cycle after the error's ERR_STATUS bit is set. The link layer logs at most one
+protocol error and one credit error per received flit, so a flit that is
+malformed and also overruns a receive buffer, or that overflows the credits of
+two classes, counts once.
 
 A REPLAY_TIMER value below the PHY round trip plus 12 cycles causes needless
 replays.
