@@ -122,7 +122,10 @@ module mcb_bridge #(
   localparam integer KIND_W = MCB_ERR_KIND_W;
   localparam integer PRESENCE_W = NUM_LINKS;
   localparam integer LINK_ERRS = 7;
-  localparam integer UNIT_ERRS = 4;
+  localparam integer TRK_ERRS = 7;
+  localparam integer PRX_ERRS = 6;
+  localparam integer SE_ERRS = 3;
+  localparam integer UNIT_ERRS = 1 + TRK_ERRS + PRX_ERRS + SE_ERRS;
   localparam integer ERR_SOURCES = UNIT_ERRS + LINK_ERRS * NUM_LINKS;
 
   // Synchronize the reset release
@@ -819,22 +822,22 @@ module mcb_bridge #(
   wire                  se_local_done_valid;
   wire [          47:0] se_local_done_addr;
 
-  // Unit error reports
-  wire                  trk_err_valid;
-  wire [           3:0] trk_err_kind;
-  wire [          47:0] trk_err_addr;
-  wire [           9:0] trk_err_id;
-  wire [           1:0] trk_err_link;
-  wire                  prx_err_valid;
-  wire [           3:0] prx_err_kind;
-  wire [          47:0] prx_err_addr;
-  wire [           9:0] prx_err_id;
-  wire [           1:0] prx_err_link;
-  wire                  se_err_valid;
-  wire [           3:0] se_err_kind;
-  wire [          47:0] se_err_addr;
-  wire [           9:0] se_err_id;
-  wire [           1:0] se_err_link;
+  // Unit error reports, one slot for each error a unit can find in a cycle
+  wire [           6:0] trk_err_valid;
+  wire [          27:0] trk_err_kind;
+  wire [         335:0] trk_err_addr;
+  wire [          69:0] trk_err_id;
+  wire [          13:0] trk_err_link;
+  wire [           5:0] prx_err_valid;
+  wire [          23:0] prx_err_kind;
+  wire [         287:0] prx_err_addr;
+  wire [          59:0] prx_err_id;
+  wire [          11:0] prx_err_link;
+  wire [           2:0] se_err_valid;
+  wire [          11:0] se_err_kind;
+  wire [         143:0] se_err_addr;
+  wire [          29:0] se_err_id;
+  wire [           5:0] se_err_link;
 
   // Filter presence drop on link-down
   wire                  drop_valid;
@@ -1229,14 +1232,12 @@ module mcb_bridge #(
   assign err_id[UNIT_ERRS*TXNID_W-1:0] = {se_err_id, prx_err_id, trk_err_id, fab_err_id};
   assign err_link[UNIT_ERRS*2-1:0] = {se_err_link, prx_err_link, trk_err_link, 2'd0};
 
-  // Link error sources and counted events
+  // Link error sources
   wire [        NUM_LINKS*LINK_ERRS-1:0] link_err_valid;
   wire [ NUM_LINKS*LINK_ERRS*KIND_W-1:0] link_err_kind;
   wire [ NUM_LINKS*LINK_ERRS*ADDR_W-1:0] link_err_addr;
   wire [NUM_LINKS*LINK_ERRS*TXNID_W-1:0] link_err_id;
   wire [      NUM_LINKS*LINK_ERRS*2-1:0] link_err_link;
-  wire [                  NUM_LINKS-1:0] ev_proto_error;
-  wire                                   ev_decode_error;
 
   assign err_valid[ERR_SOURCES-1:UNIT_ERRS] = link_err_valid;
   assign err_kind[ERR_SOURCES*KIND_W-1:UNIT_ERRS*KIND_W] = link_err_kind;
@@ -1259,12 +1260,8 @@ module mcb_bridge #(
       .link_credit_error    (link_credit_error),
       .link_replay_timeout  (link_replay_timeout),
       .link_peer_reset      (link_peer_reset),
-      .fab_err_valid        (fab_err_valid),
-      .fab_err_kind         (fab_err_kind),
       .drop_valid           (drop_valid),
       .drop_link            (drop_link),
-      .ev_proto_error       (ev_proto_error),
-      .ev_decode_error      (ev_decode_error),
       .err_valid            (link_err_valid),
       .err_kind             (link_err_kind),
       .err_addr             (link_err_addr),
@@ -1277,41 +1274,36 @@ module mcb_bridge #(
       .NUM_LINKS  (NUM_LINKS),
       .ERR_SOURCES(ERR_SOURCES)
   ) u_csr (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .irq              (irq),
-      .cfg_socket_id    (cfg_socket_id),
-      .cfg_range_valid  (cfg_range_valid),
-      .cfg_range_base   (cfg_range_base),
-      .cfg_range_limit  (cfg_range_limit),
-      .cfg_range_home   (cfg_range_home),
-      .cfg_replay_timer (cfg_replay_timer),
-      .cfg_replay_limit (cfg_replay_limit),
-      .cfg_req_credits  (cfg_req_credits),
-      .cfg_link_enable  (cfg_link_enable),
-      .link_up          (link_up),
-      .link_down        (link_down),
-      .link_init_seen   (link_init_seen),
-      .link_replay_req  (link_replay_req),
-      .ev_crc_error     (link_crc_error),
-      .ev_seq_error     (link_seq_error),
-      .ev_replay        (link_replay),
-      .ev_replay_timeout(link_replay_timeout),
-      .ev_proto_error   (ev_proto_error),
-      .ev_decode_error  (ev_decode_error),
-      .err_valid        (err_valid),
-      .err_kind         (err_kind),
-      .err_addr         (err_addr),
-      .err_id           (err_id),
-      .err_link         (err_link)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .irq             (irq),
+      .cfg_socket_id   (cfg_socket_id),
+      .cfg_range_valid (cfg_range_valid),
+      .cfg_range_base  (cfg_range_base),
+      .cfg_range_limit (cfg_range_limit),
+      .cfg_range_home  (cfg_range_home),
+      .cfg_replay_timer(cfg_replay_timer),
+      .cfg_replay_limit(cfg_replay_limit),
+      .cfg_req_credits (cfg_req_credits),
+      .cfg_link_enable (cfg_link_enable),
+      .link_up         (link_up),
+      .link_down       (link_down),
+      .link_init_seen  (link_init_seen),
+      .link_replay_req (link_replay_req),
+      .ev_replay       (link_replay),
+      .err_valid       (err_valid),
+      .err_kind        (err_kind),
+      .err_addr        (err_addr),
+      .err_id          (err_id),
+      .err_link        (err_link)
   );
 
 endmodule

@@ -17,17 +17,9 @@ module mcb_bridge_events #(
     input wire [NUM_LINKS-1:0] link_replay_timeout,
     input wire [NUM_LINKS-1:0] link_peer_reset,
 
-    // Fabric port report
-    input wire       fab_err_valid,
-    input wire [3:0] fab_err_kind,
-
     // Filter presence drop
     output wire       drop_valid,
     output reg  [1:0] drop_link,
-
-    // Counted events
-    output wire [NUM_LINKS-1:0] ev_proto_error,
-    output wire                 ev_decode_error,
 
     // Error sources of the links, seven kinds per link
     output wire [NUM_LINKS*LINK_ERRS-1:0] err_valid,
@@ -95,11 +87,6 @@ module mcb_bridge_events #(
       limit_q <= link_replay_limit_hit;
     end
   end
-
-  // Count credit errors with protocol errors, and decode errors apart
-  assign ev_proto_error = link_proto_error | link_credit_error;
-  assign ev_decode_error = fab_err_valid &&
-      ((fab_err_kind == MCB_ERR_DECODE_MISS) || (fab_err_kind == MCB_ERR_DECODE_LOCAL));
 
   // List the link reports, seven kinds per link
   genvar e;

@@ -379,11 +379,4 @@ TEST_NAMES = [
 ]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_reset = bridge_2s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_first_cycle_after_each_reset": "a Comp and a CompData that no entry expects, taken in the same cycle, "
-        "add 1 to the PROTOCOL counter instead of 2",
-    },
-)
+test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES)

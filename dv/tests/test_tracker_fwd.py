@@ -103,8 +103,11 @@ class Tracker:
                                       for name in ("opcode", "txnid", "dbid", "state", "err", "data")})
             if int(dut.trk_rsp_out_valid.value):
                 self.die_comps.append(int(dut.trk_rsp_out_txnid.value))
-            if int(dut.err_valid.value):
-                self.errors.append((int(dut.err_kind.value), int(dut.err_id.value), int(dut.err_link.value)))
+            valid = int(dut.err_valid.value)
+            if valid:
+                kinds, ids, links = int(dut.err_kind.value), int(dut.err_id.value), int(dut.err_link.value)
+                self.errors += [((kinds >> 4 * slot) & 0xF, (ids >> 10 * slot) & 0x3FF, (links >> 2 * slot) & 3)
+                                for slot in range(valid.bit_length()) if valid >> slot & 1]
 
     async def offer(self, valid, ready, fields):
         """Hold one transfer on a valid/ready input until it is taken."""

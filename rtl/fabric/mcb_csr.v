@@ -35,15 +35,10 @@ module mcb_csr #(
     input wire [NUM_LINKS-1:0] link_init_seen,
     input wire [NUM_LINKS-1:0] link_replay_req,
 
-    // Counted events
-    input wire [NUM_LINKS-1:0] ev_crc_error,
-    input wire [NUM_LINKS-1:0] ev_seq_error,
+    // Replay starts, counted without an error report
     input wire [NUM_LINKS-1:0] ev_replay,
-    input wire [NUM_LINKS-1:0] ev_replay_timeout,
-    input wire [NUM_LINKS-1:0] ev_proto_error,
-    input wire                 ev_decode_error,
 
-    // Error reports
+    // Error reports, each counted
     input wire [ERR_SOURCES-1:0] err_valid,
     input wire [ERR_SOURCES*4-1:0] err_kind,
     input wire [ERR_SOURCES*48-1:0] err_addr,
@@ -81,6 +76,9 @@ module mcb_csr #(
       {16'd0, MCB_REQ_CREDITS_2S[7:0]};
   localparam [NUM_LINKS*CREDIT_W-1:0] CREDIT_RESET = CREDIT_RESET_ALL[NUM_LINKS*CREDIT_W-1:0];
   localparam [11:0] CNT_END = MCB_CSR_CNT_BASE + CNT_WORDS[9:0] * 3'd4;
+  localparam integer CNT_KINDS = MCB_CNT_DECODE + 1;
+  localparam integer TALLY_W = $clog2(ERR_SOURCES + 2);
+  localparam [2:0] CNT_NONE = 3'd7;
 
   // Register state
   reg [SOCKET_W-1:0] socket_id_q;
@@ -155,11 +153,6 @@ module mcb_csr #(
   reg [1:0] first_link;
   reg [ADDR_W-1:0] first_addr;
   reg [TXNID_W-1:0] first_id;
-  reg [LINK_CNTS*CNT_SLOTS-1:0] report_cnt;
-  reg report_decode;
-  reg [KIND_W-1:0] source_kind;
-  reg [1:0] source_link;
-  integer source_slot;
 
   always @* begin : gather
     integer s;
@@ -168,28 +161,15 @@ module mcb_csr #(
     first_kind = MCB_ERR_NONE;
     first_link = 2'd0;
     first_addr = {ADDR_W{1'b0}};
-    first_id = {TXNID_W{1'b0}};
-    report_cnt = {(LINK_CNTS * CNT_SLOTS) {1'b0}};
-    report_decode = 1'b0;
+    first_id   = {TXNID_W{1'b0}};
     for (s = ERR_SOURCES - 1; s >= 0; s = s - 1) begin
-      source_kind = err_kind[s*KIND_W+:KIND_W];
-      source_link = err_link[s*2+:2];
-      source_slot = {30'd0, source_link};
       if (err_valid[s]) begin
         report_any = 1'b1;
-        report_set[source_kind] = 1'b1;
-        first_kind = source_kind;
-        first_link = source_link;
+        report_set[err_kind[s*KIND_W+:KIND_W]] = 1'b1;
+        first_kind = err_kind[s*KIND_W+:KIND_W];
+        first_link = err_link[s*2+:2];
         first_addr = err_addr[s*ADDR_W+:ADDR_W];
         first_id = err_id[s*TXNID_W+:TXNID_W];
-        case (source_kind)
-          MCB_ERR_CRC: report_cnt[MCB_CNT_CRC*CNT_SLOTS+source_slot] = 1'b1;
-          MCB_ERR_SEQUENCE: report_cnt[MCB_CNT_SEQUENCE*CNT_SLOTS+source_slot] = 1'b1;
-          MCB_ERR_REPLAY_TIMEOUT: report_cnt[MCB_CNT_REPLAY_TIMEOUT*CNT_SLOTS+source_slot] = 1'b1;
-          MCB_ERR_PROTOCOL: report_cnt[MCB_CNT_PROTOCOL*CNT_SLOTS+source_slot] = 1'b1;
-          MCB_ERR_DECODE_MISS, MCB_ERR_DECODE_LOCAL: report_decode = 1'b1;
-          default: ;
-        endcase
       end
     end
   end
@@ -221,46 +201,113 @@ module mcb_csr #(
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // Count events
-  wire cnt_clear = apb_write && hit_cnt;
-  wire [NUM_LINKS-1:0] ev_link[0:LINK_CNTS-1];
+  // Counter of each error kind
+  function automatic [2:0] counter_of;
+    input [KIND_W-1:0] kind;
+    begin
+      case (kind)
+        MCB_ERR_CRC: counter_of = MCB_CNT_CRC[2:0];
+        MCB_ERR_SEQUENCE: counter_of = MCB_CNT_SEQUENCE[2:0];
+        MCB_ERR_REPLAY_TIMEOUT: counter_of = MCB_CNT_REPLAY_TIMEOUT[2:0];
+        MCB_ERR_PROTOCOL, MCB_ERR_CREDIT: counter_of = MCB_CNT_PROTOCOL[2:0];
+        MCB_ERR_DECODE_MISS, MCB_ERR_DECODE_LOCAL: counter_of = MCB_CNT_DECODE[2:0];
+        default: counter_of = CNT_NONE;
+      endcase
+    end
+  endfunction
 
-  assign ev_link[MCB_CNT_CRC] = ev_crc_error;
-  assign ev_link[MCB_CNT_SEQUENCE] = ev_seq_error;
-  assign ev_link[MCB_CNT_REPLAY] = ev_replay;
-  assign ev_link[MCB_CNT_REPLAY_TIMEOUT] = ev_replay_timeout;
-  assign ev_link[MCB_CNT_PROTOCOL] = ev_proto_error;
+  // Tally the reports of each counter and link, DECODE at link 0 only
+  wire [NUM_LINKS*TALLY_W-1:0] tally_next[0:CNT_KINDS-1];
+  reg  [NUM_LINKS*TALLY_W-1:0] tally_q   [0:CNT_KINDS-1];
+  reg  [        NUM_LINKS-1:0] replay_q;
 
   genvar gc;
   genvar gl;
   generate
+    for (gc = 0; gc < CNT_KINDS; gc = gc + 1) begin : g_tally
+      localparam [2:0] COUNTER = gc;
+
+      for (gl = 0; gl < NUM_LINKS; gl = gl + 1) begin : g_link
+        localparam [1:0] LINK = gl;
+        localparam integer ANY_LINK = (gc == MCB_CNT_DECODE) ? 1 : 0;
+        localparam integer COUNTED = (gc != MCB_CNT_DECODE || gl == 0) ? 1 : 0;
+        reg [TALLY_W-1:0] sum;
+        reg kind_hit;
+        reg link_hit;
+
+        always @* begin : add
+          integer s;
+          sum = {TALLY_W{1'b0}};
+          for (s = 0; s < ERR_SOURCES; s = s + 1) begin
+            kind_hit = (counter_of(err_kind[s*KIND_W+:KIND_W]) == COUNTER);
+            link_hit = (ANY_LINK != 0) || (err_link[s*2+:2] == LINK);
+            if (err_valid[s] && kind_hit && link_hit && (COUNTED != 0)) begin
+              sum = sum + {{(TALLY_W - 1) {1'b0}}, 1'b1};
+            end
+          end
+        end
+
+        assign tally_next[gc][gl*TALLY_W+:TALLY_W] = sum;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tally_q[gc] <= {(NUM_LINKS * TALLY_W) {1'b0}};
+        end else begin
+          tally_q[gc] <= tally_next[gc];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_q <= {NUM_LINKS{1'b0}};
+    end else begin
+      replay_q <= ev_replay;
+    end
+  end
+
+  // Count every tallied report and every replay start, saturating. The tally is a cycle old, so a
+  // clear drops the errors of the cycle before its write, as an unregistered count would.
+  wire cnt_clear = apb_write && hit_cnt;
+
+  generate
     for (gc = 0; gc < LINK_CNTS; gc = gc + 1) begin : g_cnt
       for (gl = 0; gl < NUM_LINKS; gl = gl + 1) begin : g_link
-        wire cnt_inc = ev_link[gc][gl] || report_cnt[gc*CNT_SLOTS+gl];
+        wire cnt_replay = (gc == MCB_CNT_REPLAY) && replay_q[gl];
+        wire [TALLY_W-1:0] cnt_add = tally_q[gc][gl*TALLY_W+:TALLY_W] +
+            {{(TALLY_W - 1) {1'b0}}, cnt_replay};
         wire [CNT_W-1:0] cnt_now = cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W];
+        wire [CNT_W:0] cnt_sum = {1'b0, cnt_now} + {{(CNT_W + 1 - TALLY_W) {1'b0}}, cnt_add};
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
           end else if (cnt_clear) begin
-            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, cnt_inc};
-          end else if (cnt_inc && !(&cnt_now)) begin
-            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= cnt_now + 1'b1;
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+          end else if (cnt_sum[CNT_W]) begin
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= {CNT_W{1'b1}};
+          end else begin
+            cnt_link_q[(gc*NUM_LINKS+gl)*CNT_W+:CNT_W] <= cnt_sum[CNT_W-1:0];
           end
         end
       end
     end
   endgenerate
 
-  wire decode_inc = ev_decode_error || report_decode;
+  wire [CNT_W:0] decode_sum = {1'b0, cnt_decode_q} +
+      {{(CNT_W + 1 - TALLY_W) {1'b0}}, tally_q[MCB_CNT_DECODE][TALLY_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_decode_q <= {CNT_W{1'b0}};
     end else if (cnt_clear) begin
-      cnt_decode_q <= {{(CNT_W - 1) {1'b0}}, decode_inc};
-    end else if (decode_inc && !(&cnt_decode_q)) begin
-      cnt_decode_q <= cnt_decode_q + 1'b1;
+      cnt_decode_q <= {CNT_W{1'b0}};
+    end else if (decode_sum[CNT_W]) begin
+      cnt_decode_q <= {CNT_W{1'b1}};
+    end else begin
+      cnt_decode_q <= decode_sum[CNT_W-1:0];
     end
   end
 

@@ -133,11 +133,11 @@ module mcb_in_proxy #(
     input  wire                  se_local_done_valid,
     input  wire [          47:0] se_local_done_addr,
     // Error report
-    output wire                  err_valid,
-    output wire [           3:0] err_kind,
-    output wire [          47:0] err_addr,
-    output wire [           9:0] err_id,
-    output wire [           1:0] err_link
+    output wire [           5:0] err_valid,
+    output wire [          23:0] err_kind,
+    output wire [         287:0] err_addr,
+    output wire [          59:0] err_id,
+    output wire [          11:0] err_link
 );
 
   /* verilator lint_off UNUSEDPARAM */

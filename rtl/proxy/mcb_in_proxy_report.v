@@ -54,11 +54,11 @@ module mcb_in_proxy_report #(
     output reg  [               47:0] prx_wb_done_addr,
     output reg                        prx_busy_end_valid,
     output reg  [               47:0] prx_busy_end_addr,
-    output reg                        err_valid,
-    output reg  [                3:0] err_kind,
-    output reg  [               47:0] err_addr,
-    output reg  [                9:0] err_id,
-    output reg  [                1:0] err_link
+    output reg  [                5:0] err_valid,
+    output wire [               23:0] err_kind,
+    output wire [              287:0] err_addr,
+    output wire [               59:0] err_id,
+    output wire [               11:0] err_link
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -74,14 +74,20 @@ module mcb_in_proxy_report #(
   wire [IndexW-1:0] victim_index;
   wire [ LineW-1:0] victim_line;
 
-  // First stage of the error report
-  reg               err_pending_q;
-  reg  [       3:0] err_kind_q;
-  reg  [      47:0] err_addr_q;
-  reg  [       9:0] err_id_q;
-  reg  [       1:0] err_link_q;
+  // First stage of the error reports
+  reg  [       5:0] err_pending_q;
+  reg  [ LineW-1:0] err_req_line_q;
+  reg  [      59:0] err_id_q;
+  reg  [       5:0] err_link_q;
   reg               err_use_line_q;
   reg  [IndexW-1:0] err_entry_q;
+
+  // Second stage, with the entry line of a DIRTY_SHARED report
+  reg  [ LineW-1:0] err_req_line;
+  reg  [ LineW-1:0] err_dat_line;
+  reg               err_dat_dirty;
+  reg  [      59:0] err_id_out;
+  reg  [       5:0] err_link_out;
 
   assign line_read_err = err_use_line_q;
   assign line_read_err_index = err_entry_q;
@@ -123,57 +129,54 @@ module mcb_in_proxy_report #(
     end
   end
 
-  // Error reports, one per cycle by fixed priority. The entry line of an error is read a cycle
-  // later through the free's line port, and the free waits that cycle.
+  // Error reports, one slot for each that can arise in a cycle: unknown CompAck (0), bad request
+  // opcode (1), local-home CompData (2), local-home Comp (3), snoop-engine end (4) and WriteBack
+  // take (5). The entry line of a DIRTY_SHARED report is read a cycle later through the free's line
+  // port, and the free waits that cycle.
+  wire dat_bad = home_dat_take && !home_dat_ok;
+  wire dat_dirty = home_dat_take && home_dat_ok && home_dat_dirty_shared;
+  wire rsp_bad = prx_rsp_in_valid && !home_rsp_own_ok && !home_rsp_victim_ok;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_pending_q  <= 1'b0;
-      err_kind_q     <= MCB_ERR_NONE;
-      err_addr_q     <= 48'd0;
-      err_id_q       <= 10'd0;
-      err_link_q     <= 2'd0;
+      err_pending_q  <= 6'd0;
+      err_req_line_q <= {LineW{1'b0}};
+      err_id_q       <= 60'd0;
+      err_link_q     <= 6'd0;
       err_use_line_q <= 1'b0;
       err_entry_q    <= {IndexW{1'b0}};
     end else begin
-      err_pending_q  <= 1'b0;
-      err_use_line_q <= 1'b0;
+      err_pending_q <= {
+        se_wb_take_valid && !take_ok,
+        se_done_valid && !done_expected,
+        rsp_bad,
+        dat_bad || dat_dirty,
+        s0_new && !s0_op_good,
+        lrx_ack_valid && ack_unknown
+      };
+      err_use_line_q <= dat_dirty;
       if (lrx_ack_valid && ack_unknown) begin
-        err_pending_q <= 1'b1;
-        err_kind_q    <= MCB_ERR_PROTOCOL;
-        err_addr_q    <= 48'd0;
-        err_id_q      <= ack_txnid;
-        err_link_q    <= lrx_ack_link;
-      end else if (s0_new && !s0_op_good) begin
-        err_pending_q <= 1'b1;
-        err_kind_q    <= MCB_ERR_PROTOCOL;
-        err_addr_q    <= {s0_line, 6'd0};
-        err_id_q      <= s0_txnid;
-        err_link_q    <= lrx_req_link;
-      end else if (home_dat_take && !home_dat_ok) begin
-        err_pending_q <= 1'b1;
-        err_kind_q    <= MCB_ERR_PROTOCOL;
-        err_addr_q    <= 48'd0;
-        err_id_q      <= prx_dat_in_txnid;
-        err_link_q    <= 2'd0;
-      end else if (prx_rsp_in_valid && !home_rsp_own_ok && !home_rsp_victim_ok) begin
-        err_pending_q <= 1'b1;
-        err_kind_q    <= MCB_ERR_PROTOCOL;
-        err_addr_q    <= 48'd0;
-        err_id_q      <= prx_rsp_in_txnid;
-        err_link_q    <= 2'd0;
-      end else if (home_dat_take && home_dat_ok && home_dat_dirty_shared) begin
-        err_pending_q  <= 1'b1;
-        err_kind_q     <= MCB_ERR_DIRTY_SHARED;
-        err_id_q       <= prx_dat_in_txnid;
-        err_link_q     <= ent_link[2*home_dat_entry+:2];
-        err_use_line_q <= 1'b1;
-        err_entry_q    <= home_dat_entry;
-      end else if ((se_done_valid && !done_expected) || (se_wb_take_valid && !take_ok)) begin
-        err_pending_q <= 1'b1;
-        err_kind_q    <= MCB_ERR_PROTOCOL;
-        err_addr_q    <= 48'd0;
-        err_id_q      <= se_done_valid ? {3'd0, se_done_entry} : {3'd0, se_wb_take_entry};
-        err_link_q    <= 2'd0;
+        err_id_q[9:0]   <= ack_txnid;
+        err_link_q[1:0] <= lrx_ack_link;
+      end
+      if (s0_new && !s0_op_good) begin
+        err_req_line_q   <= s0_line;
+        err_id_q[19:10]  <= s0_txnid;
+        err_link_q[3:2]  <= lrx_req_link;
+      end
+      if (dat_bad || dat_dirty) begin
+        err_id_q[29:20] <= prx_dat_in_txnid;
+        err_link_q[5:4] <= dat_dirty ? ent_link[2*home_dat_entry+:2] : 2'd0;
+        err_entry_q     <= home_dat_entry;
+      end
+      if (rsp_bad) begin
+        err_id_q[39:30] <= prx_rsp_in_txnid;
+      end
+      if (se_done_valid && !done_expected) begin
+        err_id_q[49:40] <= {3'd0, se_done_entry};
+      end
+      if (se_wb_take_valid && !take_ok) begin
+        err_id_q[59:50] <= {3'd0, se_wb_take_entry};
       end
     end
   end
@@ -181,21 +184,30 @@ module mcb_in_proxy_report #(
   // Fill in the entry line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_kind  <= MCB_ERR_NONE;
-      err_addr  <= 48'd0;
-      err_id    <= 10'd0;
-      err_link  <= 2'd0;
+      err_valid     <= 6'd0;
+      err_req_line  <= {LineW{1'b0}};
+      err_dat_line  <= {LineW{1'b0}};
+      err_dat_dirty <= 1'b0;
+      err_id_out    <= 60'd0;
+      err_link_out  <= 6'd0;
     end else begin
-      err_valid <= err_pending_q;
-      if (err_pending_q) begin
-        err_kind <= err_kind_q;
-        err_addr <= err_use_line_q ? {line_read, 6'd0} : err_addr_q;
-        err_id   <= err_id_q;
-        err_link <= err_link_q;
+      err_valid     <= err_pending_q;
+      err_dat_dirty <= err_use_line_q;
+      if (err_pending_q != 6'd0) begin
+        err_req_line <= err_req_line_q;
+        err_dat_line <= err_use_line_q ? line_read : {LineW{1'b0}};
+        err_id_out   <= err_id_q;
+        err_link_out <= err_link_q;
       end
     end
   end
+
+  assign err_kind = {
+    {3{MCB_ERR_PROTOCOL}}, err_dat_dirty ? MCB_ERR_DIRTY_SHARED : MCB_ERR_PROTOCOL, {2{MCB_ERR_PROTOCOL}}
+  };
+  assign err_addr = {144'd0, err_dat_line, 6'd0, err_req_line, 6'd0, 48'd0};
+  assign err_id = err_id_out;
+  assign err_link = {6'd0, err_link_out};
 
   // Shared proxy functions
   `include "mcb_in_proxy_func.vh"

@@ -158,12 +158,12 @@ module mcb_snoop_engine #(
     input  wire [511:0] lrx_dat_data,
     input  wire [  1:0] lrx_dat_link,
 
-    // Error report
-    output wire        err_valid,
-    output wire [ 3:0] err_kind,
-    output wire [47:0] err_addr,
-    output wire [ 9:0] err_id,
-    output wire [ 1:0] err_link
+    // Error reports, three slots
+    output wire [  2:0] err_valid,
+    output wire [ 11:0] err_kind,
+    output wire [143:0] err_addr,
+    output wire [ 29:0] err_id,
+    output wire [  5:0] err_link
 );
 
   // Shared include files define more names than one unit uses

@@ -129,12 +129,12 @@ module mcb_snoop_engine_answer #(
     output wire         se_done_data_valid,
     output wire [511:0] se_done_data,
 
-    // Error report
-    output reg        err_valid,
-    output reg [ 3:0] err_kind,
-    output reg [47:0] err_addr,
-    output reg [ 9:0] err_id,
-    output reg [ 1:0] err_link
+    // Error reports: RSP answers in slot 0, DAT answers in slot 1, WriteBack takes in slot 2
+    output reg  [  2:0] err_valid,
+    output wire [ 11:0] err_kind,
+    output wire [143:0] err_addr,
+    output wire [ 29:0] err_id,
+    output wire [  5:0] err_link
 );
 
   // Shared include files define more names than one unit uses
@@ -484,33 +484,31 @@ module mcb_snoop_engine_answer #(
   wire rsp_bad = lrx_rsp_valid && !rsp_ok && !rsp_lost;
   wire dat_bad = dat_fire && !dat_ok && !dat_lost;
 
+  reg [19:0] err_id_q;
+  reg [3:0] err_link_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_kind  <= MCB_ERR_NONE;
-      err_addr  <= 48'd0;
-      err_id    <= 10'd0;
-      err_link  <= 2'd0;
+      err_valid  <= 3'd0;
+      err_id_q   <= 20'd0;
+      err_link_q <= 4'd0;
     end else begin
-      err_valid <= rsp_bad || dat_bad || take_bad;
+      err_valid <= {take_bad, dat_bad, rsp_bad};
       if (rsp_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= rsp_txnid;
-        err_link <= lrx_rsp_link;
-      end else if (dat_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= dat_txnid;
-        err_link <= lrx_dat_link;
-      end else if (take_bad) begin
-        err_kind <= MCB_ERR_PROTOCOL;
-        err_addr <= 48'd0;
-        err_id   <= 10'd0;
-        err_link <= 2'd0;
+        err_id_q[9:0]   <= rsp_txnid;
+        err_link_q[1:0] <= lrx_rsp_link;
+      end
+      if (dat_bad) begin
+        err_id_q[19:10] <= dat_txnid;
+        err_link_q[3:2] <= lrx_dat_link;
       end
     end
   end
+
+  assign err_kind = {3{MCB_ERR_PROTOCOL}};
+  assign err_addr = 144'd0;
+  assign err_id   = {10'd0, err_id_q};
+  assign err_link = {2'd0, err_link_q};
 
   // Every pick is registered, so the load outputs are not needed
   /* verilator lint_off PINCONNECTEMPTY */

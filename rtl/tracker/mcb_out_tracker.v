@@ -118,12 +118,12 @@ module mcb_out_tracker #(
 
     output wire [NUM_LINKS-1:0] snp_credit_free,
 
-    // Protocol errors
-    output reg        err_valid,
-    output reg [ 3:0] err_kind,
-    output reg [47:0] err_addr,
-    output reg [ 9:0] err_id,
-    output reg [ 1:0] err_link
+    // Protocol errors, one report slot for each input that can bring one in a cycle
+    output wire [  6:0] err_valid,
+    output wire [ 27:0] err_kind,
+    output wire [335:0] err_addr,
+    output wire [ 69:0] err_id,
+    output wire [ 13:0] err_link
 );
 
   // Shared include files define more names than one unit uses
@@ -597,9 +597,9 @@ module mcb_out_tracker #(
   wire               rsnp_rsp_pop;
   wire [  HDR_W-1:0] rsnp_rsp_hdr;
   wire [        1:0] rsnp_rsp_link;
-  wire               rsnp_err_valid;
+  wire [        2:0] rsnp_err_valid;
   wire [       47:0] rsnp_err_addr;
-  wire [        9:0] rsnp_err_id;
+  wire [       29:0] rsnp_err_id;
   wire [        1:0] rsnp_err_link;
 
   mcb_out_tracker_rsnp #(
@@ -682,39 +682,39 @@ module mcb_out_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Report unexpected messages
+  reg [ 3:0] own_err_valid_q;
+  reg [39:0] own_err_id_q;
+  reg [ 3:0] own_err_link_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_kind  <= MCB_ERR_NONE;
-      err_addr  <= 48'd0;
-      err_id    <= 10'd0;
-      err_link  <= 2'd0;
+      own_err_valid_q <= 4'd0;
+      own_err_id_q    <= 40'd0;
+      own_err_link_q  <= 4'd0;
     end else begin
-      err_valid <= ldat_bad || lrsp_bad || ack_bad || rsp_other_bad || wd_bad || dat_other_bad ||
-          rsnp_err_valid;
-      err_kind <= MCB_ERR_PROTOCOL;
+      own_err_valid_q <= {wd_bad || dat_other_bad, ack_bad || rsp_other_bad, lrsp_bad, ldat_bad};
       if (ldat_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= lrx_dat_hdr[MCB_HDR_TXNID_LSB+:10];
-        err_link <= lrx_dat_link;
-      end else if (lrsp_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:10];
-        err_link <= lrx_rsp_link;
-      end else if (ack_bad || rsp_other_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= trk_rsp_in_txnid;
-        err_link <= 2'd0;
-      end else if (wd_bad || dat_other_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= trk_dat_in_txnid;
-        err_link <= 2'd0;
-      end else if (rsnp_err_valid) begin
-        err_addr <= rsnp_err_addr;
-        err_id   <= rsnp_err_id;
-        err_link <= rsnp_err_link;
+        own_err_id_q[9:0]   <= lrx_dat_hdr[MCB_HDR_TXNID_LSB+:10];
+        own_err_link_q[1:0] <= lrx_dat_link;
+      end
+      if (lrsp_bad) begin
+        own_err_id_q[19:10] <= lrx_rsp_hdr[MCB_HDR_TXNID_LSB+:10];
+        own_err_link_q[3:2] <= lrx_rsp_link;
+      end
+      if (ack_bad || rsp_other_bad) begin
+        own_err_id_q[29:20] <= trk_rsp_in_txnid;
+      end
+      if (wd_bad || dat_other_bad) begin
+        own_err_id_q[39:30] <= trk_dat_in_txnid;
       end
     end
   end
+
+  // Own slots first, then the remote-snoop slots
+  assign err_valid = {rsnp_err_valid, own_err_valid_q};
+  assign err_kind  = {7{MCB_ERR_PROTOCOL}};
+  assign err_addr  = {96'd0, rsnp_err_addr, 192'd0};
+  assign err_id    = {rsnp_err_id, own_err_id_q};
+  assign err_link  = {4'd0, rsnp_err_link, 4'd0, own_err_link_q};
 
 endmodule

@@ -69,10 +69,10 @@ module mcb_out_tracker_rsnp #(
 
     output reg [NUM_LINKS-1:0] snp_credit_free,
 
-    // Protocol errors
-    output reg        err_valid,
+    // Protocol errors: snoop input in slot 0, answers in slots 1 and 2
+    output reg [ 2:0] err_valid,
     output reg [47:0] err_addr,
-    output reg [ 9:0] err_id,
+    output reg [29:0] err_id,
     output reg [ 1:0] err_link
 );
 
@@ -664,24 +664,22 @@ module mcb_out_tracker_rsnp #(
   // Report unexpected snoops and answers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
+      err_valid <= 3'd0;
       err_addr  <= 48'd0;
-      err_id    <= 10'd0;
+      err_id    <= 30'd0;
       err_link  <= 2'd0;
     end else begin
-      err_valid <= in_bad || rsp_bad || dat_bad;
+      err_valid <= {dat_bad, rsp_bad, in_bad};
       if (in_bad) begin
-        err_addr <= {in_line, {MCB_LINE_OFFSET_W{1'b0}}};
-        err_id   <= lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10];
-        err_link <= lrx_snp_link;
-      end else if (rsp_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= ans_rsp_txnid;
-        err_link <= 2'd0;
-      end else if (dat_bad) begin
-        err_addr <= 48'd0;
-        err_id   <= ans_dat_txnid;
-        err_link <= 2'd0;
+        err_addr    <= {in_line, {MCB_LINE_OFFSET_W{1'b0}}};
+        err_id[9:0] <= lrx_snp_hdr[MCB_HDR_TXNID_LSB+:10];
+        err_link    <= lrx_snp_link;
+      end
+      if (rsp_bad) begin
+        err_id[19:10] <= ans_rsp_txnid;
+      end
+      if (dat_bad) begin
+        err_id[29:20] <= ans_dat_txnid;
       end
     end
   end
