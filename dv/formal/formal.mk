@@ -1,4 +1,4 @@
-# Formal proofs, outside CI
+# Formal proofs
 
 EQY ?= eqy
 
@@ -25,50 +25,22 @@ prove-m27:
 	  [ $$result = $$expect ] || { tail -n 20 $$work/eqy.log; exit 1; }; \
 	done
 
-# Link layer proof: transmitter, faulty channel and receiver with 3-bit sequence numbers
-LINK_FORMAL_DEPTH ?= 22
-LINK_FORMAL_ENGINE ?= smtbmc --nopresat yices
-LINK_FORMAL_LIMIT ?= 10800
-LINK_FORMAL_FILES = rtl/common/mcb_fifo.v rtl/common/mcb_ram_sp.v rtl/common/mcb_rr_arb.v \
-  $(sort $(wildcard rtl/link/mcb_link_tx*.v) $(wildcard rtl/link/mcb_link_rx*.v)) \
-  dv/formal/mcb_crc32_null.v dv/formal/mcb_link_formal.sv
+# Link layer and outbound tracker proofs, their planted faults and their cover runs
+FORMAL_JOBS ?= 2
 
-.PHONY: formal
+.PHONY: formal formal-faults formal-cover
 
-# Run the bounded proof and fail unless every step up to the depth passes
+# Prove every property and fail on any failing or undecided one
 formal:
-	@set -e; work=$(BUILD)/formal/link; rm -rf $$work; mkdir -p $$work; \
-	sed -e "s|@ROOT@|$(CURDIR)|g" -e "s|@DEPTH@|$(LINK_FORMAL_DEPTH)|" -e "s|@ENGINE@|$(LINK_FORMAL_ENGINE)|" \
-	  -e "s|@MODE@|bmc|" -e "s|@FILES@|$(addprefix $(CURDIR)/,$(LINK_FORMAL_FILES))|" dv/formal/mcb_link.sby > $$work/link.sby; \
-	echo "formal: link layer, bounded model check to depth $(LINK_FORMAL_DEPTH) cycles ($(LINK_FORMAL_ENGINE)), limit $(LINK_FORMAL_LIMIT) s"; \
-	start=$$(date +%s); \
-	timeout $(LINK_FORMAL_LIMIT) sby -f $$work/link.sby -d $$work/sby > $$work/sby.log 2>&1 || true; \
-	seconds=$$(( $$(date +%s) - start )); \
-	if grep -q "DONE (PASS" $$work/sby.log; then result=pass; \
-	elif grep -q "DONE (FAIL" $$work/sby.log; then result=fail; else result=undecided; fi; \
-	echo "formal: link layer $$result to depth $(LINK_FORMAL_DEPTH) in $$seconds s, log $$work/sby.log"; \
-	[ $$result = pass ] || { grep -E "Assert failed|failed assertion|summary" $$work/sby.log | head -n 20; tail -n 5 $$work/sby.log; exit 1; }
+	@FORMAL_JOBS=$(FORMAL_JOBS) $(PYTHON) dv/formal/formal.py prove --build $(BUILD)/formal
 
-.PHONY: formal-faults
-
-# Plant each fault of the table in a copy of the RTL and check that the proof catches it
-LINK_FAULT_DEPTH ?= 22
+# Plant each fault of dv/formal/faults.tsv and check that its proof fails on the named assertion
 formal-faults:
-	@$(PYTHON) dv/formal/link_faults.py $(BUILD)/formal/faults $(LINK_FAULT_DEPTH) "$(LINK_FORMAL_ENGINE)" \
-	  $(LINK_FORMAL_LIMIT) $(LINK_FORMAL_FILES)
+	@FORMAL_JOBS=$(FORMAL_JOBS) $(PYTHON) dv/formal/formal.py faults --build $(BUILD)/formal
 
-.PHONY: formal-cover
-
-# Show the depth at which the proof first reaches a replayed delivery, and one after sequence wrap
-LINK_COVER_DEPTH ?= 22
+# Show the depth at which each proof reaches its cover points
 formal-cover:
-	@set -e; work=$(BUILD)/formal/link-cover; rm -rf $$work; mkdir -p $$work; \
-	sed -e "s|@ROOT@|$(CURDIR)|g" -e "s|@DEPTH@|$(LINK_COVER_DEPTH)|" -e "s|@ENGINE@|smtbmc yices|" \
-	  -e "s|@MODE@|cover|" -e "s|@FILES@|$(addprefix $(CURDIR)/,$(LINK_FORMAL_FILES))|" dv/formal/mcb_link.sby > $$work/link.sby; \
-	echo "formal-cover: link layer cover to depth $(LINK_COVER_DEPTH)"; \
-	timeout $(LINK_FORMAL_LIMIT) sby -f $$work/link.sby -d $$work/sby > $$work/sby.log 2>&1 || true; \
-	grep -E "Reached cover statement|Unreached cover|DONE" $$work/sby.log | sed -e "s/^.*engine_0: *//" -e "s/^/formal-cover: /"; \
-	grep -q "DONE (PASS" $$work/sby.log
+	@FORMAL_JOBS=$(FORMAL_JOBS) $(PYTHON) dv/formal/formal.py cover --build $(BUILD)/formal
 
 # Prove M30 equivalent with Yosys at the 2S and 4S link counts
 prove-m30:

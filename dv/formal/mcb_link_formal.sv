@@ -7,6 +7,7 @@ module mcb_link_formal #(
 
     // Offered traffic and consumer readiness
     input wire [3:0] offer,
+    input wire req_kind,
     input wire [3:0] take,
     input wire req_free,
     input wire snp_free,
@@ -34,6 +35,13 @@ module mcb_link_formal #(
   localparam integer Lag = 2;
   localparam [SEQ_W-1:0] Window = 1 << (SEQ_W - 1);
 
+  // Bits that tell messages apart: opcode and tag of a header, and the tag of each data chunk
+  localparam [127:0] HdrMask = (128'h1F << MCB_HDR_OP_LSB) |
+      (((128'd1 << TagW) - 1) << MCB_HDR_TXNID_LSB);
+  localparam [127:0] ChunkMask = (128'd1 << (TagW + 2)) - 1;
+  localparam [511:0] LineMask = {4{ChunkMask}};
+  localparam [543:0] BodyMask = {{4{HdrMask | ChunkMask}}, 32'hFFFF_FFFF};
+
   // Reset for the first cycle only
   reg started = 1'b0;
   wire rst_n = started;
@@ -55,10 +63,11 @@ module mcb_link_formal #(
   function automatic [127:0] header;
     input integer cls;
     input [TagW-1:0] tag;
+    input write_back;
     reg [4:0] op;
     begin
       case (cls)
-        0: op = (tag[1] ^ tag[0]) ? MCB_LOP_WRITE_BACK : MCB_LOP_READ_SHARED;
+        0: op = write_back ? MCB_LOP_WRITE_BACK : MCB_LOP_READ_SHARED;
         1: op = MCB_LOP_SNP_SHARED;
         2: op = MCB_LOP_COMP;
         default: op = MCB_LOP_COMP_DATA;
@@ -72,10 +81,11 @@ module mcb_link_formal #(
   function automatic [511:0] line;
     input integer cls;
     input [TagW-1:0] tag;
+    input write_back;
     integer chunk;
     begin
       line = 512'd0;
-      if ((cls == 3) || ((cls == 0) && (tag[1] ^ tag[0]))) begin
+      if ((cls == 3) || ((cls == 0) && write_back)) begin
         for (chunk = 0; chunk < 4; chunk = chunk + 1) begin
           line[chunk*128+:TagW+2] = {chunk[1:0], tag};
         end
@@ -99,6 +109,7 @@ module mcb_link_formal #(
   wire credit_valid;
   wire [11:0] credit_count;
   reg [Classes-1:0][TagW-1:0] sent_q;
+  reg req_wb_q;
   reg [Classes-1:0][TagW-1:0] got_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -114,18 +125,18 @@ module mcb_link_formal #(
       .rst_n(rst_n),
       .req_valid(offer[0]),
       .req_ready(a_req_ready),
-      .req_hdr(header(0, sent_q[0])),
-      .req_data(line(0, sent_q[0])),
+      .req_hdr(header(0, sent_q[0], req_wb_q)),
+      .req_data(line(0, sent_q[0], req_wb_q)),
       .snp_valid(offer[1]),
       .snp_ready(a_snp_ready),
-      .snp_hdr(header(1, sent_q[1])),
+      .snp_hdr(header(1, sent_q[1], 1'b0)),
       .rsp_valid(offer[2]),
       .rsp_ready(a_rsp_ready),
-      .rsp_hdr(header(2, sent_q[2])),
+      .rsp_hdr(header(2, sent_q[2], 1'b0)),
       .dat_valid(offer[3]),
       .dat_ready(a_dat_ready),
-      .dat_hdr(header(3, sent_q[3])),
-      .dat_data(line(3, sent_q[3])),
+      .dat_hdr(header(3, sent_q[3], 1'b0)),
+      .dat_data(line(3, sent_q[3], 1'b0)),
       .rx_link_up(a_up_q),
       .rx_link_down(1'b0),
       .rx_init_seen(1'b1),
@@ -158,8 +169,10 @@ module mcb_link_formal #(
       .rx_link_enabled(1'b1)
   );
 
-  // Forward channel: one PHY stage that may drop a flit, or replace it by any flit whose CRC field
-  // differs from the one sent
+  // Forward channel: one PHY stage that may drop a flit or corrupt it. A corrupted flit always has
+  // a changed CRC field, and its control field and the bits that tell messages apart may change
+  // too. Every other bit is zero in the messages the harness offers, so leaving it alone lets
+  // constant folding remove it from the model.
   reg channel_valid_q = 1'b0;
   reg [575:0] channel_flit_q;
   wire [575:0] channel_flit;
@@ -169,8 +182,9 @@ module mcb_link_formal #(
     channel_flit_q  <= a_phy_flit;
   end
 
-  assign channel_flit = channel_corrupt ?
-      {channel_flit_q[575:544] ^ corrupt_crc, corrupt_body} : channel_flit_q;
+  assign channel_flit = channel_corrupt ? {
+    channel_flit_q[575:544] ^ corrupt_crc, channel_flit_q[543:0] ^ (corrupt_body & BodyMask)
+  } : channel_flit_q;
 
   always @* begin
     if (channel_corrupt) begin
@@ -360,6 +374,24 @@ module mcb_link_formal #(
     end
   end
 
+  // Choose each REQ's kind freely when the one before it is taken, and keep the kinds of the REQs
+  // in flight by tag. Credits and queues bound those to fewer than KindSlots.
+  localparam integer KindSlots = 8;
+  reg  [KindSlots-1:0] req_kinds_q;
+  wire                 got_wb = req_kinds_q[got_q[0][2:0]];
+
+  always @(posedge clk) begin
+    if (!started) begin
+      req_wb_q <= req_kind;
+    end else if (sent_now[0]) begin
+      req_wb_q <= req_kind;
+      req_kinds_q[sent_q[0][2:0]] <= req_wb_q;
+    end
+  end
+
+  a_req_kinds_fit :
+  assert property (@(posedge clk) !started || (flight_q[0] < KindSlots));
+
   // Newest sequence number seen on the wire from A
   reg [SEQ_W-1:0] wire_next_q = {SEQ_W{1'b0}};
   wire [31:0] a_ctrl = a_phy_flit[31:0];
@@ -375,58 +407,65 @@ module mcb_link_formal #(
   // Every delivered message is the next one offered in its class: nothing repeated, reordered or
   // skipped. The opcode and tag identify a message, so only they and the tagged data bits are
   // compared, which lets the unused bits of the datapath fall out of the proof.
-  localparam [127:0] HdrMask = (128'h1F << MCB_HDR_OP_LSB) | ((128'd1 << TagW) - 1) << MCB_HDR_TXNID_LSB;
-  localparam [511:0] LineMask = {4{{(128 - TagW - 2) {1'b0}}, {(TagW + 2) {1'b1}}}};
 
   function automatic same;
     input [127:0] seen_hdr;
     input [511:0] seen_line;
     input integer cls;
     input [TagW-1:0] tag;
+    input write_back;
     begin
-      same = (((seen_hdr ^ header(cls, tag)) & HdrMask) == 128'd0) &&
-          (((seen_line ^ line(cls, tag)) & LineMask) == 512'd0);
+      same = (((seen_hdr ^ header(cls, tag, write_back)) & HdrMask) == 128'd0) &&
+          (((seen_line ^ line(cls, tag, write_back)) & LineMask) == 512'd0);
     end
   endfunction
 
   a_req_in_order :
   assert property (@(posedge clk) !(started && got_now[0]) ||
-      ((flight_q[0] != 0) && same(b_req_hdr, b_req_data, 0, got_q[0])));
+      ((flight_q[0] != 0) && same(b_req_hdr, b_req_data, 0, got_q[0], got_wb)));
   a_snp_in_order :
   assert property (@(posedge clk) !(started && got_now[1]) ||
-      ((flight_q[1] != 0) && same(b_snp_hdr, 512'd0, 1, got_q[1])));
+      ((flight_q[1] != 0) && same(b_snp_hdr, 512'd0, 1, got_q[1], 1'b0)));
   a_rsp_in_order :
   assert property (@(posedge clk) !(started && got_now[2]) ||
-      ((flight_q[2] != 0) && same(b_rsp_hdr, 512'd0, 2, got_q[2])));
+      ((flight_q[2] != 0) && same(b_rsp_hdr, 512'd0, 2, got_q[2], 1'b0)));
   a_dat_in_order :
   assert property (@(posedge clk) !(started && got_now[3]) ||
-      ((flight_q[3] != 0) && same(b_dat_hdr, b_dat_data, 3, got_q[3])));
+      ((flight_q[3] != 0) && same(b_dat_hdr, b_dat_data, 3, got_q[3], 1'b0)));
 
   // B acknowledges only flits A has sent, at most a window behind the newest
   a_ack_sent :
   assert property (@(posedge clk) !(started && b_link_up) ||
       (SEQ_W'(wire_next_q - 1'b1 - b_ack) <= Window));
 
-  // Reach a delivery after a lost flit was replayed and the sequence numbers wrapped
-  reg lost_q = 1'b0;
-  reg wrapped_q = 1'b0;
+  // Reach a replayed delivery, and deliveries after one and two sequence wraps
+  reg       lost_q = 1'b0;
+  reg [1:0] wraps_q = 2'd0;
   wire corrupt_sequenced = channel_corrupt && channel_valid_q &&
       (channel_flit_q[MCB_CTRL_KIND_LSB+:2] == MCB_KIND_SEQ);
   wire drop_sequenced = channel_drop && a_sequenced;
+  wire delivered = |got_now;
 
   always @(posedge clk) begin
     if (started && (corrupt_sequenced || drop_sequenced)) begin
       lost_q <= 1'b1;
     end
-    if (started && a_sequenced && (a_seq == {SEQ_W{1'b1}}) && (wire_next_q == {SEQ_W{1'b1}})) begin
-      wrapped_q <= 1'b1;
+    if (started && a_sequenced && (a_seq == {SEQ_W{1'b1}}) && (wire_next_q == {SEQ_W{1'b1}}) &&
+        (wraps_q != 2'd3)) begin
+      wraps_q <= wraps_q + 2'd1;
     end
   end
 
+  c_req_line_and_header :
+  cover property (@(posedge clk) u_b.req_line_valid_s2 && u_b.req_new_valid_s2);
   c_replayed :
-  cover property (@(posedge clk) lost_q && (got_now[0] || got_now[3]));
+  cover property (@(posedge clk) lost_q && delivered);
   c_wrapped :
-  cover property (@(posedge clk) wrapped_q && lost_q && (got_now[0] || got_now[3]));
+  cover property (@(posedge clk) (wraps_q != 2'd0) && lost_q && delivered);
+  c_wrapped_twice :
+  cover property (@(posedge clk) (wraps_q >= 2'd2) && delivered);
+  c_wrapped_twice_replayed :
+  cover property (@(posedge clk) (wraps_q >= 2'd2) && lost_q && delivered);
 
   // Neither side takes the link down
   a_link_stays :
