@@ -14,6 +14,13 @@ module mcb_out_tracker_formal #(
     input wire [ 9:0] die_txnid,
     input wire [ 1:0] die_link,
 
+    // Request offered to the tracker
+    input wire        trk_req_valid,
+    input wire [ 2:0] trk_req_opcode,
+    input wire [47:0] trk_req_addr,
+    input wire [ 9:0] trk_req_txnid,
+    input wire [ 1:0] trk_req_link,
+
     // Every other input is left free
     input wire [          1:0] cfg_socket_id,
     input wire [NUM_LINKS-1:0] link_down_set,
@@ -73,17 +80,18 @@ module mcb_out_tracker_formal #(
     end
   end
 
-  // Fabric REQ path between the die input and the tracker. A die request is taken only while the
-  // tracker does not hold its line, and only when no other request is between the input and the
-  // tracker, as the REQ skid refuses the input while its second register is full.
+  // Record the request between the die input and the tracker. The fabric takes a die request only
+  // while the tracker does not hold its line, and only when no other request is between the input
+  // and the tracker, as the REQ skid refuses the input while its second register is full.
   reg         pend_valid_q = 1'b0;
   reg  [ 2:0] pend_opcode_q;
   reg  [47:0] pend_addr_q;
   reg  [ 9:0] pend_txnid_q;
   reg  [ 1:0] pend_link_q;
+  reg         stall_q = 1'b0;
   wire        trk_req_ready;
   wire        trk_req_in_hold;
-  wire        pend_take = pend_valid_q && trk_req_ready;
+  wire        pend_take = trk_req_valid && trk_req_ready;
   wire        die_take = die_valid && !trk_req_in_hold && (!pend_valid_q || pend_take);
 
   always @(posedge clk) begin
@@ -96,15 +104,26 @@ module mcb_out_tracker_formal #(
     end
     if (die_take) begin
       pend_opcode_q <= die_opcode;
-      pend_addr_q   <= {die_addr[47:OffsetW], {OffsetW{1'b0}}};
+      pend_addr_q   <= die_addr;
       pend_txnid_q  <= die_txnid;
       pend_link_q   <= die_link;
     end
+    stall_q <= started && trk_req_valid && !trk_req_ready;
   end
 
-  // Decode sends a request only to a link of the build
+  // Offer only the recorded request, decoded to a link of the build, and hold it until taken
   always @* begin
     assume (die_link < NUM_LINKS);
+    if (trk_req_valid) begin
+      assume (pend_valid_q);
+      assume (trk_req_addr[47:OffsetW] == pend_addr_q[47:OffsetW]);
+      assume (trk_req_opcode == pend_opcode_q);
+      assume (trk_req_txnid == pend_txnid_q);
+      assume (trk_req_link == pend_link_q);
+    end
+    if (stall_q) begin
+      assume (trk_req_valid);
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -117,12 +136,12 @@ module mcb_out_tracker_formal #(
       .rst_n             (rst_n),
       .cfg_socket_id     (cfg_socket_id),
       .link_down         (link_down_q),
-      .trk_req_valid     (pend_valid_q),
+      .trk_req_valid     (trk_req_valid),
       .trk_req_ready     (trk_req_ready),
-      .trk_req_opcode    (pend_opcode_q),
-      .trk_req_addr      (pend_addr_q),
-      .trk_req_txnid     (pend_txnid_q),
-      .trk_req_link      (pend_link_q),
+      .trk_req_opcode    (trk_req_opcode),
+      .trk_req_addr      (trk_req_addr),
+      .trk_req_txnid     (trk_req_txnid),
+      .trk_req_link      (trk_req_link),
       .trk_req_in_addr   (die_addr),
       .trk_req_in_hold   (trk_req_in_hold),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
