@@ -667,6 +667,156 @@ released, and every link starts DISABLED and sends idle flits from the first
 cycle after it. RAMs have no reset, so every bit that says which entries hold
 data is a reset flop.
 
+Formal proofs
+=============
+
+Two properties that simulation reaches only by luck are proved with
+SymbiYosys at reduced size: the outbound tracker never holds two entries for
+one line, and the link layer loses, repeats or reorders no message through
+corrupted, dropped and replayed flits. ``make formal`` runs both proofs, one
+per core, and fails unless every assertion is proved. A failed assertion, a
+time-out, a crash or a missing tool counts as a failure. ``make
+formal-faults`` plants the faults of ``dv/formal/faults.tsv`` one at a time
+in a copy of the RTL and checks that each makes its named assertion fail.
+``make formal-cover`` shows the depth at which each harness first reaches its
+cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Proof
+     - Size
+     - Method
+     - Reach
+   * - Outbound tracker
+     - 4 entries, 3 links, 4 remote-snoop entries per link, full 42-bit
+       lines
+     - k-induction, depth 10 (smtbmc, yices)
+     - unbounded
+   * - Link layer
+     - 3-bit sequence numbers (4-flit replay buffer), 3 credits per class,
+       2-entry transmit queues, 4-entry RSP and DAT buffers, 4 slots per flit
+     - bounded model check, depth 23 (smtbmc, yices)
+     - a replayed delivery, but no sequence wrap
+
+Outbound tracker
+----------------
+
+The harness ``mcb_out_tracker_formal`` drives the tracker at its ports and
+reads only ``ent_valid_q``, ``ent_line_q``, ``free_valid``, ``free_idx`` and
+``alloc_fire`` inside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Claim
+   * - ``a_one_entry_per_line``
+     - No two live entries have the same line.
+   * - ``a_req_line_untracked``
+     - A request between the die REQ input and ``trk_req`` has no live entry
+       of its line. This is the strengthening invariant of the induction.
+   * - ``a_free_pick_fresh``
+     - The free entry held by ``mcb_rr_pick`` is not live.
+   * - ``a_alloc_free``
+     - A request taken by the tracker gets an entry that is not live.
+
+The proof assumes the following of the tracker's inputs, which the fabric
+port guarantees:
+
+* A request offered on ``trk_req`` is the one the fabric last took at the die
+  REQ input, with the same line, opcode, txnid and link. The fabric takes a die
+  request only while ``trk_req_in_hold`` is low for its address, and only
+  while no other request is between the input and the tracker, because the REQ
+  skid refuses its input while its second register is full. A taken request
+  can wait any number of cycles before it is offered.
+* A raised ``trk_req_valid`` stays high until the tracker takes the request.
+* ``trk_req_link`` names a link of the build.
+* A link that goes DOWN stays DOWN.
+
+Every other input is free in every cycle, including the link messages, the
+die's answers and every ready. The proof therefore covers any order and timing
+of completions, retirements and link-down events, legal or not.
+
+Link layer
+----------
+
+The harness ``mcb_link_formal`` joins side A's ``mcb_link_tx`` to side B's
+``mcb_link_rx`` through a faulty channel. Each class carries messages whose
+opcode and 6-bit tag follow from a per-class count, so the harness knows which
+message must arrive next. Every other header and data bit is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Claim
+   * - ``a_req_in_order``, ``a_snp_in_order``, ``a_rsp_in_order``,
+       ``a_dat_in_order``
+     - Every delivered message is the oldest one offered and not yet
+       delivered in its class, with its line where it has one.
+   * - ``a_ack_sent``
+     - B acknowledges only flits that A has sent, at most a window behind the
+       newest.
+   * - ``a_link_stays``
+     - Neither side takes the link DOWN.
+
+The channel and the return path are modelled as follows:
+
+* The forward channel is one PHY stage. In any cycle it may drop the flit or
+  corrupt it. A corrupted flit always has a changed CRC field, and its control
+  field and the bits that carry opcodes and tags may change as well.
+* The CRC is abstracted. ``mcb_crc32``, ``mcb_crc32_slots`` and
+  ``mcb_crc32_ctrl`` are replaced by a constant (``dv/formal/mcb_crc32_null.v``),
+  so a flit is good exactly when its CRC field is unchanged. This assumes that
+  the CRC rejects every corrupted flit. The CRC itself is checked in simulation
+  against zlib.
+* B's acknowledge, replay request and epoch reach A two cycles later, unless
+  the flit that carries them is lost. Credit returns reach A two cycles after B
+  gives them up and are never lost, because the reverse link sequences and
+  replays them.
+* The replay timer is a value from 0 to 15 chosen at reset, and the replay
+  limit is 255.
+* Offers, consumer readiness and the freeing of REQ and SNP entries at B are
+  free in every cycle. Each REQ is a ReadShared or a WriteBack by free choice,
+  and ``a_req_kinds_fit`` checks that the harness's record of the kinds in
+  flight never overflows.
+
+Synthesis of the model keeps only the bits that reach an assertion, which
+leaves about 2,000 flops. The first replayed delivery is reached at step 20,
+a sequence wrap at step 30 and two wraps at step 50 (``make formal-cover``).
+The solver time grows about threefold with each step past 21 (checking step
+22 took 45 s and step 23 took 140 s on a shared machine), so a bounded proof
+cannot reach a wrap in CI time. The depth of 23 is the smallest that catches faults 1 and 4 below. You
+can run a deeper bound with ``LINK_DEPTH=<n> make formal``.
+
+k-induction does not close yet. At depth 12 it fails on ``a_snp_in_order``
+from a state that no run reaches, because nothing in the harness ties the
+messages held in the replay buffer, the class queues and the unpacker to the
+scoreboard counts. Those invariants are not written yet. ``abc pdr`` made no
+progress on the model in 5 minutes.
+
+Planted faults
+--------------
+
+@FAULTS@
+
+Simulation counterparts
+-----------------------
+
+Each property also runs as a concurrent assertion in Verilator. The tracker's
+bound checker (``dv/sva/mcb_out_tracker_sva.sv``) has ``a_one_entry_per_line``,
+``a_req_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``, checked
+in every testbench that holds a tracker. The link pair testbench
+(``dv/tb/mcb_link_pair_tb.sv``) compares every delivered message with the
+oldest offered one of its class (``a_in_order``) and has ``a_ack_sent``, in
+every test that leaves the flits on the wire unaltered. ``a_link_stays``
+depends on the harness's bound on faults, so in simulation the receiver's
+checker asserts the cause of every DOWN instead (``a_down_cause``).
+
 Not built yet
 =============
 

@@ -63,7 +63,7 @@ PROOFS = {
         "template": "mcb_link.sby",
         "files": LINK_FILES,
         "mode": "bmc",
-        "depth": 22,
+        "depth": 23,
         "engine": "smtbmc yices",
         "cover_depth": 60,
         "limit": 1800,

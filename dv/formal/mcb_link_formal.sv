@@ -458,6 +458,9 @@ module mcb_link_formal #(
 
   c_req_line_and_header :
   cover property (@(posedge clk) u_b.req_line_valid_s2 && u_b.req_new_valid_s2);
+  c_repeat_arrives :
+  cover property (@(posedge clk) b_link_up && u_b.u_state.seq_kind_s2 &&
+      (u_b.u_state.seq_s2 == SEQ_W'(u_b.u_state.expected_q - 1'b1)));
   c_replayed :
   cover property (@(posedge clk) lost_q && delivered);
   c_wrapped :
