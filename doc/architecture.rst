@@ -670,12 +670,14 @@ data is a reset flop.
 Formal proofs
 =============
 
-Two properties that simulation reaches only by luck are proved with
-SymbiYosys at reduced size: the outbound tracker never holds two entries for
-one line, and the link layer loses, repeats or reorders no message through
-corrupted, dropped and replayed flits. ``make formal`` runs both proofs, one
-per core, and fails unless every assertion is proved. A failed assertion, a
-time-out, a crash or a missing tool counts as a failure. ``make
+Two properties are proved with SymbiYosys at reduced size: the outbound
+tracker never holds two entries for one line, and the link layer loses,
+repeats or reorders no message through corrupted, dropped and replayed flits.
+``make formal`` runs both proofs, one per core, and fails unless every
+assertion is proved. A failed assertion, a time-out, a crash or a missing tool
+counts as a failure. On the shared development machine, at a load average of
+about 28, it took 508 s, of which the link proof used 131 s and the tracker
+proof 10 s of process time. ``make
 formal-faults`` plants the faults of ``dv/formal/faults.tsv`` one at a time
 in a copy of the RTL and checks that each makes its named assertion fail.
 ``make formal-cover`` shows the depth at which each harness first reaches its
@@ -790,8 +792,9 @@ leaves about 2,000 flops. The first replayed delivery is reached at step 20,
 a sequence wrap at step 30 and two wraps at step 50 (``make formal-cover``).
 The solver time grows about threefold with each step past 21 (checking step
 22 took 45 s and step 23 took 140 s on a shared machine), so a bounded proof
-cannot reach a wrap in CI time. The depth of 23 is the smallest that catches faults 1 and 4 below. You
-can run a deeper bound with ``LINK_DEPTH=<n> make formal``.
+cannot reach a wrap in CI time. The depth of 23 is the smallest that catches
+every planted fault below. You can run a deeper bound with
+``LINK_DEPTH=<n> make formal``.
 
 k-induction does not close yet. At depth 12 it fails on ``a_snp_in_order``
 from a state that no run reaches, because nothing in the harness ties the
@@ -802,7 +805,71 @@ progress on the model in 5 minutes.
 Planted faults
 --------------
 
-@FAULTS@
+``make formal-faults`` runs each proof on a copy of the RTL with one planted
+fault, at the proof's own depth, and passes only if every fault makes its
+named assertion fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 28 16
+
+   * - Row
+     - Fault
+     - Failing assertion
+     - Step
+   * - 1
+     - The receiver drops a new REQ header that arrives with the end of a
+       WriteBack line
+     - ``a_req_in_order``
+     - 22
+   * - 2
+     - A SNP is dropped when an RSP arrives in the same flit
+     - ``a_snp_in_order``
+     - 21
+   * - 3
+     - An RSP is dropped when a SNP arrives in the same flit
+     - ``a_rsp_in_order``
+     - 21
+   * - 4
+     - A DAT line is dropped when an RSP arrives in the same flit
+     - ``a_dat_in_order``
+     - 22
+   * - 5
+     - A replayed flit is labelled with the next sequence number
+     - ``a_req_in_order``
+     - 22
+   * - 6
+     - The receiver also accepts a repeat of the last accepted flit
+     - ``a_snp_in_order``
+     - 22
+   * - 7
+     - The acknowledge runs one ahead of the accepted flit
+     - ``a_ack_sent``
+     - 20
+   * - 8
+     - An init flit counts as a peer reset before the peer has started
+     - ``a_link_stays``
+     - 8
+   * - 9
+     - The tracker's CAM leaves out the request at its input
+     - ``a_req_line_untracked``
+     - 4
+   * - 10
+     - The tracker's CAM leaves out entry 0
+     - ``a_req_line_untracked``
+     - 5
+   * - 11
+     - The free pick ignores which entries are live
+     - ``a_free_pick_fresh``
+     - 7
+   * - 12
+     - The free pick no longer hides the entry being taken
+     - ``a_free_pick_fresh``
+     - 7
+
+Faults 1, 4, 5 and 6 first fail at step 22, so the depth of 23, which checks
+steps 0 to 22, is the smallest that catches every link fault. The tracker
+faults fail in the base case of the induction.
 
 Simulation counterparts
 -----------------------

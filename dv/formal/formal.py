@@ -114,6 +114,12 @@ def run_sby(script, work, limit):
     return result, log, time.time() - start
 
 
+def fresh(work):
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    return work
+
+
 def failed_assertions(log):
     names = set()
     for line in log.splitlines():
@@ -123,9 +129,7 @@ def failed_assertions(log):
 
 
 def prove(name, build):
-    work = Path(build).resolve() / name
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
+    work = fresh(Path(build).resolve() / name)
     mode, depth, engine = setting(name, "mode"), setting(name, "depth"), setting(name, "engine")
     limit = int(setting(name, "limit"))
     print(f"formal: {name} starts, {mode} ({engine}) depth {depth}, limit {limit} s", flush=True)
@@ -140,9 +144,7 @@ def prove(name, build):
 
 
 def cover(name, build):
-    work = Path(build).resolve() / f"{name}-cover"
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
+    work = fresh(Path(build).resolve() / f"{name}-cover")
     depth = setting(name, "cover_depth")
     limit = int(setting(name, "limit"))
     print(f"formal-cover: {name} starts, cover to depth {depth}", flush=True)
@@ -157,9 +159,8 @@ def cover(name, build):
 def fault(number, row, build):
     """Plant one fault in a copy of its file and check that its proof fails on the named assertion."""
     name, path, old, new, expected = row
-    work = Path(build).resolve() / f"fault-{number}"
-    shutil.rmtree(work, ignore_errors=True)
-    (work / "rtl").mkdir(parents=True)
+    work = fresh(Path(build).resolve() / f"fault-{number}")
+    (work / "rtl").mkdir()
     source = (ROOT / path).read_text()
     if source.count(old) != 1:
         return False, f"fault {number}: '{old}' is not found exactly once in {path}"

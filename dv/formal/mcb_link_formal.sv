@@ -407,7 +407,6 @@ module mcb_link_formal #(
   // Every delivered message is the next one offered in its class: nothing repeated, reordered or
   // skipped. The opcode and tag identify a message, so only they and the tagged data bits are
   // compared, which lets the unused bits of the datapath fall out of the proof.
-
   function automatic same;
     input [127:0] seen_hdr;
     input [511:0] seen_line;
