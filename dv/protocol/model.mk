@@ -10,6 +10,10 @@ MODEL_TIMEOUT ?= 300
 # Unpacked auxiliary state checks about a sixth faster and still fits in memory
 MODEL_FLAGS ?= --pack-state off
 
+# The trace printer in the generated C is compiled without optimization,
+# because it is most of the code and runs only when a check fails. At -O2 the
+# protocol model did not compile in twelve minutes.
+
 # Each run: name, model, deadlock mode, constant overrides
 MODEL_RUNS := \
   protocol_2s_shared:mcb_protocol:stuck: \
@@ -37,17 +41,21 @@ model:
 	  done; \
 	  $(RUMUR) --deadlock-detection $$deadlock --threads $(MODEL_THREADS) $(MODEL_FLAGS) \
 	    --output $(MODEL_DIR)/$$name.c $(MODEL_DIR)/$$name.m; \
+	  sed -i 's/^static void state_print(/static __attribute__((optimize("O0"))) void state_print(/' \
+	    $(MODEL_DIR)/$$name.c; \
 	  echo "model: $$name: compiling"; \
 	  $(MODEL_CC) -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
 	  echo "model: $$name: checking (limit $(MODEL_TIMEOUT) s)"; \
 	  start=$$(date +%s); status=0; \
-	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || status=$$?; \
+	  timeout $(MODEL_TIMEOUT) stdbuf -oL $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  states=$$(grep -E '^[[:space:]]+[0-9]+ states, ' $(MODEL_DIR)/$$name.log | tail -1 | sed 's/^[[:space:]]*//'); \
 	  if [ $$status -eq 0 ] && grep -q 'No error found' $(MODEL_DIR)/$$name.log; then \
 	    echo "model: $$name: PASS in $$seconds s, $$states"; \
 	  elif [ $$status -eq 124 ]; then \
-	    echo "model: $$name: FAIL, timed out after $(MODEL_TIMEOUT) s"; failed=1; \
+	    explored=$$(grep -oE '[0-9]+ states explored' $(MODEL_DIR)/$$name.log | tail -1); \
+	    echo "model: $$name: FAIL, timed out after $(MODEL_TIMEOUT) s ($${explored:-no progress line})"; \
+	    failed=1; \
 	  else \
 	    echo "model: $$name: FAIL (exit $$status), $$states"; \
 	    grep -m 3 -E 'failed|deadlock|error' $(MODEL_DIR)/$$name.log | sed 's/^/  /'; \
