@@ -4,10 +4,26 @@
 -- it becomes active, as in the 2S build, and its grant may return before or
 -- after the filter allocation. 4S remote phases and WriteBacks are left out
 -- (the message model covers them), and every local-home snoop is SnpUnique.
--- A read that finds no eligible victim stays active with its grant entry and
--- retries whenever the pipeline is idle. Read-modify-write
--- requesters are served in a fixed priority (snoop-engine updates, then
--- back-invalidation finishes, then releases, then proxy entries by index).
+-- Read-modify-write requesters are served in a fixed priority (snoop-engine
+-- updates, then back-invalidation finishes, then releases, then proxy entries
+-- by index).
+
+-- A held request or snoop sleeps, and only the event that ends its hold in
+-- the RTL wakes it. A waiting request wakes on any event of its line (a freed
+-- entry, a retired grant, the end of a back-invalidation or a local snoop
+-- leaving the table), and on any retired grant when it waits for a grant
+-- entry. A read that finds no eligible victim stays active with its grant
+-- entry and wakes when a RELEASE clears a busy mark. A local snoop held by a
+-- back-invalidation wakes when that back-invalidation's answers are in, a
+-- snoop held for a CompAck wakes on a retired grant of its line, and a
+-- back-invalidation held behind a local snoop wakes when that entry is free
+-- or held itself. Events of the cycle in which an entry decides to sleep wake
+-- it too, as the RTL catches events during a lookup. A missed wake-up leaves
+-- a state that every cycle repeats once inputs stop, which is reported as a
+-- deadlock. A victim is busy until its back-invalidation's answers are in,
+-- not until the FINISH write, as in the RTL. The filter's free port, the
+-- lookup pause, the take queue and link-down are left out.
+
 -- With two remote sockets the second one reads line 0 only and never evicts
 -- it, and local-home snoops are limited to line 0 by make model, to keep the
 -- run under five minutes.
@@ -65,6 +81,9 @@ type
     victimPresent: array [Remote] of boolean;
     slot: GrantIndex;
     granted: boolean;
+    asleep: boolean;
+    grantWait: boolean;
+    waitEntry: SnoopIndex;
   end;
 
   GrantEntry: record
@@ -85,6 +104,7 @@ type
     sent: array [Remote] of boolean;
     age: Age;
     held: boolean;
+    asleep: boolean;
   end;
 
   SnoopTable: array [SnoopIndex] of SnoopEntry;
@@ -175,6 +195,12 @@ function Presented(p: ProxyEntry): boolean;
 begin
   return ProxyActive(p) & !p.evict & !p.granted &
          p.state != P_RELEASE & p.state != P_RELEASING;
+end;
+
+-- The victim stays busy until its back-invalidation ends, as in the RTL
+function VictimBusy(p: ProxyEntry; l: Line): boolean;
+begin
+  return (p.state = P_BIQUEUE | p.state = P_BACKINV) & p.victim = l;
 end;
 
 -- Send CompData to the requester and CompAck to the local home
@@ -273,18 +299,21 @@ end;
 ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
         snoopLine: 0..LINES; event: 0..6 do
   rule "cycle"
+    -- Cheap and selective terms first, because every instance is tried in every state
     (requester = REMOTES -> (requestLine = 0 & !evictIn)) &
+    (requester != REMOTES -> (requester = 0 | (requestLine < OTHER_SOCKET_LINES & !evictIn))) &
+    (snoopLine != LINES -> snoopLine < SNOOP_LINES) &
+    (event != 0 -> EventReady(event)) &
     (frozen -> (requester = REMOTES & snoopLine = LINES)) &
     (requester != REMOTES ->
-      ((requester = 0 | (requestLine < OTHER_SOCKET_LINES & !evictIn)) &
-       holds[requester][requestLine] = evictIn &
+      (holds[requester][requestLine] = evictIn &
        (exists p: ProxyIndex do proxy[p].state = P_FREE endexists) &
        !(exists p: ProxyIndex do
            proxy[p].state != P_FREE & proxy[p].socket = requester & proxy[p].line = requestLine
          endexists))) &
     -- The local home snoops a line only after the bridge's CompAck for it
     (snoopLine != LINES ->
-      (snoopLine < SNOOP_LINES & !AckPending(snoopLine) &
+      (!AckPending(snoopLine) &
        ((event = 1 | event = 2) ->
          (proxy[event - 1].state = P_FREE | proxy[event - 1].state = P_HOME |
           proxy[event - 1].line != snoopLine)) &
@@ -292,8 +321,7 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
        !(exists e: SnoopIndex do
            snoop[e].state != S_FREE & snoop[e].local & snoop[e].line = snoopLine
          endexists))) &
-    (frozen & event = 0 -> !exists x: 1..6 do EventReady(x) endexists) &
-    (event != 0 -> EventReady(event))
+    (frozen & event = 0 -> !exists x: 1..6 do EventReady(x) endexists)
   ==>
   var oldProxy: ProxyTable;
       oldSnoop: SnoopTable;
@@ -315,7 +343,20 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
       eligible: array [WayIndex] of boolean;
       placed: boolean;
       free: boolean;
+      held: array [ProxyIndex] of boolean;
+      wakeLine: array [Line] of boolean;
+      backInvDone: array [Line] of boolean;
+      grantRetired: array [Line] of boolean;
+      anyGrantRetired: boolean;
+      markCleared: boolean;
   begin
+    for x: Line do
+      wakeLine[x] := false;
+      backInvDone[x] := false;
+      grantRetired[x] := false;
+    endfor;
+    anyGrantRetired := false;
+    markCleared := false;
     oldProxy := proxy;
     oldSnoop := snoop;
     oldGrant := grant;
@@ -409,8 +450,11 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
             next.way[victim].busy := true;
             next.lru := 1 - victim;
             proxy[owner].state := P_BIQUEUE;
+            proxy[owner].asleep := false;
           else
+            -- Sleep until a busy mark is cleared
             proxy[owner].state := P_RETRY;
+            proxy[owner].asleep := true;
           endif;
         endif;
       case A_EVICT:
@@ -423,6 +467,7 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           endif;
         endfor;
         ClearProxy(owner);
+        wakeLine[l] := true;
       case A_FINISH:
         l := oldProxy[owner].line;
         found := false;
@@ -449,6 +494,8 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           endif;
         endfor;
         ClearProxy(owner);
+        wakeLine[l] := true;
+        markCleared := true;
       case A_CLEAR:
         l := oldSnoop[owner].line;
         for w: WayIndex do
@@ -465,12 +512,40 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           endif;
         endfor;
         ClearSnoop(owner);
+        wakeLine[l] := true;
       endswitch;
       committed := next;
       write.valid := true;
       write.contents := next;
       ClearStage(compare);
     endif;
+
+    -- Put held requests to sleep, whether or not the pipeline is free
+    for p: ProxyIndex do
+      held[p] := false;
+      if oldProxy[p].state = P_WAIT & !oldProxy[p].asleep then
+        if (exists q: ProxyIndex do
+              q != p & ProxyActive(oldProxy[q]) & oldProxy[q].line = oldProxy[p].line
+            endexists) |
+           (exists q: ProxyIndex do VictimBusy(oldProxy[q], oldProxy[p].line) endexists) |
+           (exists e: SnoopIndex do
+              oldSnoop[e].state != S_FREE & oldSnoop[e].local & oldSnoop[e].line = oldProxy[p].line
+            endexists) |
+           (exists g: GrantIndex do
+              oldGrant[g].valid & oldGrant[g].socket = oldProxy[p].socket &
+              oldGrant[g].line = oldProxy[p].line
+            endexists) then
+          held[p] := true;
+          proxy[p].asleep := true;
+          proxy[p].grantWait := false;
+        elsif !oldProxy[p].evict &
+              !exists g: GrantIndex do !oldGrant[g].valid & !oldGrant[g].reserved endexists then
+          held[p] := true;
+          proxy[p].asleep := true;
+          proxy[p].grantWait := true;
+        endif;
+      endif;
+    endfor;
 
     -- Issue one read-modify-write when the set has none in flight
     issued := false;
@@ -500,33 +575,19 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
         endif;
       endfor;
       for p: ProxyIndex do
-        if !issued & oldProxy[p].state = P_RETRY then
+        if !issued & oldProxy[p].state = P_RETRY & !oldProxy[p].asleep then
           issued := true;
           compare.kind := A_ALLOC;
           compare.owner := p;
           proxy[p].state := P_ALLOC;
+          undefine proxy[p].asleep;
         endif;
       endfor;
       for p: ProxyIndex do
-        if !issued & oldProxy[p].state = P_WAIT &
-           !(exists q: ProxyIndex do
-               q != p & ProxyActive(oldProxy[q]) & oldProxy[q].line = oldProxy[p].line
-             endexists) &
-           !(exists q: ProxyIndex do
-               (oldProxy[q].state = P_BIQUEUE | oldProxy[q].state = P_BACKINV |
-                oldProxy[q].state = P_FINISH | oldProxy[q].state = P_FINISHING) &
-               oldProxy[q].victim = oldProxy[p].line
-             endexists) &
-           !(exists e: SnoopIndex do
-               oldSnoop[e].state != S_FREE & oldSnoop[e].local & oldSnoop[e].line = oldProxy[p].line
-             endexists) &
-           !(exists g: GrantIndex do
-               oldGrant[g].valid & oldGrant[g].socket = oldProxy[p].socket &
-               oldGrant[g].line = oldProxy[p].line
-             endexists) &
-           (oldProxy[p].evict |
-            exists g: GrantIndex do !oldGrant[g].valid & !oldGrant[g].reserved endexists) then
+        if !issued & oldProxy[p].state = P_WAIT & !oldProxy[p].asleep & !held[p] then
           issued := true;
+          undefine proxy[p].asleep;
+          undefine proxy[p].grantWait;
           if oldProxy[p].evict then
             compare.kind := A_EVICT;
           else
@@ -566,19 +627,17 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
             snoop[e].target := oldSnoop[e].contents.way[w].present;
           endif;
         endfor;
-        if exists q: ProxyIndex do
-             (oldProxy[q].state = P_BIQUEUE | oldProxy[q].state = P_BACKINV |
-              oldProxy[q].state = P_FINISH | oldProxy[q].state = P_FINISHING) &
-             oldProxy[q].victim = l
-           endexists then
+        if exists q: ProxyIndex do VictimBusy(oldProxy[q], l) endexists then
           snoop[e].state := S_HOLD;
           snoop[e].held := true;
+          snoop[e].asleep := true;
           undefine snoop[e].age;
           undefine snoop[e].target;
         elsif !found then
           snoop[e].state := S_ANSWER;
         else
           snoop[e].state := S_OUT;
+          snoop[e].asleep := false;
           for r: Remote do snoop[e].sent[r] := false; endfor;
         endif;
         undefine snoop[e].contents;
@@ -588,21 +647,28 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           if holds[r][l] then error "filter miss for a line held remotely"; endif;
         endfor;
         ClearSnoop(e);
+        wakeLine[l] := true;
       case S_HOLD:
-        if !exists q: ProxyIndex do
-             (oldProxy[q].state = P_BIQUEUE | oldProxy[q].state = P_BACKINV |
-              oldProxy[q].state = P_FINISH | oldProxy[q].state = P_FINISHING) &
-             oldProxy[q].victim = l
-           endexists then
+        if !oldSnoop[e].asleep then
           snoop[e].state := S_READ;
+          undefine snoop[e].asleep;
         endif;
       case S_OUT, S_BACKINV:
-        for r: Remote do
-          if oldSnoop[e].target[r] & !oldSnoop[e].sent[r] &
-             !(exists g: GrantIndex do oldGrant[g].valid & oldGrant[g].socket = r & oldGrant[g].line = l endexists) then
-            snoop[e].sent[r] := true;
+        -- Hold the whole snoop while any socket it targets owes a CompAck
+        if !oldSnoop[e].asleep then
+          if exists r: Remote do
+               oldSnoop[e].target[r] & !oldSnoop[e].sent[r] &
+               exists g: GrantIndex do
+                 oldGrant[g].valid & oldGrant[g].socket = r & oldGrant[g].line = l
+               endexists
+             endexists then
+            snoop[e].asleep := true;
+          else
+            for r: Remote do
+              if oldSnoop[e].target[r] then snoop[e].sent[r] := true; endif;
+            endfor;
           endif;
-        endfor;
+        endif;
       else
       endswitch;
       if (snoop[e].state = S_READ | snoop[e].state = S_COMPARE | snoop[e].state = S_ANSWER) &
@@ -616,11 +682,17 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
       switch oldProxy[p].state
       case P_BIQUEUE:
         -- Hold the back-invalidation while a local snoop of the victim that
-        -- is not itself held is in the table, so its answer goes first.
-        placed := exists e: SnoopIndex do
-                    oldSnoop[e].state != S_FREE & oldSnoop[e].state != S_HOLD &
-                    oldSnoop[e].local & oldSnoop[e].line = oldProxy[p].victim
-                  endexists;
+        -- is not itself held is in the table, so its answer goes first. It
+        -- sleeps until that entry is free or held.
+        placed := oldProxy[p].asleep;
+        for e: SnoopIndex do
+          if !placed & oldSnoop[e].state != S_FREE & oldSnoop[e].state != S_HOLD &
+             oldSnoop[e].local & oldSnoop[e].line = oldProxy[p].victim then
+            placed := true;
+            proxy[p].asleep := true;
+            proxy[p].waitEntry := e;
+          endif;
+        endfor;
         for e: SnoopIndex do
           if !placed & oldSnoop[e].state = S_FREE & snoop[e].state = S_FREE then
             placed := true;
@@ -629,8 +701,10 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
             snoop[e].line := oldProxy[p].victim;
             snoop[e].owner := p;
             snoop[e].target := oldProxy[p].victimPresent;
+            snoop[e].asleep := false;
             for r: Remote do snoop[e].sent[r] := false; endfor;
             proxy[p].state := P_BACKINV;
+            undefine proxy[p].asleep;
           endif;
         endfor;
       else
@@ -649,6 +723,9 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
       proxy[owner].granted := true;
       if proxy[owner].state = P_HOME then Complete(owner); endif;
     case 3, 4:
+      grantRetired[grant[event - 3].line] := true;
+      wakeLine[grant[event - 3].line] := true;
+      anyGrantRetired := true;
       grant[event - 3].valid := false;
       undefine grant[event - 3].socket;
       undefine grant[event - 3].line;
@@ -660,7 +737,11 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
         snoop[event - 5].state := S_CLEAR;
         undefine snoop[event - 5].sent;
       else
+        backInvDone[snoop[event - 5].line] := true;
+        wakeLine[snoop[event - 5].line] := true;
         proxy[snoop[event - 5].owner].state := P_FINISH;
+        undefine proxy[snoop[event - 5].owner].victim;
+        undefine proxy[snoop[event - 5].owner].victimPresent;
         ClearSnoop(event - 5);
       endif;
     else
@@ -677,6 +758,7 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
           proxy[p].line := requestLine;
           proxy[p].evict := evictIn;
           proxy[p].granted := false;
+          proxy[p].asleep := false;
         endif;
       endfor;
       if evictIn then holds[requester][requestLine] := false; endif;
@@ -696,6 +778,39 @@ ruleset requester: 0..REMOTES; requestLine: Line; evictIn: boolean;
       endfor;
       if !placed then error "no snoop entry for a local snoop"; endif;
     endif;
+
+    -- Deliver this cycle's wake-up events, also to entries that decided to
+    -- sleep in this cycle, as the RTL catches events during a lookup
+    for p: ProxyIndex do
+      switch proxy[p].state
+      case P_WAIT:
+        if proxy[p].asleep then
+          if wakeLine[proxy[p].line] | (proxy[p].grantWait & anyGrantRetired) then
+            proxy[p].asleep := false;
+            undefine proxy[p].grantWait;
+          endif;
+        endif;
+      case P_RETRY:
+        if markCleared then proxy[p].asleep := false; endif;
+      case P_BIQUEUE:
+        if proxy[p].asleep then
+          if snoop[proxy[p].waitEntry].state = S_FREE | snoop[proxy[p].waitEntry].state = S_HOLD then
+            proxy[p].asleep := false;
+            undefine proxy[p].waitEntry;
+          endif;
+        endif;
+      else
+      endswitch;
+    endfor;
+    for e: SnoopIndex do
+      switch snoop[e].state
+      case S_HOLD:
+        if backInvDone[snoop[e].line] then snoop[e].asleep := false; endif;
+      case S_OUT, S_BACKINV:
+        if grantRetired[snoop[e].line] then snoop[e].asleep := false; endif;
+      else
+      endswitch;
+    endfor;
   end;
 endruleset;
 

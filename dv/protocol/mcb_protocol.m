@@ -12,6 +12,20 @@
 -- proxy's lookup and the snoop table. Its remote phase then waits in the table
 -- for that snoop. Link init, replay, link-down and error completions are left
 -- out, and the local home always grants S to a ReadShared from CA-B.
+
+-- A held request or snoop sleeps, and only the event that ends its hold in
+-- the RTL wakes it: a freed entry, a retired grant, the end of a
+-- back-invalidation, the local home's Comp for a WriteBack or victim, or a
+-- snoop leaving the snoop table. The proxy wakes every waiting request of the
+-- event's line, and a snoop wakes only on the event of its own hold. A missed
+-- wake-up leaves a state with no rule enabled once the caches stop offering
+-- work, which is reported as a deadlock. A hold is checked and entered in one
+-- step, so the RTL's catch of events that arrive during a lookup is not
+-- modelled (the pipeline model covers it). A read that finds no free filter
+-- way waits unactivated and wakes on any entry free of its home, where the
+-- RTL holds it active and wakes it on a cleared busy mark. The grant table
+-- never fills, and the take queue and the link-down wake are left out.
+
 -- The constants below are overridden per run by make model. The 3-socket runs
 -- keep under five minutes by limiting which lines each socket uses (see
 -- model.mk), so 3-socket back-invalidation is checked with ReadShared,
@@ -38,6 +52,7 @@ type
   Slot: 0..MAX_CREDITS-1;
   Level: 0..MAX_CREDITS;
   CacheState: enum { I, S, E, M };
+  Sleep: enum { AWAKE, ON_LINE, ON_WAY, ON_ENTRY, ON_WRITEBACK, ON_GRANT };
   Class: enum { REQ, SNP, RSP, DAT };
   Opcode: enum {
     ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
@@ -86,6 +101,7 @@ type
     grant: CacheState;
     forwarded: boolean;
     invalidate: array [Socket] of boolean;
+    sleep: Sleep;
   end;
 
   FilterEntry: record
@@ -108,6 +124,7 @@ type
     forwarded: boolean;
     forwardDirty: boolean;
     unforwarded: boolean;
+    sleep: Sleep;
   end;
 
   HomeNode: record
@@ -297,6 +314,156 @@ begin
   if st = I then undefine cache[s][a].value; else cache[s][a].value := v; endif;
 end;
 
+-- A request waits for its own socket's CompAck of the line, because the
+-- CompAck travels on RSP and the next request can overtake it on REQ.
+function LineHeld(q: Socket; a: Addr): boolean;
+begin
+  return granted[q][a] | LineActive(a) | VictimBusy(a) |
+         !(localSnoop[a].state = G_IDLE |
+           (localSnoop[a].state = G_OUT & proxy[q][a].op != WriteBack & proxy[q][a].op != Evict &
+            filter[a].way & exists s: Socket do s != q & filter[a].present[s] endexists));
+end;
+
+-- The model's filter has no busy marks. A way is busy while its line is active.
+function WayHeld(q: Socket; a: Addr): boolean;
+begin
+  return !(proxy[q][a].op = WriteBack | proxy[q][a].op = Evict | filter[a].way |
+           WaysUsed(HomeOf(a)) < FILTER_WAYS |
+           (HomeOf(Other(a)) = HomeOf(a) & filter[Other(a)].way &
+            !LineActive(Other(a)) & !VictimBusy(Other(a))));
+end;
+
+-- A held request sleeps until an event of its line, or a freed busy mark
+-- when it waits for a way, wakes it.
+procedure HoldRequest(q: Socket; a: Addr);
+begin
+  if LineHeld(q, a) then
+    proxy[q][a].sleep := ON_LINE;
+  elsif WayHeld(q, a) then
+    proxy[q][a].sleep := ON_WAY;
+  endif;
+end;
+
+-- A local snoop also waits while a proxy WriteBack is with the local home,
+-- because its filter-miss answer could reach the home before the WriteBack.
+function LocalSnoopHeld(a: Addr): boolean;
+begin
+  return RemotePhase(a) |
+         exists q: Socket do proxy[q][a].state = P_HOME & proxy[q][a].op = WriteBack endexists;
+end;
+
+-- A held local snoop sleeps until the table entry ahead of it leaves, or
+-- until the local home's Comp for the WriteBack that holds it.
+procedure HoldLocalSnoop(a: Addr);
+begin
+  if LocalSnoopHeld(a) then
+    if proxySnoop[a].state != G_IDLE then
+      localSnoop[a].sleep := ON_ENTRY;
+    else
+      localSnoop[a].sleep := ON_WRITEBACK;
+    endif;
+  endif;
+end;
+
+-- A back-invalidation is not sent while a local snoop of its victim is out,
+-- or the local snoop's answer could overtake the victim's WriteBack. It
+-- sleeps until that snoop leaves the table. A snoop with a target that owes a
+-- CompAck for the line sleeps until a grant of the line retires.
+procedure HoldGather(var g: Gather; a: Addr);
+begin
+  if g.state = G_OUT then
+    if g.sleep = AWAKE then
+      if g.op = SnpBackInv & localSnoop[a].state = G_OUT &
+         exists s: Socket do g.send[s] endexists then
+        g.sleep := ON_ENTRY;
+      elsif exists s: Socket do g.send[s] & granted[s][a] endexists then
+        g.sleep := ON_GRANT;
+      endif;
+    endif;
+  endif;
+end;
+
+-- Wake-up events
+
+-- Every event is broadcast with its line. The proxy wakes each waiting
+-- request of that line whatever holds it, as the RTL compares lines only.
+-- Each rule announces its events after its other updates, and a woken entry
+-- whose hold has not ended sleeps again at once.
+procedure WakeRequests(a: Addr);
+begin
+  for q: Socket do
+    if proxy[q][a].state = P_WAIT then
+      proxy[q][a].sleep := AWAKE;
+      HoldRequest(q, a);
+    endif;
+  endfor;
+end;
+
+procedure WakeLocalSnoop(a: Addr; reason: Sleep);
+begin
+  if localSnoop[a].state != G_IDLE then
+    if localSnoop[a].sleep = reason then
+      localSnoop[a].sleep := AWAKE;
+      if localSnoop[a].state = G_HELD then HoldLocalSnoop(a); endif;
+      HoldGather(localSnoop[a], a);
+    endif;
+  endif;
+end;
+
+procedure WakeProxySnoop(a: Addr; reason: Sleep);
+begin
+  if proxySnoop[a].state != G_IDLE then
+    if proxySnoop[a].sleep = reason then
+      proxySnoop[a].sleep := AWAKE;
+      HoldGather(proxySnoop[a], a);
+    endif;
+  endif;
+end;
+
+-- Free an entry and announce its line
+procedure FreeProxy(q: Socket; a: Addr);
+var writeBack: boolean;
+begin
+  writeBack := proxy[q][a].op = WriteBack;
+  ClearProxy(q, a);
+  WakeRequests(a);
+
+  -- Wake requests that wait for a filter way, as a cleared busy mark does
+  for r: Socket do
+    for b: Addr do
+      if HomeOf(b) = HomeOf(a) & proxy[r][b].state = P_WAIT then
+        if proxy[r][b].sleep = ON_WAY then
+          proxy[r][b].sleep := AWAKE;
+          HoldRequest(r, b);
+        endif;
+      endif;
+    endfor;
+  endfor;
+
+  if writeBack then WakeLocalSnoop(a, ON_WRITEBACK); endif;
+end;
+
+-- Take a local snoop out of the table and announce its line
+procedure RetireLocalSnoop(a: Addr);
+begin
+  ClearGather(localSnoop[a]);
+  WakeRequests(a);
+  WakeProxySnoop(a, ON_ENTRY);
+end;
+
+-- Take a remote phase or back-invalidation out of the table
+procedure RetireProxySnoop(a: Addr);
+begin
+  ClearGather(proxySnoop[a]);
+  WakeLocalSnoop(a, ON_ENTRY);
+end;
+
+-- Only local requesters read CA-B's state, so other lines leave it undefined
+procedure SetBridge(a: Addr; st: CacheState);
+begin
+  if a < LOCAL_ADDRS then home[a].bridge := st; endif;
+end;
+
 -- Free the way once no socket is present
 procedure Tidy(a: Addr);
 begin
@@ -345,13 +512,14 @@ begin
     ClearGather(proxySnoop[a]);
     if localSnoop[a].state = G_OUT then
       proxySnoop[a].state := G_HELD;
+      proxySnoop[a].sleep := ON_ENTRY;
     else
       proxySnoop[a].state := G_OUT;
+      proxySnoop[a].sleep := AWAKE;
     endif;
     proxySnoop[a].unforwarded := false;
     proxySnoop[a].forwardTo := q;
     proxySnoop[a].forwarder := lowest;
-    proxySnoop[a].kept := I;
     proxySnoop[a].dirty := false;
     proxySnoop[a].forwarded := false;
     proxySnoop[a].forwardDirty := false;
@@ -367,8 +535,12 @@ begin
       proxySnoop[a].wait[s] := proxySnoop[a].send[s];
       proxy[q][a].invalidate[s] := proxySnoop[a].send[s] & proxySnoop[a].op = SnpUnique;
     endfor;
-    if !forwarding then undefine proxySnoop[a].forwarder; endif;
+    if !forwarding then
+      undefine proxySnoop[a].forwarder;
+      undefine proxySnoop[a].forwardTo;
+    endif;
     proxy[q][a].state := P_REMOTE;
+    HoldGather(proxySnoop[a], a);
   endif;
 end;
 
@@ -380,14 +552,16 @@ begin
   for s: Socket do
     if proxy[q][a].invalidate[s] then filter[a].present[s] := false; endif;
   endfor;
+  undefine proxy[q][a].invalidate;
   filter[a].unique := proxy[q][a].grant = E | proxy[q][a].grant = M;
   proxy[q][a].state := P_SEND;
+  HoldGather(localSnoop[a], a);
+  HoldGather(proxySnoop[a], a);
 end;
 
 -- Give the reserved way to the new line and go on
 procedure FinishBackInv(q: Socket; a: Addr);
 begin
-  ClearGather(proxySnoop[Other(a)]);
   filter[a].reserved := false;
   filter[a].way := true;
   for s: Socket do filter[a].present[s] := false; endfor;
@@ -400,7 +574,8 @@ procedure Collect(var g: Gather; src: Socket; m: Message);
 begin
   if g.state != G_OUT | !g.wait[src] | g.send[src] then error "unexpected snoop answer"; endif;
   g.wait[src] := false;
-  g.kept := MaxState(g.kept, m.state);
+  -- Only a local-home snoop answers with the kept state
+  if !m.proxy then g.kept := MaxState(g.kept, m.state); endif;
   if m.fwd then
     g.forwarded := true;
     g.forwardDirty := m.dirty;
@@ -456,7 +631,7 @@ begin
     ClearGather(proxySnoop[a]);
     undefine home[a];
     home[a].memory := 0;
-    home[a].bridge := I;
+    SetBridge(a, I);
     home[a].state := H_IDLE;
     ClearRequest(a);
     ClearAnswer(a);
@@ -572,7 +747,9 @@ ruleset a: Addr; op: Opcode do
       home[a].state := H_WAIT;
       home[a].localOp := op;
       localSnoop[a].state := G_HELD;
+      localSnoop[a].sleep := AWAKE;
       if op = ReadShared then localSnoop[a].op := SnpShared; else localSnoop[a].op := SnpUnique; endif;
+      HoldLocalSnoop(a);
     endif;
   end;
 endruleset;
@@ -603,12 +780,16 @@ ruleset a: Addr do
 
     if home[a].request.op = WriteBack then
       home[a].memory := home[a].request.value;
-      home[a].bridge := I;
+      SetBridge(a, I);
       if proxy[q][owner].state = P_HOME & owner = a then
         proxy[q][owner].grant := I;
         proxy[q][owner].state := P_SEND;
       elsif proxy[q][owner].state = P_BACKWB & owner != a then
         FinishBackInv(q, owner);
+
+        -- The victim's Comp ends the holds on its line
+        WakeRequests(a);
+        WakeLocalSnoop(a, ON_WRITEBACK);
       else
         error "home completion for no proxy entry";
       endif;
@@ -621,7 +802,7 @@ ruleset a: Addr do
         if cache[h][a].state != I then SetLine(h, a, S, home[a].memory); endif;
         proxy[q][a].grant := S;
         proxy[q][a].value := home[a].memory;
-        home[a].bridge := S;
+        SetBridge(a, S);
       else
         if cache[h][a].state = M then
           proxy[q][a].grant := M;
@@ -631,7 +812,7 @@ ruleset a: Addr do
           proxy[q][a].value := home[a].memory;
         endif;
         SetLine(h, a, I, 0);
-        home[a].bridge := proxy[q][a].grant;
+        SetBridge(a, proxy[q][a].grant);
       endif;
       Grant(q, a);
     endif;
@@ -664,23 +845,23 @@ endruleset;
 
 -- Inbound proxy
 
--- A request waits for its own socket's CompAck of the line, because the
--- CompAck travels on RSP and the next request can overtake it on REQ.
 ruleset q: Socket; a: Addr do
+  rule "proxy request sleeps"
+    proxy[q][a].state = P_WAIT & proxy[q][a].sleep = AWAKE & (LineHeld(q, a) | WayHeld(q, a))
+  ==>
+  begin
+    HoldRequest(q, a);
+  end;
+
   rule "proxy activates"
-    proxy[q][a].state = P_WAIT & !granted[q][a] & !LineActive(a) & !VictimBusy(a) &
-    (localSnoop[a].state = G_IDLE |
-     (localSnoop[a].state = G_OUT & proxy[q][a].op != WriteBack & proxy[q][a].op != Evict &
-      filter[a].way & exists s: Socket do s != q & filter[a].present[s] endexists)) &
-    (proxy[q][a].op = WriteBack | proxy[q][a].op = Evict | filter[a].way |
-     WaysUsed(HomeOf(a)) < FILTER_WAYS |
-     (HomeOf(Other(a)) = HomeOf(a) & filter[Other(a)].way &
-      !LineActive(Other(a)) & !VictimBusy(Other(a))))
+    proxy[q][a].state = P_WAIT & proxy[q][a].sleep = AWAKE & !LineHeld(q, a) & !WayHeld(q, a)
   ==>
   var v: Addr;
   begin
+    undefine proxy[q][a].sleep;
     if proxy[q][a].op = WriteBack | proxy[q][a].op = Evict then
       if !filter[a].present[q] then
+        undefine proxy[q][a].value;
         proxy[q][a].grant := I;
         proxy[q][a].state := P_SEND;
       else
@@ -689,6 +870,7 @@ ruleset q: Socket; a: Addr do
         Tidy(a);
         if proxy[q][a].op = WriteBack then
           Present(q, a, WriteBack, proxy[q][a].value, q, a);
+          undefine proxy[q][a].value;
           proxy[q][a].state := P_HOME;
         else
           proxy[q][a].grant := I;
@@ -705,8 +887,8 @@ ruleset q: Socket; a: Addr do
       v := Other(a);
       ClearGather(proxySnoop[v]);
       proxySnoop[v].state := G_OUT;
+      proxySnoop[v].sleep := AWAKE;
       proxySnoop[v].op := SnpBackInv;
-      proxySnoop[v].kept := I;
       proxySnoop[v].dirty := false;
       proxySnoop[v].forwarded := false;
       proxySnoop[v].forwardDirty := false;
@@ -719,16 +901,16 @@ ruleset q: Socket; a: Addr do
       filter[v].unique := false;
       filter[a].reserved := true;
       proxy[q][a].state := P_BACKINV;
+      HoldGather(proxySnoop[v], v);
     endif;
   end;
 endruleset;
 
--- A back-invalidation is not sent while a local snoop of its victim is out,
--- or the local snoop's answer could overtake the victim's WriteBack.
+-- Held snoops already sleep, and the guards repeat the holds
 ruleset a: Addr; s: Socket do
   rule "proxy sends snoop"
-    proxySnoop[a].state = G_OUT & proxySnoop[a].send[s] & !granted[s][a] &
-    (proxySnoop[a].op != SnpBackInv | localSnoop[a].state != G_OUT) &
+    proxySnoop[a].state = G_OUT & proxySnoop[a].sleep = AWAKE & proxySnoop[a].send[s] &
+    !granted[s][a] & (proxySnoop[a].op != SnpBackInv | localSnoop[a].state != G_OUT) &
     Room(HomeOf(a), s, SNP)
   ==>
   var m: Message;
@@ -750,14 +932,17 @@ endruleset;
 -- have downgraded the owner after U was read.
 ruleset a: Addr do
   rule "remote phase leaves its wait"
-    proxySnoop[a].state = G_HELD & localSnoop[a].state != G_OUT
+    proxySnoop[a].state = G_HELD & proxySnoop[a].sleep = AWAKE
   ==>
   begin
+    if localSnoop[a].state = G_OUT then error "remote phase woken while the local snoop is out"; endif;
     if proxySnoop[a].op = SnpUnique & !isundefined(proxySnoop[a].forwarder) then
       undefine proxySnoop[a].forwarder;
+      undefine proxySnoop[a].forwardTo;
       proxySnoop[a].unforwarded := true;
     endif;
     proxySnoop[a].state := G_OUT;
+    HoldGather(proxySnoop[a], a);
   end;
 endruleset;
 
@@ -778,10 +963,13 @@ ruleset a: Addr do
       if proxySnoop[a].dirty then
         Present(q, a, WriteBack, proxySnoop[a].value, q, Other(a));
         proxy[q][Other(a)].state := P_BACKWB;
-        ClearGather(proxySnoop[a]);
       else
         FinishBackInv(q, Other(a));
       endif;
+
+      -- The end of the back-invalidation wakes the requests of the victim
+      RetireProxySnoop(a);
+      WakeRequests(a);
     else
       for r: Socket do
         if proxy[r][a].state = P_REMOTE then q := r; found := true; endif;
@@ -811,7 +999,7 @@ ruleset a: Addr do
         Present(q, a, ReadUnique, 0, q, a);
         proxy[q][a].state := P_HOME;
       endif;
-      ClearGather(proxySnoop[a]);
+      RetireProxySnoop(a);
     endif;
   end;
 endruleset;
@@ -842,18 +1030,23 @@ ruleset q: Socket; a: Addr do
         Send(HomeOf(a), q, DAT, m);
       endif;
     endif;
-    ClearProxy(q, a);
+    FreeProxy(q, a);
   end;
 endruleset;
 
 -- Snoop engine: local-home snoops of CA-B
 
--- A local snoop also waits while a proxy WriteBack is with the local home,
--- because its filter-miss answer could reach the home before the WriteBack.
 ruleset a: Addr do
+  rule "snoop engine holds"
+    localSnoop[a].state = G_HELD & localSnoop[a].sleep = AWAKE & LocalSnoopHeld(a)
+  ==>
+  begin
+    HoldLocalSnoop(a);
+  end;
+
   rule "snoop engine looks up"
-    localSnoop[a].state = G_HELD & !RemotePhase(a) & !home[a].answer.valid &
-    !exists q: Socket do proxy[q][a].state = P_HOME & proxy[q][a].op = WriteBack endexists
+    localSnoop[a].state = G_HELD & localSnoop[a].sleep = AWAKE & !LocalSnoopHeld(a) &
+    !home[a].answer.valid
   ==>
   var wb: boolean;
       owner: Socket;
@@ -874,14 +1067,16 @@ ruleset a: Addr do
       filter[a].present[owner] := false;
       filter[a].unique := false;
       Tidy(a);
+      undefine proxy[owner][a].value;
+      undefine proxy[owner][a].sleep;
       proxy[owner][a].grant := I;
       proxy[owner][a].state := P_SEND;
-      ClearGather(localSnoop[a]);
+      RetireLocalSnoop(a);
     elsif !AnyPresent(a) then
       home[a].answer.valid := true;
       home[a].answer.state := I;
       home[a].answer.dirty := false;
-      ClearGather(localSnoop[a]);
+      RetireLocalSnoop(a);
     else
       localSnoop[a].state := G_OUT;
       localSnoop[a].kept := I;
@@ -892,14 +1087,15 @@ ruleset a: Addr do
         localSnoop[a].send[s] := filter[a].present[s];
         localSnoop[a].wait[s] := filter[a].present[s];
       endfor;
+      HoldGather(localSnoop[a], a);
     endif;
   end;
 endruleset;
 
 ruleset a: Addr; s: Socket do
   rule "snoop engine sends snoop"
-    localSnoop[a].state = G_OUT & localSnoop[a].send[s] & !granted[s][a] &
-    Room(HomeOf(a), s, SNP)
+    localSnoop[a].state = G_OUT & localSnoop[a].sleep = AWAKE & localSnoop[a].send[s] &
+    !granted[s][a] & Room(HomeOf(a), s, SNP)
   ==>
   begin
     Send(HomeOf(a), s, SNP, NewMessage(localSnoop[a].op, a));
@@ -919,7 +1115,7 @@ ruleset a: Addr do
     if localSnoop[a].dirty then home[a].answer.value := localSnoop[a].value; endif;
     filter[a].unique := false;
     Tidy(a);
-    ClearGather(localSnoop[a]);
+    RetireLocalSnoop(a);
   end;
 endruleset;
 
@@ -935,10 +1131,14 @@ ruleset src: Socket; dst: Socket do
     if HomeOf(m.addr) != dst then error "request at the wrong home"; endif;
     if proxy[src][m.addr].state != P_FREE then error "second request for a line from one socket"; endif;
     proxy[src][m.addr].state := P_WAIT;
+    proxy[src][m.addr].sleep := AWAKE;
     proxy[src][m.addr].op := m.op;
     if m.op = WriteBack then proxy[src][m.addr].value := m.value; endif;
     proxy[src][m.addr].forwarded := false;
     Pop(src, dst, REQ);
+
+    -- Try the activation holds at once, as the RTL does in its first pass
+    HoldRequest(src, m.addr);
   end;
 
   rule "receive RSP"
@@ -972,6 +1172,9 @@ ruleset src: Socket; dst: Socket do
     case CompAck:
       if !granted[src][m.addr] then error "CompAck without a grant"; endif;
       granted[src][m.addr] := false;
+      WakeRequests(m.addr);
+      WakeLocalSnoop(m.addr, ON_GRANT);
+      WakeProxySnoop(m.addr, ON_GRANT);
     else
       error "bad RSP opcode";
     endswitch;
@@ -1061,6 +1264,7 @@ ruleset h: Socket; q: Socket do
       dirty := have;
       if have then v := tracker[q][a].value; endif;
       tracker[q][a].bufferGiven := true;
+      undefine tracker[q][a].value;
       was := M;
     else
       was := cache[q][a].state;
@@ -1133,8 +1337,23 @@ invariant "unique bit"
      !IsActive(s, a) & proxySnoop[a].state = G_IDLE) -> filter[a].unique
   endforall endforall;
 
+-- Every quiet state has a stopped twin, so checking only those loses nothing
 invariant "memory"
+  (frozen & Quiet()) ->
+    forall a: Addr do
+      (forall s: Socket do cache[s][a].state != M endforall) -> home[a].memory = lastWrite[a]
+    endforall;
+
+-- Every hold that a snoop meets starts with a step that puts it to sleep
+invariant "held snoops sleep"
   forall a: Addr do
-    (Quiet() & forall s: Socket do cache[s][a].state != M endforall) ->
-      home[a].memory = lastWrite[a]
+    (localSnoop[a].state = G_OUT ->
+       (localSnoop[a].sleep = AWAKE ->
+          !exists s: Socket do localSnoop[a].send[s] & granted[s][a] endexists)) &
+    (proxySnoop[a].state = G_OUT ->
+       (proxySnoop[a].sleep = AWAKE ->
+          !exists s: Socket do
+            proxySnoop[a].send[s] &
+            (granted[s][a] | (proxySnoop[a].op = SnpBackInv & localSnoop[a].state = G_OUT))
+          endexists))
   endforall;
