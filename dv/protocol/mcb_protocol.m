@@ -26,16 +26,23 @@
 -- RTL holds it active and wakes it on a cleared busy mark. The grant table
 -- never fills, and the take queue and the link-down wake are left out.
 
--- The constants below are overridden per run by make model. The 3-socket runs
--- keep under five minutes by limiting which lines each socket uses (see
--- model.mk), so 3-socket back-invalidation is checked with ReadShared,
--- ReadUnique and WriteBack only.
+-- The constants below are overridden per run by make model, and the 3-socket
+-- runs are cut to keep under five minutes (see model.mk). protocol_3s has one
+-- remote line and two filter ways, so it has no back-invalidation.
+-- protocol_3s_backinv checks ReadShared, ReadUnique and WriteBack, with local
+-- requests to line 0 only, and its third socket asks for line 1 with
+-- ReadShared only. That socket sends no ReadUnique and no WriteBack, though a
+-- forwarding SnpUnique can still give it E or M and it can write the line.
+-- Its reads still back-invalidate a line that the second socket is writing
+-- back, and line 1 can have two remote holders, but a remote phase never
+-- meets a local-home snoop in this run (protocol_3s covers that).
 
 const
   SOCKETS: 2;
   HOME_OF_ONE: 0;
   FILTER_WAYS: 1;
-  LAST_SOCKET_ADDRS: 2;
+  LAST_SOCKET_LINE: 2;
+  LAST_SOCKET_UNIQUE: 1;
   LOCAL_ADDRS: 2;
   REMOTE_ADDRS: 2;
   ALL_REQUESTS: 1;
@@ -676,7 +683,9 @@ endruleset;
 ruleset q: Socket; a: Addr; op: Opcode do
   rule "remote request"
     !frozen & q != HomeOf(a) & tracker[q][a].state = T_IDLE & ReqRoom(q, HomeOf(a)) &
-    (q != SOCKETS - 1 | a < LAST_SOCKET_ADDRS) & a < REMOTE_ADDRS &
+    (q != SOCKETS - 1 |
+     ((LAST_SOCKET_LINE > 1 | a = LAST_SOCKET_LINE) & (LAST_SOCKET_UNIQUE = 1 | op = ReadShared))) &
+    a < REMOTE_ADDRS &
     (ALL_REQUESTS = 1 | op = ReadShared | op = ReadUnique | op = WriteBack) &
     ((op = ReadShared & cache[q][a].state = I) |
      (op = ReadUnique & (cache[q][a].state = I | cache[q][a].state = S)) |

@@ -19,7 +19,7 @@ MODEL_RUNS := \
   protocol_2s_shared:mcb_protocol:stuck: \
   protocol_2s_split:mcb_protocol:stuck:HOME_OF_ONE=1,ALL_REQUESTS=0 \
   protocol_3s:mcb_protocol:stuck:SOCKETS=3,FILTER_WAYS=2,REMOTE_ADDRS=1,LOCAL_ADDRS=1 \
-  protocol_3s_backinv:mcb_protocol:stuck:SOCKETS=3,LAST_SOCKET_ADDRS=1,LOCAL_ADDRS=1,ALL_REQUESTS=0 \
+  protocol_3s_backinv:mcb_protocol:stuck:SOCKETS=3,LAST_SOCKET_LINE=1,LOCAL_ADDRS=1,ALL_REQUESTS=0,LAST_SOCKET_UNIQUE=0 \
   pipeline_1r:mcb_pipeline:stuttering:REMOTES=1 \
   pipeline_2r:mcb_pipeline:stuttering:REMOTES=2,SNOOP_LINES=1
 
