@@ -406,23 +406,13 @@ begin
   endfor;
 end;
 
-procedure WakeLocalSnoop(a: Addr; reason: Sleep);
+procedure WakeGather(var g: Gather; a: Addr; reason: Sleep; local: boolean);
 begin
-  if localSnoop[a].state != G_IDLE then
-    if localSnoop[a].sleep = reason then
-      localSnoop[a].sleep := AWAKE;
-      if localSnoop[a].state = G_HELD then HoldLocalSnoop(a); endif;
-      HoldGather(localSnoop[a], a);
-    endif;
-  endif;
-end;
-
-procedure WakeProxySnoop(a: Addr; reason: Sleep);
-begin
-  if proxySnoop[a].state != G_IDLE then
-    if proxySnoop[a].sleep = reason then
-      proxySnoop[a].sleep := AWAKE;
-      HoldGather(proxySnoop[a], a);
+  if g.state != G_IDLE then
+    if g.sleep = reason then
+      g.sleep := AWAKE;
+      if local & g.state = G_HELD then HoldLocalSnoop(a); endif;
+      HoldGather(g, a);
     endif;
   endif;
 end;
@@ -447,7 +437,7 @@ begin
     endfor;
   endfor;
 
-  if writeBack then WakeLocalSnoop(a, ON_WRITEBACK); endif;
+  if writeBack then WakeGather(localSnoop[a], a, ON_WRITEBACK, true); endif;
 end;
 
 -- Take a local snoop out of the table and announce its line
@@ -455,14 +445,14 @@ procedure RetireLocalSnoop(a: Addr);
 begin
   ClearGather(localSnoop[a]);
   WakeRequests(a);
-  WakeProxySnoop(a, ON_ENTRY);
+  WakeGather(proxySnoop[a], a, ON_ENTRY, false);
 end;
 
 -- Take a remote phase or back-invalidation out of the table
 procedure RetireProxySnoop(a: Addr);
 begin
   ClearGather(proxySnoop[a]);
-  WakeLocalSnoop(a, ON_ENTRY);
+  WakeGather(localSnoop[a], a, ON_ENTRY, true);
 end;
 
 -- Only local requesters read CA-B's state, so other lines leave it undefined
@@ -798,7 +788,7 @@ ruleset a: Addr do
 
         -- The victim's Comp ends the holds on its line
         WakeRequests(a);
-        WakeLocalSnoop(a, ON_WRITEBACK);
+        WakeGather(localSnoop[a], a, ON_WRITEBACK, true);
       else
         error "home completion for no proxy entry";
       endif;
@@ -1182,8 +1172,8 @@ ruleset src: Socket; dst: Socket do
       if !granted[src][m.addr] then error "CompAck without a grant"; endif;
       granted[src][m.addr] := false;
       WakeRequests(m.addr);
-      WakeLocalSnoop(m.addr, ON_GRANT);
-      WakeProxySnoop(m.addr, ON_GRANT);
+      WakeGather(localSnoop[m.addr], m.addr, ON_GRANT, true);
+      WakeGather(proxySnoop[m.addr], m.addr, ON_GRANT, false);
     else
       error "bad RSP opcode";
     endswitch;
