@@ -480,10 +480,10 @@ class World:
     """The dies of both sockets: caching agents, local homes and the reference model."""
 
     def __init__(self, bench, seed, agents_per_socket=1, lines_per_home=8, stall=0.3, gap=0.3,
-                 home_latency=40, pass_dirty=(False, False), lines=None):
+                 home_latency=40, pass_dirty=(False, False), lines=None, filter_sets=FILTER_SETS):
         self.bench = bench
         self.rng = random.Random(seed)
-        self.model = RefModel(2, bench.address_map)
+        self.model = RefModel(2, bench.address_map, filter_sets)
         self.env = BenchEnv(bench, self.model, self.rng)
         self.lines = lines or {home: [home_line(home, k) for k in range(lines_per_home)] for home in SOCKETS}
         every_line = [line for home in SOCKETS for line in self.lines[home]]
@@ -1199,9 +1199,6 @@ class LossOutcome:
             self.requests[msg.txnid] = (edge, strict and self.fails(msg.line), msg)
         elif (channel, msg.op) in (("dat_out", COMP_DATA), ("rsp_out", COMP)) and msg.txnid in self.requests:
             accepted, must_fail, request = self.requests.pop(msg.txnid)
-            # Record the I that the requester installs from an error CompData, which the model leaves out
-            if msg.err and msg.op == COMP_DATA and self.bench.world is not None:
-                self.bench.world.model.view[(socket, request.line)] = I
             if must_fail:
                 self.counts["requests"] += 1
                 self.counts["errors"] += msg.err

@@ -9,7 +9,7 @@ from cocotb.utils import get_sim_time
 
 from . import flit as fl
 from .agents import TXNIDS, CachingAgent, LocalHome
-from .bench2s import (CSR, DIE_READY, DIE_VALID, FILTER_CLEAR_EDGES, PERIOD_PS, AddressMap, Apb, Bench,
+from .bench2s import (CSR, DIE_READY, DIE_VALID, FILTER_CLEAR_EDGES, FILTER_SETS, PERIOD_PS, AddressMap, Apb, Bench,
                       BenchEnv, DieAgents, LinkWatch, Ports, World)
 from .refmodel import DEFS, LINE_SHIFT, RefModel
 
@@ -74,10 +74,10 @@ class World4(World):
     """The dies of the four sockets: caching agents, local homes and the reference model."""
 
     def __init__(self, bench, seed, agents_per_socket=1, lines_per_home=8, stall=0.3, gap=0.3,
-                 home_latency=40, pass_dirty=(False,) * 4, lines=None):
+                 home_latency=40, pass_dirty=(False,) * 4, lines=None, filter_sets=FILTER_SETS):
         self.bench = bench
         self.rng = random.Random(seed)
-        self.model = RefModel(len(SOCKETS), bench.address_map)
+        self.model = RefModel(len(SOCKETS), bench.address_map, filter_sets)
         self.env = BenchEnv(bench, self.model, self.rng)
         self.lines = lines or {home: [home_line(home, k) for k in range(lines_per_home)] for home in SOCKETS}
         for home in SOCKETS:

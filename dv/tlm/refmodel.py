@@ -232,6 +232,8 @@ class RefModel:
         request.done = True
         del self.requests[(socket, msg.txnid)]
         if self._error_response(request, msg):
+            # The requester installs I from an error CompData, whatever it held before its request
+            self.view[(socket, request.line)] = I
             self.acks[(socket, msg.dbid, id(request))] = request
             return
         line, grant = request.line, msg.state
