@@ -1,0 +1,282 @@
+# Stress helpers
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from .bench2s import CSR
+from .refmodel import COMP, COMP_DATA, SNP_RESP, SNP_RESP_DATA, I
+from .replay import ReplayMeter
+
+CRC_ERRORS = 1 << CSR["ERR_CRC"]
+REPLAY_TIMEOUTS = 1 << CSR["ERR_REPLAY_TIMEOUT"]
+
+
+def counter(name, link=0):
+    return CSR["CSR_CNT_BASE"] + 4 * (CSR["CNT_LINK_SLOTS"] * CSR[name] + link)
+
+
+def pressure_lines(home_line, homes, sets, filter_sets, per_set):
+    """Lines of each home packed into a few filter sets, with more lines per set than the set has ways."""
+    return {home: [home_line(home, index + filter_sets * k) for index in sets for k in range(per_set)]
+            for home in homes}
+
+
+class TransactionAges:
+    """Every open transaction at the die ports, with its age; one open longer than limit fails the case.
+
+    A die request is open from its req_in transfer to its Comp or CompData, a local-home snoop from
+    snp_in to its answer, a CA-B request from req_out to the local home's CompData or Comp, and a
+    snoop sent to the die from snp_out to the die's answer. The progress watchdog of the bench sees
+    only that some handshake happens, so this one catches a single transaction that starves.
+    """
+
+    OPENS = {"req_in": "die request", "snp_in": "local-home snoop", "req_out": "CA-B request",
+             "snp_out": "die snoop"}
+    CLOSES = {("dat_out", COMP_DATA): "die request", ("rsp_out", COMP): "die request",
+              ("rsp_out", SNP_RESP): "local-home snoop", ("dat_out", SNP_RESP_DATA): "local-home snoop",
+              ("dat_in", COMP_DATA): "CA-B request", ("rsp_in", COMP): "CA-B request",
+              ("rsp_in", SNP_RESP): "die snoop", ("dat_in", SNP_RESP_DATA): "die snoop"}
+
+    def __init__(self, bench, limit):
+        self.bench = bench
+        self.limit = limit
+        self.open = {}
+        self.longest = {kind: (0, None) for kind in self.OPENS.values()}
+        self.closed = {kind: 0 for kind in self.OPENS.values()}
+        bench.listeners.append(self.observe)
+        self.task = cocotb.start_soon(self.watch())
+
+    def observe(self, edge, socket, channel, msg):
+        kind = self.OPENS.get(channel)
+        if kind is not None:
+            self.open[(socket, kind, msg.txnid)] = (edge, msg)
+            return
+        kind = self.CLOSES.get((channel, msg.op))
+        opened = self.open.pop((socket, kind, msg.txnid), None) if kind else None
+        if opened is None:
+            return
+        age = edge - opened[0]
+        self.closed[kind] += 1
+        if age > self.longest[kind][0]:
+            self.longest[kind] = (age, f"socket {socket} line {opened[1].line:#x} op {opened[1].op}")
+
+    def forget(self, socket):
+        """Drop the open work of a socket whose die is reset."""
+        self.open = {key: value for key, value in self.open.items() if key[0] != socket}
+
+    async def watch(self):
+        while True:
+            for _ in range(16):
+                await RisingEdge(self.bench.clk)
+            now = self.bench.edge_now()
+            for (socket, kind, txnid), (edge, msg) in self.open.items():
+                if now - edge > self.limit:
+                    self.bench.fail(f"{kind} of socket {socket} (txnid {txnid}, line {msg.line:#x}, op {msg.op}) open "
+                                    f"since edge {edge}, longer than the {self.limit}-edge transaction watchdog")
+                    self.open.pop((socket, kind, txnid))
+                    break
+
+    def stop(self):
+        self.task.cancel()
+        self.bench.listeners.remove(self.observe)
+
+    def report(self):
+        return "; ".join(f"{kind}: {self.closed[kind]} closed, longest {age} edges ({where})"
+                         for kind, (age, where) in self.longest.items())
+
+
+class Corruption:
+    """Single-bit flips at random on every link direction of a bench, each direction with its own seed."""
+
+    def __init__(self, bench, seed, probability):
+        self.bench = bench
+        self.probability = probability
+        self.meters = []
+        for watch in bench.watches:
+            direction_seed = seed * 1000 + 17 * watch.sender + watch.receiver + 1
+            self.meters.append(ReplayMeter(watch, direction_seed, probability))
+        bench.info(f"every link direction corrupts one flit in {round(1 / probability)}, PHY seeds "
+                   f"{seed * 1000 + 1} plus 17 x sender + receiver")
+
+    def stop(self):
+        for meter in self.meters:
+            meter.stop()
+
+    def faults(self, receiver=None):
+        return sum(len(meter.corrupted) for meter in self.meters if receiver in (None, meter.watch.receiver))
+
+    async def check(self):
+        """After the drain: every corrupted sequenced flit came again good, and the counters match the faults."""
+        bench = self.bench
+        for meter in self.meters:
+            watch = meter.watch
+            sender, receiver = watch.sender, watch.receiver
+            rx_link, tx_link = getattr(watch, "rx_link", 0), getattr(watch, "tx_link", 0)
+            for seq, (start, _) in meter.pending.items():
+                bench.fail(f"link {watch.name}: seq {seq} corrupted at edge {start} never arrived good")
+            crc = await bench.apb[receiver].read(counter("CNT_CRC", rx_link))
+            sequence = await bench.apb[receiver].read(counter("CNT_SEQUENCE", rx_link))
+            replays = await bench.apb[sender].read(counter("CNT_REPLAY", tx_link))
+            timeouts = await bench.apb[sender].read(counter("CNT_REPLAY_TIMEOUT", tx_link))
+            bench.info(f"link {watch.name}: {len(meter.corrupted)} flits corrupted in {meter.episodes} episodes, "
+                       f"{len(meter.replays)} sequenced flits replayed; CRC {crc}, SEQUENCE {sequence} at socket "
+                       f"{receiver}; REPLAY {replays}, REPLAY_TIMEOUT {timeouts} at socket {sender}")
+            if crc != len(meter.corrupted):
+                bench.fail(f"link {watch.name}: socket {receiver} counts {crc} bad CRCs, {len(meter.corrupted)} flits "
+                           f"were corrupted")
+            if sequence:
+                bench.fail(f"link {watch.name}: socket {receiver} counts {sequence} sequence errors under corruption alone")
+            if replays - timeouts != meter.episodes:
+                bench.fail(f"link {watch.name}: socket {sender} started {replays - timeouts} replays by request, "
+                           f"{meter.episodes} error episodes at socket {receiver}")
+        bench.check("replay counters")
+
+
+async def expect_only_link_errors(bench, sockets, corrupted_into):
+    """ERR_STATUS of each socket holds CRC (when its links were corrupted) and replay time-outs alone."""
+    for socket in sockets:
+        status = await bench.error_status(socket)
+        allowed = REPLAY_TIMEOUTS | (CRC_ERRORS if corrupted_into(socket) else 0)
+        if status & ~allowed:
+            kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
+            bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x}) after traffic whose only faults "
+                       f"were corrupted flits")
+        if corrupted_into(socket) and not status & CRC_ERRORS:
+            bench.fail(f"socket {socket} ERR_STATUS {status:#x}: corrupted flits reached it but no CRC error is set")
+
+
+async def random_traffic(bench, agents, rng, edges, rate, what, report=2500, extra=None):
+    """Let every agent take a random step with probability rate in each of edges cycles."""
+    start = bench.edge_now()
+    world = bench.world
+    while bench.edge_now() < start + edges:
+        for agent in agents:
+            if rng.random() < rate:
+                agent.random_step()
+        await RisingEdge(bench.clk)
+        bench.check(what)
+        now = bench.edge_now() - start
+        if now % report == 0:
+            more = f", {extra()}" if extra else ""
+            bench.info(f"{what}: {now} edges, {world.completed()} die requests completed{more}")
+
+
+
+# Link loss
+REPLAY_LIMIT_ERROR = 1 << CSR["ERR_REPLAY_LIMIT"]
+
+
+async def set_replay(bench, sockets, timer, limit):
+    """A short replay timer and limit, so that a cut link goes DOWN soon."""
+    for socket in sockets:
+        await bench.apb[socket].write(CSR["CSR_REPLAY_TIMER"], timer)
+        await bench.apb[socket].write(CSR["CSR_REPLAY_LIMIT"], limit)
+
+
+def cut_link(bench, first, second):
+    """Drop every flit between two sockets in both directions; each side then goes DOWN by its replay limit."""
+    for watch in bench.watches:
+        if {watch.sender, watch.receiver} == {first, second}:
+            watch.channel.drop_probability = 1.0
+    bench.lose_link(first, second)
+    bench.info(f"link between sockets {first} and {second} cut: every flit in both directions is dropped")
+    return bench.edge_now()
+
+
+async def wait_down(bench, socket, mask, limit, what):
+    """Poll LINK_STATUS until the DOWN bit in mask is set; returns the edge of the read that saw it."""
+    start = bench.edge_now()
+    while True:
+        status = await bench.link_status(socket)
+        if status & mask:
+            bench.info(f"{what}: socket {socket} LINK_STATUS {status:#x} at edge {bench.edge_now()}")
+            return bench.edge_now()
+        if bench.edge_now() - start > limit:
+            bench.fail(f"{what}: socket {socket} link not DOWN after {limit} edges, LINK_STATUS {status:#x}")
+            bench.check(what)
+        await bench.cycles(8)
+
+
+class DieLog:
+    """Die requests of one socket and their completions, and its answers to local-home snoops."""
+
+    def __init__(self, bench, socket):
+        self.bench = bench
+        self.socket = socket
+        self.requests = {}
+        self.completed = []
+        self.snoops = {}
+        self.answered = []
+        self.beats = []
+        bench.listeners.append(self.observe)
+
+    def observe(self, edge, socket, channel, msg):
+        if socket != self.socket:
+            return
+        self.beats.append((edge, channel, msg))
+        if channel == "req_in":
+            self.requests[msg.txnid] = (edge, msg)
+        elif (channel, msg.op) in (("dat_out", COMP_DATA), ("rsp_out", COMP)) and msg.txnid in self.requests:
+            accepted, request = self.requests.pop(msg.txnid)
+            self.completed.append((accepted, edge, request, msg))
+        elif channel == "snp_in":
+            self.snoops[msg.txnid] = (edge, msg)
+        elif (channel, msg.op) in (("rsp_out", SNP_RESP), ("dat_out", SNP_RESP_DATA)) and msg.txnid in self.snoops:
+            issued, snoop = self.snoops.pop(msg.txnid)
+            self.answered.append((issued, edge, snoop, msg))
+
+    def completion(self, line):
+        found = [entry for entry in self.completed if entry[2].line == line]
+        return found[-1] if found else None
+
+    def answer(self, line):
+        found = [entry for entry in self.answered if entry[2].line == line]
+        return found[-1] if found else None
+
+    def seen(self, channel, op, after=0):
+        return [(edge, msg) for edge, name, msg in self.beats if name == channel and msg.op == op and edge > after]
+
+    def stop(self):
+        self.bench.listeners.remove(self.observe)
+
+
+async def expect_link_loss_errors(bench, socket, counter_links):
+    """ERR_STATUS holds REPLAY_LIMIT and at most replay time-outs besides, and no protocol error is counted."""
+    status = await bench.error_status(socket)
+    if status & ~(REPLAY_LIMIT_ERROR | REPLAY_TIMEOUTS) or not status & REPLAY_LIMIT_ERROR:
+        kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
+        bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x}): expected REPLAY_LIMIT and at most "
+                   f"REPLAY_TIMEOUT besides, as answers from or to the lost socket are dropped without an error report")
+    for link in counter_links:
+        protocol = await bench.apb[socket].read(counter("CNT_PROTOCOL", link))
+        if protocol:
+            bench.fail(f"socket {socket} PROTOCOL counter of link {link} reads {protocol} after the link loss")
+    bench.info(f"socket {socket} ERR_STATUS {status:#x}")
+
+
+def check_silent(bench, sender, receiver, down):
+    """No flit but idle flits with ack 0 and no flags left sender towards receiver after edge down."""
+    for watch in bench.watches:
+        if (watch.sender, watch.receiver) == (sender, receiver):
+            if watch.live_edge is not None and watch.live_edge > down:
+                bench.fail(f"socket {sender} sent a sequenced or flagged flit to socket {receiver} at edge "
+                           f"{watch.live_edge}, after its link was seen DOWN at edge {down}")
+            bench.info(f"link {watch.name}: last sequenced or flagged flit at edge {watch.live_edge}, DOWN seen at "
+                       f"edge {down}")
+
+
+def home_snoop(bench, home, line, op):
+    """Let the local home of socket home snoop CA-B for line; the returned list gets the edge of the answer."""
+    done = []
+    bench.world.homes[home]._snoop_cab(line, op, lambda: done.append(bench.edge_now()))
+    return done
+
+
+def expect_answer(bench, log, line, after, err, what):
+    """The last local-home snoop of line was answered SnpResp I after edge after, with err as given."""
+    answer = log.answer(line)
+    if answer is None or answer[1] <= after:
+        bench.fail(f"{what}: local-home snoop of line {line:#x} answered at edge {answer and answer[1]}, expected after "
+                   f"edge {after}")
+    elif (answer[3].op, answer[3].state, answer[3].err) != (SNP_RESP, I, err):
+        bench.fail(f"{what}: local-home snoop of line {line:#x}: expected SnpResp I with err = {err}, saw {answer[3]}")
