@@ -408,8 +408,10 @@ class RefModel:
         index = line % self.filter_sets
         members = self.granted_lines.setdefault((home, index), set())
         members.add(line)
+        # A socket behind a lost link no longer counts, because the filter drops its presence
         held = {member for member in members
-                if any(self.view.get((socket, member), I) != I for socket in range(self.sockets))}
+                if any(self.view.get((socket, member), I) != I and frozenset((socket, home)) not in self.lost
+                       for socket in range(self.sockets))}
         if len(held) > self.filter_ways:
             self._fail("filter", f"home {home} set {index} has {len(held)} lines held remotely, {self.filter_ways} ways")
 
