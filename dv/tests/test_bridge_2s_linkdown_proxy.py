@@ -12,10 +12,10 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import SMALL_FILTER_SETS, bridge_2s_small_filter_cases  # noqa: E402
 from tlm.bench2s import CSR, Bench, home_line  # noqa: E402
-from tlm.refmodel import (COMP_ACK, COMP_DATA, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED,  # noqa: E402
-                          SNP_UNIQUE, WRITE_BACK, I, M)
+from tlm.refmodel import COMP_ACK, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M  # noqa: E402
 from tlm.stress import (DieLog, TransactionAges, check_silent, cut_link, expect_answer,  # noqa: E402
-                        expect_link_loss_errors, home_snoop, set_replay, wait_down)
+                        expect_error_completions, expect_finished_at_home, expect_link_loss_errors, home_snoop,
+                        set_replay, wait_down)
 
 HOME, LOST = 0, 1
 HALF_DELAY = 8
@@ -121,24 +121,12 @@ async def test_lost_requester_in_proxy(dut):
     await bench.wait_until(lambda: probed and not any(agent.busy(line) for line in reads + written + [late]), 3000,
                            f"socket {LOST}'s transactions and the snoop of line {probe:#x} to complete")
     expect_answer(bench, home_log, probe, cut + REPLAY_TIMER, 1, "snoop waiting for the lost socket")
-    for line in reads + written + [late]:
-        entry = log.completion(line)
-        if entry is None or entry[1] <= cut or not entry[3].err:
-            bench.fail(f"socket {LOST} transaction on line {line:#x}: expected an error completion after the cut at "
-                       f"edge {cut}, saw {entry and (entry[1], entry[3])}")
+    expect_error_completions(bench, log, reads + written + [late], cut)
 
     bench.info(f"home {HOME} grants every read after the link is DOWN; the proxy must acknowledge each grant")
     await settle(bench, lost_lines)
-    grants = home_log.seen("dat_in", COMP_DATA, down)
-    acks = home_log.seen("rsp_out", COMP_ACK, down)
-    bench.info(f"home {HOME} granted {len(grants)} CA-B reads after DOWN and took {len(acks)} CA-B CompAcks")
-    if len(grants) != len(reads) or len(acks) != len(reads):
-        bench.fail(f"home {HOME} granted {len(grants)} CA-B reads and took {len(acks)} CompAcks after the link went "
-                   f"DOWN, {len(reads)} reads were waiting")
+    expect_finished_at_home(bench, home_log, down, reads, values)
     world.homes[HOME].latency = 40
-    for line in written:
-        if world.homes[HOME].memory[line] != values[line]:
-            bench.fail(f"WriteBack of line {line:#x} from the lost socket did not reach the memory of home {HOME}")
     check_silent(bench, HOME, LOST, down)
     for socket in (HOME, LOST):
         await expect_link_loss_errors(bench, socket, (0,))
@@ -205,9 +193,7 @@ async def test_backinv_victim_of_lost_socket(dut):
     expect_answer(bench, home_log, probe, cut + REPLAY_TIMER, 1, "snoop waiting for the lost socket")
 
     await bench.wait_until(lambda: not agent.busy(lines[16]), 4000, f"socket {LOST}'s read of line {lines[16]:#x}")
-    entry = log.completion(lines[16])
-    if entry is None or not entry[3].err:
-        bench.fail(f"socket {LOST} read of line {lines[16]:#x}: expected an error completion, saw {entry and entry[3]}")
+    expect_error_completions(bench, log, lines[16:], cut)
     await bench.wait_until(lambda: not agent.busy(victim), 2 * SLOW_SNOOP, f"socket {LOST}'s answer to the SnpBackInv")
     await settle(bench, lost_lines)
     presented = home_log.seen("req_out", READ_SHARED, start)

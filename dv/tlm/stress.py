@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from .bench2s import CSR
-from .refmodel import COMP, COMP_DATA, SNP_RESP, SNP_RESP_DATA, I
+from .refmodel import COMP, COMP_ACK, COMP_DATA, SNP_RESP, SNP_RESP_DATA, I
 from .replay import ReplayMeter
 
 CRC_ERRORS = 1 << CSR["ERR_CRC"]
@@ -280,3 +280,56 @@ def expect_answer(bench, log, line, after, err, what):
                    f"edge {after}")
     elif (answer[3].op, answer[3].state, answer[3].err) != (SNP_RESP, I, err):
         bench.fail(f"{what}: local-home snoop of line {line:#x}: expected SnpResp I with err = {err}, saw {answer[3]}")
+
+
+def expect_error_completions(bench, log, lines, cut):
+    """Each line's last die request at log's socket completed with err = 1 after edge cut."""
+    for line in lines:
+        entry = log.completion(line)
+        if entry is None or entry[1] <= cut or not entry[3].err:
+            bench.fail(f"socket {log.socket} transaction on line {line:#x}: expected an error completion after the cut "
+                       f"at edge {cut}, saw {entry and (entry[1], entry[3])}")
+
+
+def expect_finished_at_home(bench, home_log, down, reads, written):
+    """Every read that waited at the local home was granted and acknowledged after DOWN, and every
+    WriteBack's data (written maps line to value) is in the home's memory."""
+    home = home_log.socket
+    grants = home_log.seen("dat_in", COMP_DATA, down)
+    acks = home_log.seen("rsp_out", COMP_ACK, down)
+    bench.info(f"home {home} granted {len(grants)} CA-B reads after DOWN and took {len(acks)} CA-B CompAcks")
+    if len(grants) != len(reads) or len(acks) != len(reads):
+        bench.fail(f"home {home} granted {len(grants)} CA-B reads and took {len(acks)} CompAcks after the link went "
+                   f"DOWN, {len(reads)} reads were waiting")
+    memory = bench.world.homes[home].memory
+    for line, value in written.items():
+        if memory[line] != value:
+            bench.fail(f"WriteBack of line {line:#x} from the lost socket did not reach the memory of home {home}")
+
+
+async def pulse_ready(bench, monitor, pulses, gap=3):
+    """Raise a die output's ready for one cycle in every gap + 1, pulses times, then leave it high."""
+    for _ in range(pulses):
+        monitor.stall = 0.0
+        await bench.cycles(1)
+        monitor.stall = 1.0
+        await bench.cycles(gap)
+    monitor.stall = 0.0
+
+
+async def finish_random(bench, ages, corruption, every_link_up):
+    """Drain the random traffic, then check ages, replays, counters and error registers."""
+    corruption.stop()
+    bench.info("corruption stopped; draining")
+    await bench.drain()
+    ages.stop()
+    await corruption.check()
+    await expect_only_link_errors(bench, bench.ports, corruption.faults)
+    for socket in bench.ports:
+        link = await bench.link_status(socket)
+        if not every_link_up(link):
+            bench.fail(f"socket {socket} LINK_STATUS {link:#x} after the traffic: expected every link up, none down "
+                       f"or waiting for a replay")
+    bench.info(f"ages: {ages.report()}")
+    if not bench.world.model.stats["remote_snoop.SnpBackInv"]:
+        bench.fail("no back-invalidation reached a die, so the small filter was never full")
