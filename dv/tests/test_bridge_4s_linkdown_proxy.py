@@ -14,10 +14,10 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import SMALL_FILTER_SETS, bridge_4s_small_filter_cases  # noqa: E402
 from tlm.bench4s import SOCKETS, Bench4, home_line, link_of  # noqa: E402
-from tlm.refmodel import (COMP_ACK, COMP_DATA, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED,  # noqa: E402
-                          SNP_UNIQUE, WRITE_BACK, I, M)
+from tlm.refmodel import READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M  # noqa: E402
 from tlm.stress import (DieLog, TransactionAges, check_silent, cut_link, expect_answer,  # noqa: E402
-                        expect_link_loss_errors, home_snoop, random_traffic, set_replay, wait_down)
+                        expect_error_completions, expect_finished_at_home, expect_link_loss_errors, home_snoop,
+                        random_traffic, set_replay, wait_down)
 
 SEED = int(os.environ.get("MCB_SEED", "1"))
 HOME, LOST = 0, 3
@@ -163,22 +163,10 @@ async def test_lost_requester_in_proxy(dut):
     expect_answer(bench, home_log, probe, cut + REPLAY_TIMER, 1, "snoop waiting for the lost socket")
     await bench.wait_until(lambda: not any(agent.busy(line) for line in reads + written + [late]), 3000,
                            f"socket {LOST}'s transactions to complete")
-    for line in reads + written + [late]:
-        entry = log.completion(line)
-        if entry is None or entry[1] <= cut or not entry[3].err:
-            bench.fail(f"socket {LOST} transaction on line {line:#x}: expected an error completion after the cut at "
-                       f"edge {cut}, saw {entry and (entry[1], entry[3])}")
+    expect_error_completions(bench, log, reads + written + [late], cut)
     bench.info(f"home {HOME} grants every read after the link is DOWN; the proxy must acknowledge each grant")
     await settle(bench, lost_lines)
-    grants = home_log.seen("dat_in", COMP_DATA, down)
-    acks = home_log.seen("rsp_out", COMP_ACK, down)
-    bench.info(f"home {HOME} granted {len(grants)} CA-B reads after DOWN and took {len(acks)} CA-B CompAcks")
-    if len(grants) != len(reads) or len(acks) != len(reads):
-        bench.fail(f"home {HOME} granted {len(grants)} CA-B reads and took {len(acks)} CompAcks after the link went "
-                   f"DOWN, {len(reads)} reads were waiting")
-    for line in written:
-        if world.homes[HOME].memory[line] != values[line]:
-            bench.fail(f"WriteBack of line {line:#x} from the lost socket did not reach the memory of home {HOME}")
+    expect_finished_at_home(bench, home_log, down, reads, values)
     await check_registers(bench, lost_down, down)
 
     world.homes[HOME].latency = HOME_LATENCY

@@ -1,0 +1,85 @@
+# Four-socket random stress on a small filter
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from simbuild import SMALL_FILTER_SETS, bridge_4s_small_filter_cases  # noqa: E402
+from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line  # noqa: E402
+from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, random_traffic  # noqa: E402
+
+SEED = int(os.environ.get("MCB_SEED", "1"))
+EDGES = int(os.environ.get("MCB_STRESS_EDGES", "10000"))
+HALF_DELAY = 8
+HOME_LATENCY = 40
+CORRUPTION = 1 / 1500
+# Two sets of each home, 32 lines each, twice the ways of a set, so held lines are back-invalidated often
+SETS = (9, 10)
+LINES_PER_SET = 32
+# A hang detector only: the specification states no die request bound for 4S
+AGE_LIMIT = 4 * (5 * (2 * HALF_DELAY + HOME_LATENCY + 48) + 640)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_random_three_hop(dut):
+    """Random traffic from two agents per socket on all four sockets over 64 lines per home.
+
+    Every socket uses every home's lines, so reads meet remote holders and run remote phases with
+    three-hop forwarding, while the 16-set filter back-invalidates all the time. Every link
+    direction corrupts flits and every die input and output stalls at random.
+    """
+    seed = SEED
+    rng = random.Random(seed)
+    lines = pressure_lines(home_line, SOCKETS, SETS, SMALL_FILTER_SETS, LINES_PER_SET)
+    pass_dirty = tuple(rng.random() < 0.5 for _ in SOCKETS)
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    bench.info(f"seed {seed}: bring-up of four sockets with L = {2 * HALF_DELAY}, a {SMALL_FILTER_SETS}-set filter, "
+               f"homes pass dirty data {pass_dirty}")
+    await bench.bring_up(seed=seed, world_options={"agents_per_socket": 2, "lines": lines, "stall": 0.4, "gap": 0.3,
+                                                   "home_latency": HOME_LATENCY, "pass_dirty": pass_dirty,
+                                                   "filter_sets": SMALL_FILTER_SETS})
+    world = bench.world
+    agents = [agent for socket in SOCKETS for agent in world.dies[socket].agents]
+    for agent in agents:
+        agent.offsets = True
+    ages = TransactionAges(bench, AGE_LIMIT)
+    corruption = Corruption(bench, seed, CORRUPTION)
+    stats = world.model.stats
+    await random_traffic(bench, agents, rng, EDGES, 0.3, "random traffic",
+                         extra=lambda: f"{stats['remote_snoop.SnpBackInv']} back-invalidation snoops, "
+                                       f"{corruption.faults()} flits corrupted")
+
+    every = sum(1 << (4 * link) for link in range(LINKS))
+    await finish_random(bench, ages, corruption, lambda link: link & 0xBBB == every)
+    forwarded = sum(value for key, value in stats.items()
+                    if key.startswith("grant.ReadShared") and key.endswith((".E", ".M")))
+    if not stats["remote_snoop.SnpUnique"] or not stats["remote_snoop.SnpShared"]:
+        bench.fail("no SnpShared or SnpUnique reached a die")
+    bench.info(f"figures: {world.completed()} die requests, {stats['remote_snoop.SnpBackInv']} back-invalidation "
+               f"snoops, {forwarded} ReadShared granted E or M, {corruption.faults()} corrupted flits; "
+               + ", ".join(f"{key} {value}" for key, value in sorted(stats.items()) if not key.startswith("violation")))
+    bench.check("test_random_three_hop")
+
+
+TEST_NAMES = ["test_random_three_hop"]
+SEEDS = {"test_random_three_hop": (5, 21)}
+# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
+# run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_random_three_hop": ("seed 5: the die RSP output skid's checker a_in_stable fires at socket 3 (the 2S case "
+                              "test_miss_answer_meets_held_rsp); seed 21: single-writer violation at edge 664, socket 1's "
+                              "ReadUnique of line 0x1c00ba is granted E by a forward from socket 2 after the home core of "
+                              "socket 3 took the line shared through a local-home SnpShared, with no home phase"),
+}
+
+# One pytest case per cocotb test and seed, each run from the small-filter 4S build
+test_bridge_4s_random = bridge_4s_small_filter_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)
