@@ -184,6 +184,27 @@ End-to-end reads and writebacks
        each of three seeds (11, 23 and 37), with random backpressure on every
        channel.
      - every cover point of the 2S build
+   * - ``test_bridge_2s_random.py::test_random_small_filter``
+     - As ``test_random_mixed`` on a 2S build with a 16-set filter, over 64
+       lines per home in two sets, so back-invalidations run all the time,
+       with one flit in 1,500 corrupted in each direction. Three seeds (3, 14
+       and 27), 12,000 cycles each, with the counter checks of
+       ``test_random_three_hop``. A watchdog fails any transaction open for
+       longer than four times the die request bound of the specification.
+     - every cover point of the 2S build
+   * - ``test_bridge_2s_random.py::test_random_small_filter_rsp_ready``
+     - The same with ``die_rsp_out_ready`` always high, two seeds (3 and 14).
+     - every cover point of the 2S build
+   * - ``test_bridge_2s_random.py::test_miss_answer_meets_held_rsp``
+     - Three Comps fill a stalled die RSP output while filter-miss answers
+       wait for it, then ready rises one cycle in four. The bridge's skid
+       checkers must stay quiet.
+     - snoop_miss
+   * - ``test_bridge_2s_random.py::test_backinv_writebacks_at_stalled_dat``
+     - Six dirty victims are back-invalidated while the home's die DAT output
+       is stalled, then ready rises one cycle in four. Every CA-B WriteData
+       carries the stored value, and the skid checkers stay quiet.
+     - backinv_dirty
 
 ReadUnique and CleanUnique
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -424,8 +445,15 @@ Corner cases of the requirements
    * - ``test_bridge_4s.py::test_sharing_after_writeback`` (planned)
      - U is written at every grant and cleared by a local downgrade.
      - u_cleared
-   * - ``test_bridge_4s.py::test_random`` (planned)
-     - Random traffic from four dies, eight seeds.
+   * - ``test_bridge_4s_random.py::test_random_three_hop``
+     - Random traffic from two caching agents on each of the four dies, every
+       socket over every home's 64 lines, which share two sets of a 16-set
+       filter, so remote phases, three-hop forwarding and back-invalidations
+       run together. Every link direction corrupts one flit in 1,500 and every
+       die channel stalls at random. Two seeds (5 and 21), 10,000 cycles
+       each. The drain checks every transaction's completion, credits, the
+       replay of each corrupted flit, and the CRC, SEQUENCE and REPLAY
+       counters against the corrupted flits.
      - every cover point of the 4S build
 
 CSR and errors
@@ -488,6 +516,23 @@ Replay and link-down
        transactions complete with ``err`` = 1, snoops for lines the lost
        socket may hold get SnpResp I with ``err`` = 1.
      - link_down_limit, err_completion
+   * - ``test_bridge_2s_linkdown_proxy.py::test_lost_requester_in_proxy``,
+       ``test_bridge_4s_linkdown_proxy.py::test_lost_requester_in_proxy``
+     - The link to a requester is cut while its reads and WriteBacks wait at
+       a slow local home. The requester gets error completions, the home's
+       proxy finishes each transaction towards its local home (every grant
+       acknowledged, WriteBack data in memory), and no sequenced flit leaves
+       on the DOWN link. In 4S the two other sockets then run random traffic
+       over 24 lines of the same filter set.
+     - link_down_limit, err_completion
+   * - ``test_bridge_2s_linkdown_proxy.py::test_backinv_victim_of_lost_socket``,
+       ``test_bridge_4s_linkdown_proxy.py::test_backinv_victim_of_lost_socket``
+     - A back-invalidation waits for the answer of a socket whose link is
+       then cut. At DOWN it counts that socket as I, the victim gets no CA-B
+       WriteBack, a local snoop of the victim held behind it is answered
+       SnpResp I without ``err``, and the new read goes on (in 4S it completes
+       at the surviving requester without ``err``).
+     - link_down_limit, backinv_clean
    * - ``test_link_down.py::test_peer_reset`` (planned)
      - One bridge is reset alone in mid-traffic. Every die transaction of the
        other completes, then the other is reset and the link forms again.

@@ -12,10 +12,11 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import SMALL_FILTER_SETS, bridge_2s_small_filter_cases  # noqa: E402
 from tlm.bench2s import CSR, Bench, home_line  # noqa: E402
-from tlm.refmodel import COMP_ACK, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M  # noqa: E402
+from tlm.refmodel import (COMP_ACK, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE,  # noqa: E402
+                          WRITE_BACK, I)
 from tlm.stress import (DieLog, TransactionAges, check_silent, cut_link, expect_answer,  # noqa: E402
-                        expect_error_completions, expect_finished_at_home, expect_link_loss_errors, home_snoop,
-                        set_replay, wait_down)
+                        expect_error_completions, expect_finished_at_home, expect_link_loss_errors, held_modified,
+                        home_snoop, set_replay, settle, wait_down)
 
 HOME, LOST = 0, 1
 HALF_DELAY = 8
@@ -42,24 +43,11 @@ async def new_bench(dut, lines):
     return bench
 
 
-def held_modified(world, socket):
-    return {line for (holder, line), state in world.model.view.items() if holder == socket and state == M}
-
-
 async def home_core_takes(bench, lines, what):
     """The home core reads each line unique, which snoops CA-B wherever a remote socket was granted the line."""
     for line in lines:
         await bench.operate(HOME, "read_unique", line, limit=4000)
     bench.check(what)
-
-
-async def settle(bench, lost_lines):
-    world = bench.world
-    await bench.wait_until(world.idle, 4 * SLOW_HOME, "every transaction to complete")
-    await bench.cycles(4 * HALF_DELAY + 80)
-    await bench.wait_until(world.idle, 4 * SLOW_HOME, "every transaction to complete")
-    world.settle_lost(lost_lines, homes=())
-    world.model.check_quiescent()
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -124,7 +112,7 @@ async def test_lost_requester_in_proxy(dut):
     expect_error_completions(bench, log, reads + written + [late], cut)
 
     bench.info(f"home {HOME} grants every read after the link is DOWN; the proxy must acknowledge each grant")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     expect_finished_at_home(bench, home_log, down, reads, values)
     world.homes[HOME].latency = 40
     check_silent(bench, HOME, LOST, down)
@@ -137,7 +125,7 @@ async def test_lost_requester_in_proxy(dut):
         answer = home_log.answer(line)
         if answer is not None and answer[3].state != I:
             bench.fail(f"local-home snoop of line {line:#x} after the loss answered state {answer[3].state}, not I")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     ages.stop()
     bench.info(f"ages: {ages.report()}")
     bench.check("test_lost_requester_in_proxy")
@@ -195,7 +183,7 @@ async def test_backinv_victim_of_lost_socket(dut):
     await bench.wait_until(lambda: not agent.busy(lines[16]), 4000, f"socket {LOST}'s read of line {lines[16]:#x}")
     expect_error_completions(bench, log, lines[16:], cut)
     await bench.wait_until(lambda: not agent.busy(victim), 2 * SLOW_SNOOP, f"socket {LOST}'s answer to the SnpBackInv")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     presented = home_log.seen("req_out", READ_SHARED, start)
     if [msg.line for _, msg in presented] != [lines[16]]:
         bench.fail(f"home {HOME} was presented {[(hex(m.line), m.op) for _, m in presented]} for the read, expected "
@@ -215,7 +203,7 @@ async def test_backinv_victim_of_lost_socket(dut):
 
     bench.info("home core takes every line of the set")
     await home_core_takes(bench, lines, "home core after the loss")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     ages.stop()
     bench.info(f"ages: {ages.report()}")
     bench.check("test_backinv_victim_of_lost_socket")

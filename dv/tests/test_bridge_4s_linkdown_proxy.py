@@ -14,10 +14,11 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import SMALL_FILTER_SETS, bridge_4s_small_filter_cases  # noqa: E402
 from tlm.bench4s import SOCKETS, Bench4, home_line, link_of  # noqa: E402
-from tlm.refmodel import READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M  # noqa: E402
+from tlm.refmodel import (READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK,  # noqa: E402
+                          I)
 from tlm.stress import (DieLog, TransactionAges, check_silent, cut_link, expect_answer,  # noqa: E402
                         expect_error_completions, expect_finished_at_home, expect_link_loss_errors, home_snoop,
-                        random_traffic, set_replay, wait_down)
+                        held_modified, random_traffic, set_replay, settle, wait_down)
 
 SEED = int(os.environ.get("MCB_SEED", "1"))
 HOME, LOST = 0, 3
@@ -52,19 +53,6 @@ async def new_bench(dut, lines):
     await set_replay(bench, SOCKETS, REPLAY_TIMER, REPLAY_LIMIT)
     bench.watchdog = 4 * SLOW_HOME
     return bench
-
-
-def held_modified(world, socket):
-    return {line for (holder, line), state in world.model.view.items() if holder == socket and state == M}
-
-
-async def settle(bench, lost_lines):
-    world = bench.world
-    await bench.wait_until(world.idle, 4 * SLOW_HOME, "every transaction to complete")
-    await bench.cycles(4 * HALF_DELAY + 80)
-    await bench.wait_until(world.idle, 4 * SLOW_HOME, "every transaction to complete")
-    world.settle_lost(lost_lines, homes=())
-    world.model.check_quiescent()
 
 
 async def lose(bench, probe, late=None, op=SNP_SHARED):
@@ -165,7 +153,7 @@ async def test_lost_requester_in_proxy(dut):
                            f"socket {LOST}'s transactions to complete")
     expect_error_completions(bench, log, reads + written + [late], cut)
     bench.info(f"home {HOME} grants every read after the link is DOWN; the proxy must acknowledge each grant")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     expect_finished_at_home(bench, home_log, down, reads, values)
     await check_registers(bench, lost_down, down)
 
@@ -179,7 +167,7 @@ async def test_lost_requester_in_proxy(dut):
     for line in lines:
         if world.agent(2, line).state.get(line, I) == I:
             await bench.operate(2, "read_shared", line, limit=4000)
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     survivors_clean(bench, survivor_logs, cut)
     if stats["remote_snoop.SnpBackInv"] == backinv:
         bench.fail(f"the survivors' traffic over set {SET} back-invalidated nothing")
@@ -241,7 +229,7 @@ async def test_backinv_victim_of_lost_socket(dut):
                    f"DOWN, saw {entry and (entry[1], entry[3])}")
     await bench.wait_until(lambda: not world.agent(LOST, victim).busy(victim), 2 * SLOW_SNOOP,
                            f"socket {LOST}'s answer to the SnpBackInv")
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     written = home_log.seen("req_out", WRITE_BACK, start)
     if written:
         bench.fail(f"home {HOME} was presented a CA-B WriteBack of {[hex(m.line) for _, m in written]} for a clean victim")
@@ -250,7 +238,7 @@ async def test_backinv_victim_of_lost_socket(dut):
     bench.info("home core takes every line of the set; snoops reach socket 1 and count socket 3 as I")
     for line in lines:
         await bench.operate(HOME, "read_unique", line, limit=4000)
-    await settle(bench, lost_lines)
+    await settle(bench, lost_lines, 4 * SLOW_HOME)
     ages.stop()
     bench.info(f"ages: {ages.report()}")
     bench.check("test_backinv_victim_of_lost_socket")

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from .bench2s import CSR
-from .refmodel import COMP, COMP_ACK, COMP_DATA, SNP_RESP, SNP_RESP_DATA, I
+from .refmodel import COMP, COMP_ACK, COMP_DATA, SNP_RESP, SNP_RESP_DATA, I, M
 from .replay import ReplayMeter
 
 CRC_ERRORS = 1 << CSR["ERR_CRC"]
@@ -252,6 +252,21 @@ async def expect_link_loss_errors(bench, socket, counter_links):
         if protocol:
             bench.fail(f"socket {socket} PROTOCOL counter of link {link} reads {protocol} after the link loss")
     bench.info(f"socket {socket} ERR_STATUS {status:#x}")
+
+
+def held_modified(world, socket):
+    """Lines that socket's die holds modified, whose only up-to-date copy a link loss takes away."""
+    return {line for (holder, line), state in world.model.view.items() if holder == socket and state == M}
+
+
+async def settle(bench, lost_lines, limit):
+    """Wait until every transaction has completed, then check quiescence without the lost lines' values."""
+    world = bench.world
+    for _ in range(2):
+        await bench.wait_until(world.idle, limit, "every transaction to complete")
+        await bench.cycles(4 * bench.half_delay + 80)
+    world.settle_lost(lost_lines, homes=())
+    world.model.check_quiescent()
 
 
 def check_silent(bench, sender, receiver, down):
