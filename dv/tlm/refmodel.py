@@ -232,6 +232,8 @@ class RefModel:
         request.done = True
         del self.requests[(socket, msg.txnid)]
         if self._error_response(request, msg):
+            # The requester installs I from an error CompData, whatever it held before its request
+            self.view[(socket, request.line)] = I
             self.acks[(socket, msg.dbid, id(request))] = request
             return
         line, grant = request.line, msg.state
@@ -406,8 +408,10 @@ class RefModel:
         index = line % self.filter_sets
         members = self.granted_lines.setdefault((home, index), set())
         members.add(line)
+        # A socket behind a lost link no longer counts, because the filter drops its presence
         held = {member for member in members
-                if any(self.view.get((socket, member), I) != I for socket in range(self.sockets))}
+                if any(self.view.get((socket, member), I) != I and frozenset((socket, home)) not in self.lost
+                       for socket in range(self.sockets))}
         if len(held) > self.filter_ways:
             self._fail("filter", f"home {home} set {index} has {len(held)} lines held remotely, {self.filter_ways} ways")
 
