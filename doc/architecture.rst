@@ -462,6 +462,13 @@ waits in bank 0. A victim that the filter chooses is back-invalidated through
 the snoop engine, and a dirty victim is written to the local home with txnid
 entry + 128.
 
+The victim's line and presence are recorded in the entry at victim choice.
+Until the snoop engine takes the back-invalidation, the entry keeps that
+presence current. Every entry compares its victim line with the snoop engine's
+broadcast of a leaving local-home snoop and clears the sockets that the snoop
+cleared, and the back-invalidation request waiting in the output register
+towards the snoop engine is cleared in the same way.
+
 Only the 2S flow is built. A read whose filter entry shows another remote
 holder is reported as a protocol error instead of starting a remote phase.
 
@@ -551,7 +558,15 @@ full take queue wakes when taken data frees a slot. A woken entry retries
 through a rotating pick, and takes the lookup stage in the cycle after it lost
 it to a new snoop or proxy request. A local-home snoop leaves the table
 through a retire pick, one a cycle, which broadcasts its line so that proxy
-entries waiting for it retry. A hit sends snoops to
+entries waiting for it retry. The broadcast (``se_local_done_valid``,
+``se_local_done_addr`` and ``se_local_done_clear``) also carries the presence
+that the snoop cleared. In the retire cycle the table drops that presence from
+every unsent back-invalidation of the line, and from one allocated in that
+cycle. The registered broadcast drops it from a back-invalidation allocated in
+the next cycle, whose request the proxy built before it saw the broadcast. From
+then on the proxy has applied it (see the inbound proxy), so a
+back-invalidation snoops no socket whose presence was cleared after its victim
+was chosen, whichever table it waited in. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
 filter and sends one combined answer. The entry leaves gathering in the cycle
 of its last answer. An unpresented WriteBack in the proxy can

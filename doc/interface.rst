@@ -1071,6 +1071,15 @@ snoop's answer can never overtake the victim's WriteBack. A local-home snoop
 for V that arrives after V was chosen as a victim waits for the
 back-invalidation instead.
 
+The sockets that a back-invalidation snoops are those present for V at victim
+choice, less every socket whose presence is cleared for V between that choice
+and the SnpBackInv to that socket. The rule holds however long the
+back-invalidation waits, in its proxy entry for a free snoop-table entry or in
+the snoop table behind a local-home snoop. Such a clear comes from a
+local-home snoop of V that passed its holds before V was chosen. Because V's
+way has been rewritten for the new line, the back-invalidation holds the only
+record of V's presence, and the clear must reach that record.
+
 If no way is eligible, nothing is reserved. The request waits in its proxy
 entry and retries when a transaction in that set ends. So a victim never has an
 active transaction, and a back-invalidation never waits for the local home.
@@ -1135,9 +1144,10 @@ not reserved, looks up the filter and the proxy, and is handled as follows.
   SnpResp otherwise.
 * A SnpShared downgrades CA-B, so U is cleared.
 
-A back-invalidation of the line that waits for the snoop leaves out every
-socket whose presence the snoop clears, because the victim's way no longer
-holds that presence.
+A back-invalidation of the line whose victim was chosen before the snoop's
+filter update leaves out every socket whose presence the snoop clears, whether
+it waits in the snoop table or in its proxy entry, because the victim's way no
+longer holds that presence.
 
 A filter-miss answer goes to ``die_rsp_out`` ahead of the bridge's other RSP
 messages (the tracker's Comp, the proxy's CompAck, combined snoop answers and
@@ -1184,9 +1194,10 @@ every hold ends when RSP and DAT traffic drains.
        its sender is still present
      - Answered from the proxy's line buffer with SnpRespData (I,
        ``dirty`` = 1). The sender's presence is cleared, and the WriteBack
-       completes with Comp and no home phase. A back-invalidation of L that
-       waits behind the snoop no longer targets the sender, whose writeback
-       buffer still holds the old data until that Comp arrives.
+       completes with Comp and no home phase. A back-invalidation of L
+       whose victim was chosen before this answer no longer targets the
+       sender, wherever it waits, because the sender's writeback buffer
+       still holds the old data until that Comp arrives.
    * - Local-home snoop while a proxy WriteBack for L waits unpresented and
        its sender is no longer present
      - The WriteBack is ignored and the present sockets are snooped. The
