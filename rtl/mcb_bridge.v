@@ -818,6 +818,7 @@ module mcb_bridge #(
   wire [          47:0] prx_busy_end_addr;
   wire                  se_local_done_valid;
   wire [          47:0] se_local_done_addr;
+  wire [PRESENCE_W-1:0] se_local_done_clear;
 
   // Unit error reports
   wire                  trk_err_valid;
@@ -1056,6 +1057,7 @@ module mcb_bridge #(
       .prx_busy_end_addr      (prx_busy_end_addr),
       .se_local_done_valid    (se_local_done_valid),
       .se_local_done_addr     (se_local_done_addr),
+      .se_local_done_clear    (se_local_done_clear),
       .err_valid              (prx_err_valid),
       .err_kind               (prx_err_kind),
       .err_addr               (prx_err_addr),
@@ -1181,6 +1183,7 @@ module mcb_bridge #(
       .prx_busy_end_addr   (prx_busy_end_addr),
       .se_local_done_valid (se_local_done_valid),
       .se_local_done_addr  (se_local_done_addr),
+      .se_local_done_clear (se_local_done_clear),
       .se_req_valid        (se_req_valid),
       .se_req_ready        (se_req_ready),
       .se_req_kind         (se_req_kind),

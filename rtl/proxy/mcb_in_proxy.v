@@ -132,6 +132,7 @@ module mcb_in_proxy #(
     output wire [          47:0] prx_busy_end_addr,
     input  wire                  se_local_done_valid,
     input  wire [          47:0] se_local_done_addr,
+    input  wire [PRESENCE_W-1:0] se_local_done_clear,
     // Error report
     output wire                  err_valid,
     output wire [           3:0] err_kind,
@@ -400,6 +401,9 @@ module mcb_in_proxy #(
       .victim_index   (flt_entry),
       .victim_line    (flt_rsp_victim_addr[47:6]),
       .victim_pres    (flt_rsp_victim_presence),
+      .done_valid     (se_local_done_valid),
+      .done_line      (se_local_done_addr[47:6]),
+      .done_clear     (se_local_done_clear),
       .home_valid     (home_dat_take && home_dat_ok),
       .home_direct    (home_dat_direct),
       .home_index     (home_dat_entry),

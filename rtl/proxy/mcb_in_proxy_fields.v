@@ -23,6 +23,10 @@ module mcb_in_proxy_fields #(
     input  wire [              $clog2(ENTRIES)-1:0] victim_index,
     input  wire [                             41:0] victim_line,
     input  wire [                   PRESENCE_W-1:0] victim_pres,
+    // Presence cleared by a local-home snoop leaving the snoop table
+    input  wire                                     done_valid,
+    input  wire [                             41:0] done_line,
+    input  wire [                   PRESENCE_W-1:0] done_clear,
     // Home CompData, and the grant decisions that end with RELEASE
     input  wire                                     home_valid,
     input  wire                                     home_direct,
@@ -53,6 +57,10 @@ module mcb_in_proxy_fields #(
   localparam [1:0] FltUpdate = 2'd1;
   localparam [1:0] FltRelease = 2'd2;
 
+  // A victim chosen in the cycle of the broadcast loses the same sockets
+  wire [PRESENCE_W-1:0] victim_pres_new = (done_valid && (victim_line == done_line)) ?
+      (victim_pres & ~done_clear) : victim_pres;
+
   genvar g;
 
   // Every field is a flat flop vector written per entry, so synthesis keeps flops and no memory
@@ -64,6 +72,7 @@ module mcb_in_proxy_fields #(
       wire home_here = home_valid && (home_index == g);
       wire decide_here = decide_valid && (decide_index == g);
       wire remote_here = remote_valid && (remote_index == g);
+      wire done_here = done_valid && (ent_victim_line[42*g+:42] == done_line);
 
       always @(posedge clk) begin
         if (new_here) begin
@@ -75,9 +84,13 @@ module mcb_in_proxy_fields #(
         if (activate_here && activate_read) begin
           ent_grant[GrantW*g+:GrantW] <= activate_grant;
         end
+        // Keep the victim's presence current until its back-invalidation snoops
         if (victim_here) begin
           ent_victim_line[42*g+:42] <= victim_line;
-          ent_victim_pres[PRESENCE_W*g+:PRESENCE_W] <= victim_pres;
+          ent_victim_pres[PRESENCE_W*g+:PRESENCE_W] <= victim_pres_new;
+        end else if (done_here) begin
+          ent_victim_pres[PRESENCE_W*g+:PRESENCE_W] <=
+              ent_victim_pres[PRESENCE_W*g+:PRESENCE_W] & ~done_clear;
         end
         if (home_here) begin
           ent_dbid[10*g+:10] <= home_dbid;

@@ -134,9 +134,10 @@ module mcb_snoop_engine #(
     input wire [47:0] prx_busy_end_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Local-home snoop leaving the table
-    output reg        se_local_done_valid,
-    output reg [47:0] se_local_done_addr,
+    // Local-home snoop leaving the table, with the presence it cleared
+    output reg                  se_local_done_valid,
+    output reg [          47:0] se_local_done_addr,
+    output reg [PRESENCE_W-1:0] se_local_done_clear,
 
     // Snoops to the links
     output wire         ltx_snp_valid,
@@ -612,15 +613,17 @@ module mcb_snoop_engine #(
   wire [PW-1:0] retire_clear = ent_home[retire_pick_idx] ? {PW{1'b0}} :
       (ent_targets[retire_pick_idx*PW+:PW] & ~ent_kept[retire_pick_idx*PW+:PW]);
 
-  // Retire local snoops one a cycle, announcing each line as it leaves the table
+  // Retire local snoops one a cycle, announcing each line and its cleared presence as it leaves
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       se_local_done_valid <= 1'b0;
       se_local_done_addr  <= 48'd0;
+      se_local_done_clear <= {PW{1'b0}};
     end else begin
       se_local_done_valid <= retire_pick_valid;
       if (retire_pick_valid) begin
-        se_local_done_addr <= {retire_line, {OffsetW{1'b0}}};
+        se_local_done_addr  <= {retire_line, {OffsetW{1'b0}}};
+        se_local_done_clear <= retire_clear;
       end
     end
   end
@@ -827,6 +830,11 @@ module mcb_snoop_engine #(
       .retire_idx      (retire_pick_idx),
       .retire_line     (retire_line),
       .retire_clear    (retire_clear),
+      .done_valid      (se_local_done_valid),
+      .done_line       (se_local_done_addr[MCB_ADDR_W-1:OffsetW]),
+      .done_clear      (se_local_done_clear),
+      .req_back_inv    (se_req_valid && (se_req_kind == KindBackInv)),
+      .req_line        (se_req_addr[MCB_ADDR_W-1:OffsetW]),
       .busy_end_valid  (busy_end_valid_q),
       .busy_end_line   (busy_end_line_q),
       .take_free       (take_pop),

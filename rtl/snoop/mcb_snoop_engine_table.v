@@ -83,6 +83,13 @@ module mcb_snoop_engine_table #(
     input wire [               41:0] retire_line,
     input wire [      NUM_LINKS-1:0] retire_clear,
 
+    // The same, registered once, and the back-invalidation the proxy offers
+    input wire                 done_valid,
+    input wire [         41:0] done_line,
+    input wire [NUM_LINKS-1:0] done_clear,
+    input wire                 req_back_inv,
+    input wire [         41:0] req_line,
+
     // Wake-up events
     input wire        busy_end_valid,
     input wire [41:0] busy_end_line,
@@ -147,9 +154,34 @@ module mcb_snoop_engine_table #(
   localparam [1:0] KindUnique = 2'd2;
   localparam [1:0] KindUniqueFwd = 2'd3;
 
-  // A back-invalidation allocated as a local snoop leaves
-  wire [PW-1:0] alloc_drop = (retire_valid && !alloc_local && (alloc_op == KindBackInv) &&
-      (alloc_line == retire_line)) ? retire_clear : {PW{1'b0}};
+  // Collect the presence that leaving local snoops clear while the proxy offers a
+  // back-invalidation of their line. The proxy drops a clear from its entries two cycles after
+  // the snoop leaves, so an offer loaded before then still carries the socket.
+  reg done_late_valid_q;
+  reg [LineW-1:0] done_late_line_q;
+  reg [PW-1:0] done_late_clear_q;
+  reg [PW-1:0] req_drop_q;
+
+  wire [PW-1:0] req_drop_new = ((retire_valid && (retire_line == req_line)) ? retire_clear :
+      {PW{1'b0}}) | ((done_valid && (done_line == req_line)) ? done_clear : {PW{1'b0}}) |
+      ((done_late_valid_q && (done_late_line_q == req_line)) ? done_late_clear_q : {PW{1'b0}});
+  wire [PW-1:0] req_drop = req_back_inv ? (req_drop_q | req_drop_new) : {PW{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_late_valid_q <= 1'b0;
+      done_late_line_q  <= {LineW{1'b0}};
+      done_late_clear_q <= {PW{1'b0}};
+      req_drop_q        <= {PW{1'b0}};
+    end else begin
+      done_late_valid_q <= done_valid;
+      done_late_line_q  <= done_line;
+      done_late_clear_q <= done_clear;
+      req_drop_q        <= (alloc_valid && !alloc_local) ? {PW{1'b0}} : req_drop;
+    end
+  end
+
+  wire [PW-1:0] alloc_drop = alloc_local ? {PW{1'b0}} : req_drop;
 
   // Entries another held entry can wait for
   wire [ENTRIES-1:0] rel_free;
