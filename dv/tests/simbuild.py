@@ -238,9 +238,11 @@ def bridge_2s():
                  probes=BRIDGE_2S_PROBES)
 
 
-# Snoop-engine checker signals that the wake-up cases count
+# Snoop-engine checker signals that the wake-up cases count, and the back-invalidation checker's counts of
+# back-invalidations taken after a clear of their victim
 BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
-                         for signal in ("busy_wake_due", "take_wake_due", "se_snp_in_valid", "take_count_q"))
+                         for signal in ("busy_wake_due", "take_wake_due", "se_snp_in_valid", "take_count_q")) + (
+    ("mcb_bridge_backinv_sva", "cleared_takes_q"), ("mcb_bridge_backinv_sva", "cleared_offers_q"))
 
 
 def known_failure_marks(name, known_failures):
