@@ -333,6 +333,17 @@ smaller) so that sets fill quickly.
        for that snoop's answer, and a later local snoop waits for the
        back-invalidation.
      - backinv_waits_snoop
+   * - ``test_bridge_2s_stale_presence.py::test_backinv_offered_in_proxy``
+     - The snoop table is full, so the victim's back-invalidation waits in
+       the proxy's request register while a local snoop of the victim takes
+       the owner's unpresented WriteBack and clears it. No SnpBackInv reaches
+       the owner, no CA-B WriteBack of the victim follows, and the victim
+       ends in memory with its golden value.
+     - ``cleared_takes_q`` of the back-invalidation checker
+   * - ``test_bridge_2s_stale_presence.py::test_backinv_queued_in_proxy``
+     - As above, with the victim's back-invalidation waiting in its proxy
+       entry behind another one, so the proxy's own record loses the owner.
+     - ``cleared_offers_q`` of the back-invalidation checker
 
 Corner cases of the requirements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -33,6 +33,55 @@ def link_comp(bench, home, txnid):
     return first(link_headers(bench, home, (fl.OP_COMP,)), lambda item: item[1].txnid == txnid)
 
 
+async def drain_rsp_credits(bench, requester, extra, label):
+    """Leave the home with no RSP credit: the requester reads the extra lines and evicts them with its RSP credit
+    returns held, so each Evict's Comp uses one."""
+    world = bench.world
+    bench.info(f"{label}: socket {requester} takes {len(extra)} lines and evicts them with its RSP credit returns "
+               f"held, so home {1 - requester} has no RSP credit")
+    for line in extra:
+        world.agent(requester, line).operate("read_shared", line)
+    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: {len(extra)} reads")
+    bench.hold_credits(requester, fl.RSP)
+    for line in extra:
+        world.agent(requester, line).operate("evict", line)
+    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: {len(extra)} Evicts")
+
+
+async def write_back_and_release_compack(bench, requester, victim, back, held, kicks, label):
+    """The requester writes the victim back, and its held link CompAck goes on once the WriteBack is at the home.
+
+    Reads of the kick lines make the requester send flits until the CompAck is injected. Returns the
+    value written back and the kick lines not used.
+    """
+    world = bench.world
+    agent = world.agent(requester, victim)
+    if not agent.store(victim) or not agent.operate("write_back", victim):
+        bench.fail(f"{label}: socket {requester} could not store and write back the victim")
+    value = agent.data[victim]
+    await bench.wait_until(lambda: received(bench, 1 - requester, (fl.OP_WRITE_BACK,), victim << LINE_SHIFT), 1000,
+                           f"{label}: WriteBack at the home")
+    await bench.cycles(20)
+    bench.info(f"{label}: WriteBack at the home; the held CompAck goes on")
+    back.inject(held, after=bench.edge_now())
+    spare = iter(kicks)
+    while back.pending():
+        await bench.cycles(2 * bench.half_delay)
+        if back.pending():
+            line = next(spare)
+            world.agent(requester, line).operate("read_shared", line)
+    return value, spare
+
+
+async def return_rsp_credits(bench, requester, spare):
+    """Return the RSP credits held from the requester, reading kick lines so that they ride on flits."""
+    async def kick():
+        line = next(spare)
+        bench.world.agent(requester, line).operate("read_shared", line)
+
+    await bench.give_credits(requester, fl.RSP, None, kick)
+
+
 async def snoop_first_at_home(bench, requester, line, beat_after_snoop):
     """The local-home snoop is in the home bridge's snoop table when the requester's WriteBack arrives there.
 
@@ -243,19 +292,10 @@ async def test_crossing_backinv_after_proxy_answer(dut):
     world = bench.world
     victim, fills, newcomer = members[0], members[1:16], members[16]
     address = victim << LINE_SHIFT
-    agent = world.agent(requester, victim)
     core = world.agent(home, victim)
     label = f"victim {victim:#x}, socket {requester}"
 
-    bench.info(f"{label}: socket {requester} takes 128 lines and evicts them with its RSP credit returns held, so "
-               f"home {home} has no RSP credit")
-    for line in extra:
-        world.agent(requester, line).operate("read_shared", line)
-    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: 128 reads")
-    bench.hold_credits(requester, fl.RSP)
-    for line in extra:
-        world.agent(requester, line).operate("evict", line)
-    await bench.wait_until(lambda: world.idle(), 5000, f"{label}: 128 Evicts")
+    await drain_rsp_credits(bench, requester, extra, label)
     for line in fills:
         await bench.operate(requester, "read_shared", line)
     # Let the fills' CompAcks cross before the next one is held
@@ -277,19 +317,7 @@ async def test_crossing_backinv_after_proxy_answer(dut):
         world.agent(requester, line).operate("read_unique", line)
     world.agent(requester, newcomer).operate("read_shared", newcomer)
     await bench.cycles(40 + 2 * bench.half_delay)
-    if not agent.store(victim) or not agent.operate("write_back", victim):
-        bench.fail(f"{label}: socket {requester} could not store and write back the victim")
-    value = agent.data[victim]
-    await bench.wait_until(lambda: received(bench, home, (fl.OP_WRITE_BACK,), address), 1000, f"{label}: WriteBack at the home")
-    await bench.cycles(20)
-    bench.info(f"{label}: WriteBack at the home; the held CompAck goes on")
-    back.inject(held, after=bench.edge_now())
-    spare = iter(kicks)
-    while back.pending():
-        await bench.cycles(2 * bench.half_delay)
-        if back.pending():
-            line = next(spare)
-            world.agent(requester, line).operate("read_shared", line)
+    value, spare = await write_back_and_release_compack(bench, requester, victim, back, held, kicks, label)
 
     # Let the home core write the line as soon as it has it
     await bench.wait_until(lambda: not core.busy(victim), 3000, f"{label}: the home core's ReadUnique")
@@ -329,11 +357,7 @@ async def test_crossing_backinv_after_proxy_answer(dut):
 
     bench.info(f"{label}: returning the held RSP credits")
 
-    async def kick():
-        line = next(spare)
-        world.agent(requester, line).operate("read_shared", line)
-
-    await bench.give_credits(requester, fl.RSP, None, kick)
+    await return_rsp_credits(bench, requester, spare)
     await bench.wait_until(lambda: world.idle(), 5000, f"{label}: all requests to complete")
     if newer is not None:
         await bench.operate(home, "write_back", victim)
