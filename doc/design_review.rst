@@ -304,3 +304,133 @@ each fix, and ``dv/tests/cases`` holds a directed test description for each.
      - ``make model`` (``protocol_3s_backinv``) and
        ``test_bridge_2s.py::test_writeback_crosses_snoop`` (two snoops during
        one WriteBack)
+
+Values captured at one event and used at a later one
+====================================================
+
+A back-invalidation that waited in its proxy entry for a free snoop-table
+entry kept the victim presence that the filter gave at victim choice, and so
+snooped a socket that a local-home snoop had cleared in the meantime. The
+records below were read for the same shape, a value captured at one event and
+used at a later one while other events can change it. Each was read in the RTL
+of the proxy, the snoop engine, the tracker and the filter, and a row marked
+as run names the test or checker that exercises it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 15 15 30 23
+
+   * - Record
+     - Captured at
+     - Used at
+     - What can change it between
+     - Result
+   * - Back-invalidation targets (``ent_victim_pres`` in the proxy, the
+       request register towards the snoop engine, ``targets_q`` in the
+       snoop table)
+     - Victim choice (filter answer)
+     - SnpBackInv to each socket
+     - The filter update of a local-home snoop that passed its holds before
+       the victim was chosen, for example one answered from the sender's
+       unpresented WriteBack. The victim's way already belongs to the new
+       line, so only the back-invalidation's record can lose the socket.
+     - Fault while the back-invalidation waited in the proxy, fixed in this
+       version. The snoop engine's broadcast of a leaving snoop carries the
+       cleared presence, which the proxy entries, the offered request and
+       the table drop. Run by ``test_bridge_2s_stale_presence.py`` (the
+       request in the proxy's output register, and in its entry behind
+       another one), which fails on the previous RTL, and checked by
+       ``a_back_inv_presence``.
+   * - Remote-phase targets and kind (4S, ``ent_targets_q`` and
+       ``ent_kind_q`` in ``mcb_in_proxy_remote``)
+     - Filter ALLOC answer of the read (presence and U)
+     - Remote-phase snoops
+     - A local-home snoop of the line passes its holds while the read waits
+       for its decision or its snoop-table entry, because ``prx_cam_busy``
+       covers victims only. A SnpShared then leaves the U owner in S, and a
+       take of an unpresented WriteBack clears its sender. The table drops
+       cleared sockets only from back-invalidations, and unforwards only a
+       phase that finds the snoop still in the table.
+     - Fault, found by reading and not run. Q can be granted E while a local
+       core holds S, or be sent a sender's old data in M. Not fixed in this
+       version (see the cases below).
+   * - Local-snoop targets kept across a retry (``keep_s3``)
+     - First lookup of an ordered snoop
+     - Lookup after its hold ends
+     - Remote requests of the line wait while the snoop is in the table, and
+       a WriteBack waits for lookups in flight. A victim choice moves the
+       presence to the back-invalidation, which waits for the snoop.
+     - No fault found.
+   * - Local-snoop targets from decision to send (``targets_q``)
+     - Snoop-engine decision
+     - Snoop to each socket
+     - Same as above. A lost socket is masked by ``down_q`` at the send.
+     - No fault found.
+   * - WriteBack sender check (``ent_checked_q``)
+     - Filter answer of the sender lookup
+     - Presentation and its presence clear
+     - A take by a local snoop sets ``ent_taken_q`` and drops the offer. A
+       victim choice clears every check. A WriteBack arriving while a local
+       snoop of its line is in the table does not activate.
+     - No fault found.
+   * - Dirty victim data (bank 1) and its line
+     - Back-invalidation end
+     - CA-B WriteBack of the victim
+     - A local snoop of the victim waits for that WriteBack's Comp.
+     - No fault found.
+   * - U written at the grant (RELEASE)
+     - Home CompData state
+     - Filter write at RELEASE
+     - A local SnpShared before the grant is ordered first by the local home.
+       One after it waits for Q's CompAck, which the bridge sends only after
+       the allocation ends.
+     - No fault found.
+   * - Filter busy marks and reserved ways
+     - Allocation and victim choice
+     - Free or RELEASE
+     - Busy and reserved ways are never victims, and the link-drop sweep
+       keeps them.
+     - No fault found.
+   * - Forwarder named by the home's Comp (4S tracker)
+     - Comp taken
+     - Forwarded CompData taken
+     - The forwarder's link going DOWN completes the read with ``err``.
+     - No fault found (the held entries after a link loss are a known
+       weakness).
+   * - Writeback-buffer answer flag (tracker)
+     - First snoop answered from the buffer
+     - Later snoops during the WriteBack
+     - The entry retires on Comp.
+     - No fault found.
+   * - Held retry line (``retry_line_q``) and late wake-up flags
+     - Retry pick, and events during a lookup
+     - Lookup stage, and the hold decision
+     - A held entry leaves its hold only through that retry. Events during
+       the lookup are caught by ``s2_late_q`` and ``s3_late_q``.
+     - No fault found.
+   * - REQ credit split (4S)
+     - Link going UP
+     - Credits advertised by the link
+     - A write to REQ_CREDIT_SPLIT is refused while any link is enabled.
+     - No fault found.
+
+Two cases for the remote-phase fault follow, both in 4S with home H, owner R
+and requester Q. Neither was run. Both need a local-home snoop of L to pass
+its holds after Q's read activates and before its remote phase reaches the
+snoop table. The first also needs that snoop to leave the table before the
+phase arrives, which takes a full snoop table (56 held local-home snoops and
+8 held proxy requests).
+
+* R holds L in M (U = 1). Q sends ReadShared for L, which activates with no
+  local snoop of L in the table, and its remote phase waits in the proxy. A
+  local core's ReadShared makes the local home send SnpShared for L, which
+  passes its holds, leaves R in S with the dirty data, clears U and leaves the
+  table. The remote phase then sends R a forwarding SnpUnique and Q is granted
+  E. Expected: the phase does not forward, and the home phase grants Q S.
+  Seen by reading: Q in E while the local core holds S.
+* R holds L in M and writes it back while Q's read of L is active, so the
+  WriteBack waits unpresented. A local-home SnpUnique takes it from the
+  proxy's line buffer and clears R, and the local core writes L. The WriteBack's
+  Comp waits for RSP credit, and Q's remote phase then snoops R, which
+  answers from its writeback buffer. Expected: R is left out of the phase.
+  Seen by reading: Q gets R's old data in M.
