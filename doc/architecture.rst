@@ -466,8 +466,9 @@ The victim's line and presence are recorded in the entry at victim choice.
 Until the snoop engine takes the back-invalidation, the entry keeps that
 presence current. Every entry compares its victim line with the snoop engine's
 broadcast of a leaving local-home snoop and clears the sockets that the snoop
-cleared, and the back-invalidation request waiting in the output register
-towards the snoop engine is cleared in the same way.
+cleared. The request already loaded into the output register towards the snoop
+engine is not changed while it waits, and the snoop engine applies the clears
+to it instead.
 
 Only the 2S flow is built. A read whose filter entry shows another remote
 holder is reported as a protocol error instead of starting a remote phase.
@@ -561,12 +562,13 @@ through a retire pick, one a cycle, which broadcasts its line so that proxy
 entries waiting for it retry. The broadcast (``se_local_done_valid``,
 ``se_local_done_addr`` and ``se_local_done_clear``) also carries the presence
 that the snoop cleared. In the retire cycle the table drops that presence from
-every unsent back-invalidation of the line, and from one allocated in that
-cycle. The registered broadcast drops it from a back-invalidation allocated in
-the next cycle, whose request the proxy built before it saw the broadcast. From
-then on the proxy has applied it (see the inbound proxy), so a
-back-invalidation snoops no socket whose presence was cleared after its victim
-was chosen, whichever table it waited in. A hit sends snoops to
+every unsent back-invalidation of the line. The table also collects, for the
+back-invalidation that the proxy offers, the clears of its line from the retire
+cycle and from the two broadcast cycles after it, for as long as the offer
+waits, and drops them when it takes the offer. The two later cycles cover an
+offer that the proxy loaded before its entries had applied the broadcast. A
+back-invalidation therefore snoops no socket whose presence was cleared after
+its victim was chosen, whichever table it waited in. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
 filter and sends one combined answer. The entry leaves gathering in the cycle
 of its last answer. An unpresented WriteBack in the proxy can
