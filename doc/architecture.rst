@@ -166,6 +166,34 @@ drop per link that has gone DOWN and hands them to the filter one at a time,
 turns each link's replay-limit level into a single error report, and gathers
 the error reports for the CSR, units first and then seven kinds per link.
 
+Unit boundaries
+===============
+
+The units are timed as one design at 400 MHz, so every valid/ready pair
+between two units follows two rules.
+
+* No combinational path runs from one unit through a second into a third. A
+  signal that leaves a unit may pass through logic of the unit that receives
+  it, but it must end in a register of that unit.
+* A ready returned to another unit depends on the receiving unit's own
+  registers only, never on the sender's valid or data, nor on a third unit.
+  A raised valid stays raised, with its data unchanged, until ready is
+  sampled high.
+
+A unit that takes requests from several others, or that must look at a
+request before it can decide to take it, has a one-entry input slot
+(``mcb_slot``) on each such port. The slot's ready is its own empty flag. The
+request passes straight through while the slot is empty, so an uncontended
+request loses no cycle, and it is kept in the slot when the unit does not take
+it in that cycle. The filter has a slot on the proxy port and on the snoop
+engine's update port (``mcb_filter_top``), and the outbound tracker has one on
+its die request input, where the same-line hold now waits.
+
+The latency budgets of the interface specification still hold with the
+slots: 6 cycles on the 2S home side, 8 on the 4S home side, 4 for a
+filter-miss answer, 6 from a die REQ to its flit at the PHY and 6 from
+CompData to the die.
+
 Pipelines and latency
 =====================
 

@@ -1798,3 +1798,13 @@ FILTER_SETS / 4 cycles, because no requester is taken during it.
 
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
 only while a requester waits.
+
+The proxy port (``flt_req``) and the snoop engine's update port (``se_up``)
+each have a one-entry input slot in the filter, so ``flt_req_ready`` and
+``se_up_ready`` are registered and high whenever that slot is empty. A request
+that is not read in the cycle of its handshake waits in the slot, and the
+bounds above then count to the cycle its set is read. The filter answers a
+proxy request 3 cycles after its set is read, which is the cycle of the
+handshake when the slot is empty. Until its set is read, a snoop-engine update
+is not seen by lookups, which can then still find the presence that the
+update clears. Presence stays a superset of the holders in that window.
