@@ -2,6 +2,7 @@ rtl/common/mcb_reset_sync.v
 rtl/common/mcb_ram_sp.v
 rtl/common/mcb_fifo.v
 rtl/common/mcb_skid.v
+rtl/common/mcb_slot.v
 rtl/common/mcb_rr_arb.v
 rtl/common/mcb_rr_pick.v
 rtl/common/mcb_rr_merge.v
@@ -48,6 +49,7 @@ rtl/filter/mcb_filter_rmw.v
 rtl/filter/mcb_filter_wbuf.v
 rtl/filter/mcb_filter_bank.v
 rtl/filter/mcb_filter.v
+rtl/filter/mcb_filter_top.v
 rtl/snoop/mcb_snoop_engine_table.v
 rtl/snoop/mcb_snoop_engine_answer.v
 rtl/snoop/mcb_snoop_engine.v

@@ -1064,7 +1064,7 @@ module mcb_bridge #(
   );
 
   // Remote-sharer filter
-  mcb_filter #(
+  mcb_filter_top #(
       .PRESENCE_W(PRESENCE_W),
       .SETS      (FILTER_SETS),
       .WAYS      (FILTER_WAYS)

@@ -225,7 +225,11 @@ module mcb_in_proxy_issue #(
       alloc_flight_q <= {AllocFlight{1'b0}};
       skid_count_q   <= 2'd0;
     end else begin
-      alloc_flight_q <= {alloc_flight_q[AllocFlight-2:0], alloc_issue};
+      // Hold the count while the filter's input slot is full, because an allocation kept
+      // there has not read its set yet
+      if (flt_req_ready) begin
+        alloc_flight_q <= {alloc_flight_q[AllocFlight-2:0], alloc_issue};
+      end
       skid_count_q   <= skid_count_q + {1'b0, prx_req_out_valid && prx_req_out_ready} -
           {1'b0, die_req_out_taken};
     end
