@@ -277,6 +277,7 @@ module mcb_bridge #(
   wire [ 47:0] trk_req_addr;
   wire [  9:0] trk_req_txnid;
   wire [  1:0] trk_req_link;
+  wire [ 47:0] trk_req_next_addr;
 
   wire         trk_rsp_in_valid;
   wire         trk_rsp_in_ready;
@@ -399,20 +400,13 @@ module mcb_bridge #(
   wire [ 47:0] fab_err_addr;
   wire [  9:0] fab_err_id;
 
-  // Hold a die request at the input while the tracker has its line
-  wire         trk_req_in_hold;
-  wire         fab_req_in_valid = die_req_in_valid && !trk_req_in_hold;
-  wire         fab_req_in_ready;
-
-  assign die_req_in_ready = fab_req_in_ready && !trk_req_in_hold;
-
   mcb_fabric_port #(
       .NUM_LINKS(NUM_LINKS)
   ) u_fabric (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .die_req_in_valid  (fab_req_in_valid),
-      .die_req_in_ready  (fab_req_in_ready),
+      .die_req_in_valid  (die_req_in_valid),
+      .die_req_in_ready  (die_req_in_ready),
       .die_req_in_opcode (die_req_in_opcode),
       .die_req_in_addr   (die_req_in_addr),
       .die_req_in_txnid  (die_req_in_txnid),
@@ -474,6 +468,7 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
+      .trk_req_next_addr (trk_req_next_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -856,8 +851,7 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_in_addr   (die_req_in_addr),
-      .trk_req_in_hold   (trk_req_in_hold),
+      .trk_req_next_addr (trk_req_next_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),

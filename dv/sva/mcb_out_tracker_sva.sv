@@ -14,6 +14,7 @@ module mcb_out_tracker_sva #(
     input logic         trk_req_valid,
     input logic         trk_req_ready,
     input logic [ 41:0] trk_req_line,
+    input logic         line_hit,
     input logic         ltx_req_valid,
     input logic         ltx_req_ready,
     input logic [641:0] ltx_req_payload,
@@ -227,10 +228,17 @@ module mcb_out_tracker_sva #(
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
 
-  // Hold same-line requests at the die input, so none reaches the tracker
+  // Take no request whose line is live
   a_req_line_untracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid |-> !line_live(ent_valid, ent_line, trk_req_line));
+      trk_req_valid && trk_req_ready |-> !line_live(ent_valid, ent_line, trk_req_line));
+
+  // Hold a same-line request for no longer than its entry lives and one cycle
+  a_req_line_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_req_valid && !line_live(ent_valid, ent_line, trk_req_line) &&
+      $past(trk_req_valid && !trk_req_ready && !line_live(ent_valid, ent_line, trk_req_line))
+      |-> !line_hit);
 
   // Allocate only a free entry
   a_alloc_free :
@@ -300,6 +308,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
     .trk_req_line(trk_req_addr[47:6]),
+    .line_hit(line_hit_q),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
     .ltx_req_payload({ltx_req_link, ltx_req_data, ltx_req_hdr}),

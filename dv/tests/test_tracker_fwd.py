@@ -22,6 +22,8 @@ OWNER_LINK = 1
 OTHER_LINK = 2
 OWN_SOCKET = 0
 ENTRIES = 128
+# A line that no case requests
+UNTRACKED_LINE = 0x2A5A5A5A5A5
 
 # Die opcodes and states, as in mcb_defs.vh
 DREQ_READ_SHARED = 0
@@ -64,7 +66,7 @@ class Tracker:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
                 "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
-                "trk_req_in_addr", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
+                "trk_req_next_addr", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
                 "trk_rsp_in_state", "trk_dat_in_opcode", "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
                 "lrx_dat_hdr", "lrx_dat_data", "lrx_dat_link", "lrx_snp_hdr", "lrx_snp_link", "link_down",
@@ -166,13 +168,23 @@ class Tracker:
     def acks(self):
         return [(header.txnid, link) for header, link in self.rsp_headers if header.opcode == fl.OP_COMP_ACK]
 
-    async def line_held(self, line):
-        """Whether the tracker would hold a die request for the line at the REQ input."""
+    async def ready_for(self, line):
+        """trk_req_ready in the cycle after the fabric port announces the line as its next request."""
         await FallingEdge(self.dut.clk)
-        self.dut.trk_req_in_addr.value = line << 6
-        await ReadOnly()
-        held = int(self.dut.trk_req_in_hold.value)
+        self.dut.trk_req_next_addr.value = line << 6
         await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        ready = int(self.dut.trk_req_ready.value)
+        await FallingEdge(self.dut.clk)
+        self.dut.trk_req_next_addr.value = 0
+        return ready
+
+    async def line_held(self, line):
+        """Whether the tracker would hold a die request for the line at its REQ input."""
+        held = not await self.ready_for(line)
+        # An untracked line must be taken, so a low ready above comes from the line alone
+        assert await self.ready_for(UNTRACKED_LINE), "trk_req_ready low for a line that no entry holds"
+        self.log(f"line {line:#x} {'held' if held else 'not held'} at the REQ input")
         return held
 
     async def expect_die_data(self, txnid, state, err, data, entry):

@@ -11,7 +11,8 @@ module mcb_skid #(
     input  wire [WIDTH-1:0] in_data,
     output wire             out_valid,
     input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data
+    output wire [WIDTH-1:0] out_data,
+    output wire [WIDTH-1:0] out_next_data
 );
 
   reg              out_valid_q;
@@ -65,8 +66,11 @@ module mcb_skid #(
     end
   end
 
-  assign in_ready  = in_ready_q && !in_hold;
+  assign in_ready = in_ready_q && !in_hold;
   assign out_valid = out_valid_q;
-  assign out_data  = out_data_q;
+  assign out_data = out_data_q;
+
+  // Output data after this edge, for a consumer that registers a look-up of it
+  assign out_next_data = !out_free ? out_data_q : skid_valid_q ? skid_data_q : in_data;
 
 endmodule

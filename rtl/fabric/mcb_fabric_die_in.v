@@ -60,6 +60,7 @@ module mcb_fabric_die_in #(
     output wire [47:0] trk_req_addr,
     output wire [ 9:0] trk_req_txnid,
     output wire [ 1:0] trk_req_link,
+    output wire [47:0] trk_req_next_addr,
 
     // Tracker RSP and DAT in
     output wire       trk_rsp_in_valid,
@@ -154,6 +155,10 @@ module mcb_fabric_die_in #(
   wire [   REQ_OP_W-1:0] req_opcode_s1;
   wire [LINE_ADDR_W-1:0] req_line_s1;
   wire [    TXNID_W-1:0] req_txnid_s1;
+  // Only the line of the next REQ head is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   REQ_IN_W-1:0] req_data_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire                   snp_valid_s1;
   wire                   snp_ready_s1;
@@ -186,19 +191,21 @@ module mcb_fabric_die_in #(
   mcb_skid #(
       .WIDTH(REQ_IN_W)
   ) u_req_in_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (die_req_in_valid),
-      .in_hold  (1'b0),
-      .in_ready (die_req_in_ready),
-      .in_data  ({die_req_in_opcode, die_req_in_addr[ADDR_W-1:OFFSET_W], die_req_in_txnid}),
-      .out_valid(req_valid_s1),
-      .out_ready(req_ready_s1),
-      .out_data (req_data_s1)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (die_req_in_valid),
+      .in_hold      (1'b0),
+      .in_ready     (die_req_in_ready),
+      .in_data      ({die_req_in_opcode, die_req_in_addr[ADDR_W-1:OFFSET_W], die_req_in_txnid}),
+      .out_valid    (req_valid_s1),
+      .out_ready    (req_ready_s1),
+      .out_data     (req_data_s1),
+      .out_next_data(req_data_s0)
   );
 
   // Take no die snoop while the snoop engine skips a lookup, because a snoop taken in that cycle
   // would wait a cycle in the skid and miss its 4-cycle answer
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
@@ -210,9 +217,12 @@ module mcb_fabric_die_in #(
       .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
       .out_valid(snp_valid_s1),
       .out_ready(snp_ready_s1),
-      .out_data (snp_data_s1)
+      .out_data (snp_data_s1),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(RSP_W)
   ) u_rsp_in_skid (
@@ -226,9 +236,12 @@ module mcb_fabric_die_in #(
       }),
       .out_valid(rsp_valid_s1),
       .out_ready(rsp_ready_s1),
-      .out_data(rsp_data_s1)
+      .out_data(rsp_data_s1),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(DAT_W)
   ) u_dat_in_skid (
@@ -248,8 +261,10 @@ module mcb_fabric_die_in #(
       }),
       .out_valid(dat_valid_s1),
       .out_ready(dat_ready_s1),
-      .out_data(dat_data_s1)
+      .out_data(dat_data_s1),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign {req_opcode_s1, req_line_s1, req_txnid_s1} = req_data_s1;
   assign {snp_opcode_s1, snp_line_s1, snp_txnid_s1} = snp_data_s1;
@@ -370,6 +385,9 @@ module mcb_fabric_die_in #(
   assign trk_req_valid = req_valid_s1 && req_to_trk_s1;
   assign trk_req_opcode = req_opcode_s1;
   assign trk_req_addr = {req_line_s1, {OFFSET_W{1'b0}}};
+
+  // Line of the next REQ head, for the tracker's registered same-line check
+  assign trk_req_next_addr = {req_data_s0[TXNID_W+:LINE_ADDR_W], {OFFSET_W{1'b0}}};
   assign trk_req_txnid = req_txnid_s1;
   assign trk_req_link = dec_link_s1;
   assign req_ready_s1 = req_to_trk_s1 ? trk_req_ready :

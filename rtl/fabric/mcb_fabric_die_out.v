@@ -145,6 +145,7 @@ module mcb_fabric_die_out (
   localparam integer SOURCE_W = 2;
 
   // Output skid registers
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(REQ_OUT_W)
   ) u_req_out_skid (
@@ -156,9 +157,12 @@ module mcb_fabric_die_out (
       .in_data  ({prx_req_out_opcode, prx_req_out_addr, prx_req_out_txnid}),
       .out_valid(die_req_out_valid),
       .out_ready(die_req_out_ready),
-      .out_data ({die_req_out_opcode, die_req_out_addr, die_req_out_txnid})
+      .out_data ({die_req_out_opcode, die_req_out_addr, die_req_out_txnid}),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(SNP_OUT_W)
   ) u_snp_out_skid (
@@ -170,8 +174,10 @@ module mcb_fabric_die_out (
       .in_data  ({trk_snp_out_opcode, trk_snp_out_addr, trk_snp_out_txnid}),
       .out_valid(die_snp_out_valid),
       .out_ready(die_snp_out_ready),
-      .out_data ({die_snp_out_opcode, die_snp_out_addr, die_snp_out_txnid})
+      .out_data ({die_snp_out_opcode, die_snp_out_addr, die_snp_out_txnid}),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Merge RSP sources: tracker, snoop engine, proxy, then error completions
   wire                   rsp_merge_valid;
@@ -251,6 +257,7 @@ module mcb_fabric_die_out (
     end
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(RSP_W)
   ) u_rsp_out_skid (
@@ -264,8 +271,10 @@ module mcb_fabric_die_out (
       .out_ready(die_rsp_out_ready),
       .out_data({
         die_rsp_out_opcode, die_rsp_out_txnid, die_rsp_out_dbid, die_rsp_out_state, die_rsp_out_err
-      })
+      }),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Count CA-B WriteBacks still in the request skid. Their WriteData waits until every one has
   // crossed die_req_out, because the die must see the WriteBack before its data.
@@ -346,6 +355,7 @@ module mcb_fabric_die_out (
   assign prx_dat_out_ready = dat_out_source_ready[2];
   assign cmp_dat_ready     = dat_out_source_ready[3];
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(DAT_W)
   ) u_dat_out_skid (
@@ -365,7 +375,9 @@ module mcb_fabric_die_out (
         die_dat_out_dirty,
         die_dat_out_err,
         die_dat_out_data
-      })
+      }),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

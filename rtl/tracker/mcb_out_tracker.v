@@ -21,12 +21,11 @@ module mcb_out_tracker #(
     input  wire [ 9:0] trk_req_txnid,
     input  wire [ 1:0] trk_req_link,
 
-    // Die REQ input, held while its line is tracked
+    // Line of the next request at the tracker input
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [47:0] trk_req_in_addr,
+    input wire [47:0] trk_req_next_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire        trk_req_in_hold,
 
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
@@ -199,23 +198,6 @@ module mcb_out_tracker #(
     end
   end
 
-  // Same-line CAM at the die REQ input
-  // The request at the tracker input is compared too, because it has no entry yet. The fabric
-  // REQ skid is ready only while its second register is empty, so nothing else sits between.
-  wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
-  wire [LINE_W-1:0] look_line = trk_req_in_addr[MCB_ADDR_W-1:OFFSET_W];
-  reg               look_hit;
-
-  always @* begin : look_cam
-    integer e;
-    look_hit = trk_req_valid && (req_line == look_line);
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      look_hit = look_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == look_line));
-    end
-  end
-
-  assign trk_req_in_hold = look_hit;
-
   // Free entry, chosen a cycle ahead
   wire          free_valid;
   wire [EW-1:0] free_idx;
@@ -239,7 +221,32 @@ module mcb_out_tracker #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign trk_req_ready = free_valid && issue_in_ready;
+  // Check the line that the fabric port presents next, and register the result. The request
+  // allocated in this cycle has no live entry yet, so it is compared on its own. An entry that
+  // retires in this cycle still matches, which keeps a held request one cycle longer.
+  wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
+  wire [LINE_W-1:0] next_line = trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W];
+  reg               next_hit;
+  reg               line_hit_q;
+
+  always @* begin : next_cam
+    integer e;
+    next_hit = alloc_fire && (req_line == next_line);
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      next_hit = next_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == next_line));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_hit_q <= 1'b0;
+    end else begin
+      line_hit_q <= next_hit;
+    end
+  end
+
+  // Take a request whose line is not tracked
+  assign trk_req_ready = free_valid && issue_in_ready && !line_hit_q;
   assign alloc_fire = trk_req_valid && trk_req_ready;
   wire               req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
 

@@ -157,6 +157,7 @@ module mcb_out_tracker_comp #(
   wire              cmp_in_ready;
   wire [ CMP_W-1:0] cmp_in_data;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(CDAT_W)
   ) u_dat_out_skid (
@@ -176,9 +177,12 @@ module mcb_out_tracker_comp #(
         trk_dat_out_dirty,
         trk_dat_out_err,
         trk_dat_out_data
-      })
+      }),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
       .WIDTH(CMP_W)
   ) u_rsp_out_skid (
@@ -192,8 +196,10 @@ module mcb_out_tracker_comp #(
       .out_ready(trk_rsp_out_ready),
       .out_data({
         trk_rsp_out_opcode, trk_rsp_out_txnid, trk_rsp_out_dbid, trk_rsp_out_state, trk_rsp_out_err
-      })
+      }),
+      .out_next_data()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Link CompData
   wire [4:0] ldat_op = lrx_dat_hdr[MCB_HDR_OP_LSB+:5];
