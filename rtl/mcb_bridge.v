@@ -764,6 +764,7 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
+  wire                  flt_lk_victim;
   wire                  flt_lk_pause;
   wire                  se_up_valid;
   wire                  se_up_ready;
@@ -1089,6 +1090,7 @@ module mcb_bridge #(
       .flt_lk_hit             (flt_lk_hit),
       .flt_lk_presence        (flt_lk_presence),
       .flt_lk_u               (flt_lk_u),
+      .flt_lk_victim          (flt_lk_victim),
       .flt_lk_pause           (flt_lk_pause),
       .se_up_valid            (se_up_valid),
       .se_up_ready            (se_up_ready),
@@ -1144,6 +1146,7 @@ module mcb_bridge #(
       .flt_lk_hit          (flt_lk_hit),
       .flt_lk_presence     (flt_lk_presence),
       .flt_lk_u            (flt_lk_u),
+      .flt_lk_victim       (flt_lk_victim),
       .se_up_valid         (se_up_valid),
       .se_up_ready         (se_up_ready),
       .se_up_addr          (se_up_addr),

@@ -27,7 +27,7 @@ module mcb_snoop_engine_sva #(
     input logic                        se_snp_in_valid,
     input logic                        se_snp_in_ready,
     input logic                        fast_s3,
-    input logic                        prx_cam_busy,
+    input logic                        line_busy,
     input logic                        prx_cam_wb_home,
     input logic                        flt_lk_hit,
     input logic [       NUM_LINKS-1:0] flt_lk_presence,
@@ -108,7 +108,7 @@ module mcb_snoop_engine_sva #(
     if (!rst_n) begin
       passed_q <= '0;
     end else begin
-      if (s3_valid_q && s3_local_q && !prx_cam_busy && !prx_cam_wb_home) passed_q[s3_idx_q] <= 1'b1;
+      if (s3_valid_q && s3_local_q && !line_busy && !prx_cam_wb_home) passed_q[s3_idx_q] <= 1'b1;
       if (local_fire) passed_q[free_pick_idx] <= 1'b0;
     end
   end
@@ -248,7 +248,7 @@ module mcb_snoop_engine_sva #(
   // The fast answer needs a filter miss and no hold
   a_fast_miss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seen && fast_s3 && !passed_q[s3_idx_q] |-> !prx_cam_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
+      seen && fast_s3 && !passed_q[s3_idx_q] |-> !line_busy && !prx_cam_wb_home && !(flt_lk_hit && (flt_lk_presence != '0)));
 
   // A SnpBackInv never overtakes a local snoop of its line that was in the table first
   a_back_inv_after_local :
@@ -363,7 +363,7 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .se_snp_in_valid(se_snp_in_valid),
     .se_snp_in_ready(se_snp_in_ready),
     .fast_s3(fast_s3),
-    .prx_cam_busy(prx_cam_busy),
+    .line_busy(busy_s3),
     .prx_cam_wb_home(prx_cam_wb_home),
     .flt_lk_hit(flt_lk_hit),
     .flt_lk_presence(flt_lk_presence),

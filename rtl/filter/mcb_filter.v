@@ -38,6 +38,7 @@ module mcb_filter #(
     output wire                  flt_lk_hit,
     output wire [PRESENCE_W-1:0] flt_lk_presence,
     output wire                  flt_lk_u,
+    output wire                  flt_lk_victim,
     output reg                   flt_lk_pause,
     input  wire                  se_up_valid,
     output wire                  se_up_ready,
@@ -98,6 +99,9 @@ module mcb_filter #(
   localparam [1:0] OpUpdate = 2'd1;
   localparam [1:0] OpRelease = 2'd2;
   localparam [1:0] OpDrop = 2'd3;
+
+  // Answer to an allocation that names a victim
+  localparam [1:0] StatusVictim = 2'd2;
 
   localparam integer LastRowIndex = Rows - 1;
   localparam integer LastSetIndex = SETS - 1;
@@ -594,6 +598,12 @@ module mcb_filter #(
   assign flt_lk_hit = lk_valid_s2 && (lk_match_s2 != {WAYS{1'b0}});
   assign flt_lk_presence = lk_valid_s2 ? lk_presence_s2 : {PRESENCE_W{1'b0}};
   assign flt_lk_u = lk_valid_s2 && lk_unique_s2;
+
+  // Flag a lookup whose line is the victim answered to the proxy in the same cycle. The proxy
+  // records that victim as busy only from the next cycle, and the lookup no longer finds it.
+  assign flt_lk_victim = lk_valid_s2 && flt_rsp_valid && (flt_rsp_status == StatusVictim) &&
+      (flt_rsp_victim_presence != {PRESENCE_W{1'b0}}) &&
+      (flt_rsp_victim_addr[OffsetW+:LineW] == {lk_tag_s2, lk_set_s2});
 
   // Clear every set after reset, one row of every bank per cycle
   always @(posedge clk or negedge rst_n) begin

@@ -119,9 +119,8 @@ module mcb_in_proxy_cam #(
     end
   end
 
-  // A victim chosen in the cycle the filter answers the same lookup is already gone from the
-  // filter, so it counts as busy here, one stage after the compare that missed it
-  assign prx_cam_busy = busy_q || (valid_s2 && victim_new_valid && (victim_new_line == line_s2));
+  // A victim chosen in the cycle the filter answers the same lookup is flagged by the filter
+  assign prx_cam_busy = busy_q;
 
   // Register the answer two cycles after the request
   always @(posedge clk or negedge rst_n) begin

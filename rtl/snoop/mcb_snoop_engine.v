@@ -60,6 +60,7 @@ module mcb_snoop_engine #(
     // The unique bit is only ever cleared by this unit
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  flt_lk_u,
+    input  wire                  flt_lk_victim,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Filter update
@@ -436,9 +437,12 @@ module mcb_snoop_engine #(
 
   wire [PW-1:0] targets_s3 = ent_targets[s3_idx_q*PW+:PW];
 
+  // Busy in the proxy, or the victim that the filter answers in this cycle
+  wire busy_s3 = prx_cam_busy || flt_lk_victim;
+
   // A snoop that passed its holds before the victim was reserved keeps its targets, because the
   // victim's presence has moved from the filter to the back-invalidation, which waits for it
-  wire keep_s3 = s3_ordered_q && prx_cam_busy;
+  wire keep_s3 = s3_ordered_q && busy_s3;
   wire [PW-1:0] presence_s3 = keep_s3 ? targets_s3 : flt_lk_hit ? flt_lk_presence : {PW{1'b0}};
   wire [PW-1:0] wb_bit_s3 = ({1'b0, prx_cam_wb_link} < LinkLimit) ? link_bit(
       prx_cam_wb_link
@@ -450,7 +454,7 @@ module mcb_snoop_engine #(
   // A remote phase (4S) on the line holds the snoop like a back-invalidation, until its entry
   // leaves the table
   wire remote_own_s3 = s3_own_hit_q && (ent_op[s3_own_idx_q*2+:2] != KindBackInv);
-  wire hold_busy_s3 = (prx_cam_busy || remote_own_s3) && !s3_ordered_q;
+  wire hold_busy_s3 = (busy_s3 || remote_own_s3) && !s3_ordered_q;
   wire hold_wb_s3 = !hold_busy_s3 && prx_cam_wb_home;
   wire pass_s3 = !hold_busy_s3 && !prx_cam_wb_home;
   wire miss_s3 = pass_s3 && (presence_s3 == {PW{1'b0}});
