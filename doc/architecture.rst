@@ -25,11 +25,12 @@ Units
      - 2S / 4S
      - Main state
    * - Common library
-     - ``mcb_ram_sp``, ``mcb_fifo``, ``mcb_skid``, ``mcb_rr_arb``,
+     - ``mcb_ram_sp``, ``mcb_fifo``, ``mcb_skid``, ``mcb_slot``, ``mcb_rr_arb``,
        ``mcb_reset_sync``, ``mcb_crc32``, ``mcb_crc32_slots``,
        ``mcb_crc32_ctrl``
      - shared
-     - RAM wrapper, FIFO, two-entry skid buffer, round-robin arbiter, reset
+     - RAM wrapper, FIFO, two-entry skid buffer, one-entry input slot,
+       round-robin arbiter, reset
        synchronizer, CRC-32 over the body, the slots and the control field
    * - Link transmit
      - ``mcb_link_tx`` with ``_queue``, ``_credit``, ``_pack``, ``_replay``
@@ -63,7 +64,8 @@ Units
      - 128 entries with an activation CAM, 128-entry grant table, entry and
        victim line buffers
    * - Remote-sharer filter
-     - ``mcb_filter`` with ``_bank``, ``_marks``, ``_plru``, ``_rmw``, ``_wbuf``
+     - ``mcb_filter_top`` with ``mcb_filter``, ``_bank``, ``_marks``,
+       ``_plru``, ``_rmw``, ``_wbuf``
      - 1 / 1
      - 4,096 sets of 16 ways in four RAM banks, write buffer, busy marks
    * - Snoop engine
@@ -180,14 +182,38 @@ between two units follows two rules.
   A raised valid stays raised, with its data unchanged, until ready is
   sampled high.
 
-A unit that takes requests from several others, or that must look at a
-request before it can decide to take it, has a one-entry input slot
-(``mcb_slot``) on each such port. The slot's ready is its own empty flag. The
-request passes straight through while the slot is empty, so an uncontended
-request loses no cycle, and it is kept in the slot when the unit does not take
-it in that cycle. The filter has a slot on the proxy port and on the snoop
-engine's update port (``mcb_filter_top``), and the outbound tracker has one on
-its die request input, where the same-line hold now waits.
+The filter takes requests from the proxy and the snoop engine and arbitrates
+them against lookups in the same cycle, so it has a one-entry input slot
+(``mcb_slot``) on each of those two ports, placed by ``mcb_filter_top``. The
+slot's ready is its own empty flag. A request passes straight through while
+the slot is empty, so an uncontended request loses no cycle, and it is kept
+in the slot when the filter does not read it in that cycle.
+
+The outbound tracker must compare a die request's line with its entries
+before it takes the request. It makes that compare a cycle early on the line
+that the fabric port's REQ skid will present next (``trk_req_next_addr``,
+from the skid's ``out_next_data``) and registers the result, so
+``trk_req_ready`` and ``die_req_in_ready`` come from registers. A request
+whose line is live waits in the REQ skid.
+
+A lookup that meets the victim named in the same cycle's allocation answer is
+flagged by the filter (``flt_lk_victim``) from its own registers, and the
+snoop engine treats it as a busy line. The proxy's busy answer is a register.
+
+The following boundaries do not yet follow the rules.
+
+* The snoop engine picks its next lookup in its first stage from the fabric
+  port's SNP head, a proxy request or a held retry, and the filter admits its
+  own requests against that lookup in the same cycle. The path runs from the
+  fabric port or the proxy through the snoop engine into the filter. A
+  registered lookup would cost the cycle that the 4-cycle filter-miss answer
+  does not have.
+* ``se_req_ready`` to the proxy is low in a cycle in which the snoop engine
+  takes a die snoop, so it depends on the fabric port's SNP valid.
+* Several readies depend on the opcode or ID of the message they take:
+  ``trk_rsp_in_ready`` and ``trk_dat_in_ready`` on the opcode, the tracker's
+  ``lrx_rsp_ready``, ``lrx_dat_ready`` and ``lrx_snp_ready`` on the header
+  checks, and the receive routing's readies on the opcode it routes by.
 
 The latency budgets of the interface specification still hold with the
 slots: 6 cycles on the 2S home side, 8 on the 4S home side, 4 for a
@@ -394,14 +420,15 @@ link events and keeps the first error by a fixed source priority.
 Outbound tracker
 ================
 
-The same-line CAM compares the line offered on ``die_req_in`` with every live
-entry and with the request at the tracker input, and a match holds
-``die_req_in_ready`` low, so the request waits at the REQ input until the
-entry retires. This is a combinational path from ``die_req_in_addr`` to
-``die_req_in_ready``. The REQ skid is ready only while its second register is
-empty, so no other request can sit between the input and the tracker. A die
-request takes an entry in the ``_s1`` cycle of the fabric port if an entry is
-free and the issue queue has room. Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
+The same-line CAM compares the line that the fabric port's REQ skid will
+present in the next cycle with every live entry and with the request taken in
+this cycle, and registers the match. While the match is set,
+``trk_req_ready`` is low and the request waits in the REQ skid. Its WriteData
+waits in the fabric port as for any WriteBack still in the skid. An entry that
+retires still matches in its last cycle, so a held request is taken one cycle
+after its line is freed. A die request takes an entry in the ``_s1`` cycle of
+the fabric port if its line is not live, an entry is free and the issue queue
+has room. Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
 ``mcb_rr_pick``, in rotating order. Requests without data go through a
 four-entry issue queue to the link. A WriteBack waits for its WriteData, which
 is written to the 128 × 512-bit line buffer in the cycle it arrives, so the die
@@ -520,7 +547,7 @@ sweep.
      - ``mcb_filter_rmw`` compares the 16 tags, chooses a victim by
        pseudo-LRU among ways that are neither busy nor reserved, and builds
        the new word. The answer to the proxy is registered here, three cycles
-       after the handshake.
+       after the issue.
    * - Write
      - The new word is written if the bank is free, and otherwise moves to the
        five-entry write buffer, which drains into free bank cycles.

@@ -1282,8 +1282,9 @@ Meetings on one line or one resource
    * - Case
      - Outcome
    * - Two die requests for one line at the requesting bridge
-     - The second waits at the REQ input, and so does every request behind
-       it, until the first request's tracker entry retires.
+     - The second waits in the REQ input skid, and so does every request
+       behind it. It is taken in the cycle after the first request's tracker
+       entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - No REQ, SNP, RSP or DAT credit on a link
