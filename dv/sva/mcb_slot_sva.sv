@@ -6,6 +6,7 @@ module mcb_slot_sva #(
     input logic             clk,
     input logic             rst_n,
     input logic             in_valid,
+    input logic             in_hold,
     input logic             in_ready,
     input logic [WIDTH-1:0] in_data,
     input logic             out_valid,
@@ -28,9 +29,9 @@ module mcb_slot_sva #(
   wire in_held = in_valid && !in_ready;
   wire out_held = out_valid && !out_ready;
 
-  // Ready is the empty flag alone
+  // Ready is the empty flag and the hold alone
   a_ready_empty :
-  assert property (@(posedge clk) disable iff (!checking) in_ready == !full);
+  assert property (@(posedge clk) disable iff (!checking) in_ready == (!full && !in_hold));
 
   // An offered request not taken by the consumer is kept, so the consumer sees it again
   a_out_held :
@@ -41,7 +42,9 @@ module mcb_slot_sva #(
   // A request taken by the consumer from the input leaves the slot empty
   a_pass_through :
   assert property (@(posedge clk) disable iff (!checking)
-      !full && in_valid |-> out_valid && (out_data == in_data));
+      !full && in_valid && !in_hold |-> out_valid && (out_data == in_data));
+  a_hold_not_offered :
+  assert property (@(posedge clk) disable iff (!checking) !full && in_hold |-> !out_valid);
   a_taken_empty :
   assert property (@(posedge clk) disable iff (!checking) out_valid && out_ready |=> !full);
 
@@ -59,6 +62,7 @@ bind mcb_slot mcb_slot_sva #(
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (in_valid),
+    .in_hold  (in_hold),
     .in_ready (in_ready),
     .in_data  (in_data),
     .out_valid(out_valid),

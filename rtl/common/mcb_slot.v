@@ -6,6 +6,7 @@ module mcb_slot #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             in_valid,
+    input  wire             in_hold,
     output wire             in_ready,
     input  wire [WIDTH-1:0] in_data,
     output wire             out_valid,
@@ -13,12 +14,15 @@ module mcb_slot #(
     output wire [WIDTH-1:0] out_data
 );
 
-  reg             full_q;
-  reg [WIDTH-1:0] data_q;
+  reg              full_q;
+  reg  [WIDTH-1:0] data_q;
+
+  // A hold refuses the input without offering it
+  wire             pass = in_valid && !in_hold;
 
   // Pass the input through while empty
-  assign in_ready  = !full_q;
-  assign out_valid = full_q || in_valid;
+  assign in_ready  = !full_q && !in_hold;
+  assign out_valid = full_q || pass;
   assign out_data  = full_q ? data_q : in_data;
 
   // Keep what the consumer did not take
@@ -31,7 +35,7 @@ module mcb_slot #(
   end
 
   always @(posedge clk) begin
-    if (!full_q && in_valid) begin
+    if (!full_q && pass) begin
       data_q <= in_data;
     end
   end

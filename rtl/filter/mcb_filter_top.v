@@ -66,13 +66,15 @@ module mcb_filter_top #(
   wire                  up_u_write;
   wire                  up_u_value;
 
-  // Proxy operations
+  // Proxy operations. None is taken while a snoop-engine update waits in its slot, because the
+  // snoop engine has retired that update's entry and the proxy can act on the line next.
   mcb_slot #(
       .WIDTH(ReqW)
   ) u_req_slot (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(flt_req_valid),
+      .in_hold(!se_up_ready),
       .in_ready(flt_req_ready),
       .in_data({
         flt_req_op,
@@ -95,6 +97,7 @@ module mcb_filter_top #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (se_up_valid),
+      .in_hold  (1'b0),
       .in_ready (se_up_ready),
       .in_data  ({se_up_addr, se_up_clear_mask, se_up_set_mask, se_up_u_write, se_up_u_value}),
       .out_valid(up_valid),
