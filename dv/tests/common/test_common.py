@@ -130,6 +130,11 @@ def test_skid():
     run("skid", "mcb_skid", sources, "stream_cases", parameters={"WIDTH": 40})
 
 
+def test_slot():
+    sources = [RTL_COMMON / "mcb_slot.v", SVA_DIR / "mcb_sva_start.sv", SVA_DIR / "mcb_slot_sva.sv"]
+    run("slot", "mcb_slot", sources, "slot_cases", parameters={"WIDTH": 40})
+
+
 @pytest.mark.parametrize("count", [1, 4, 5, 8])
 def test_rr_arb(count):
     run(f"rr_arb_{count}", "mcb_rr_arb", [RTL_COMMON / "mcb_rr_arb.v"], "arb_cases", parameters={"N": count})
@@ -147,6 +152,7 @@ ELAB_CASES = [
     ("mcb_crc32_slots", {}, False),
     ("mcb_crc32_ctrl", {}, False),
     ("mcb_skid", {"WIDTH": 40}, False),
+    ("mcb_slot", {"WIDTH": 40}, False),
     ("mcb_rr_arb", {"N": 5}, False),
     ("mcb_reset_sync", {}, False),
     ("mcb_ram_sp", {"DEPTH": 64, "WIDTH": 64}, False),
