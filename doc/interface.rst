@@ -1801,13 +1801,16 @@ A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
 only while a requester waits.
 
 The proxy port (``flt_req``) and the snoop engine's update port (``se_up``)
-each have a one-entry input slot in the filter, so ``flt_req_ready`` and
-``se_up_ready`` are registered and high whenever that slot is empty, except
-that ``flt_req_ready`` is also low while an update waits in its slot. A request
-that is not read in the cycle of its handshake waits in the slot, and the
-bounds above then count to the cycle its set is read. The filter answers a
-proxy request 3 cycles after its set is read, which is the cycle of the
-handshake when the slot is empty. Until its set is read, a snoop-engine update
-is not seen by lookups, which can then still find the presence that the
-update clears. Presence stays a superset of the holders in that window. A
-proxy operation that follows the snoop's retirement is read after the update.
+each have a one-entry input slot in the filter. ``se_up_ready`` is high
+whenever its slot is empty, and ``flt_req_ready`` whenever its own slot and
+the update slot are both empty, so both are registered. A request that the
+filter does not issue in the cycle of its handshake waits in its slot, and the
+bounds above then count to the cycle it is issued. The filter answers a proxy
+request 3 cycles after it is issued, which is 3 cycles after the handshake
+when the slot is empty.
+
+Until it is issued, a snoop-engine update is not seen by lookups, which can
+then still find the presence that the update clears, so presence stays a
+superset of the holders. Because the proxy port waits for the update slot, a
+proxy operation that follows the snoop's retirement is issued after the
+update.
