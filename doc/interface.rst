@@ -1293,8 +1293,9 @@ Meetings on one line or one resource
    * - Case
      - Outcome
    * - Two die requests for one line at the requesting bridge
-     - The second waits at the REQ input, and so does every request behind
-       it, until the first request's tracker entry retires.
+     - The second waits in the REQ input skid, and so does every request
+       behind it. It is taken in the cycle after the first request's tracker
+       entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - No REQ, SNP, RSP or DAT credit on a link
@@ -1818,3 +1819,18 @@ FILTER_SETS / 4 cycles, because no requester is taken during it.
 
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
 only while a requester waits.
+
+The proxy port (``flt_req``) and the snoop engine's update port (``se_up``)
+each have a one-entry input slot in the filter. ``se_up_ready`` is high
+whenever its slot is empty, and ``flt_req_ready`` whenever its own slot and
+the update slot are both empty, so both are registered. A request that the
+filter does not issue in the cycle of its handshake waits in its slot, and the
+bounds above then count to the cycle it is issued. The filter answers a proxy
+request 3 cycles after it is issued, which is 3 cycles after the handshake
+when the slot is empty.
+
+Until it is issued, a snoop-engine update is not seen by lookups, which can
+then still find the presence that the update clears, so presence stays a
+superset of the holders. Because the proxy port waits for the update slot, a
+proxy operation that follows the snoop's retirement is issued after the
+update.

@@ -280,6 +280,7 @@ module mcb_bridge #(
   wire [ 47:0] trk_req_addr;
   wire [  9:0] trk_req_txnid;
   wire [  1:0] trk_req_link;
+  wire [ 47:0] trk_req_next_addr;
 
   wire         trk_rsp_in_valid;
   wire         trk_rsp_in_ready;
@@ -402,20 +403,13 @@ module mcb_bridge #(
   wire [ 47:0] fab_err_addr;
   wire [  9:0] fab_err_id;
 
-  // Hold a die request at the input while the tracker has its line
-  wire         trk_req_in_hold;
-  wire         fab_req_in_valid = die_req_in_valid && !trk_req_in_hold;
-  wire         fab_req_in_ready;
-
-  assign die_req_in_ready = fab_req_in_ready && !trk_req_in_hold;
-
   mcb_fabric_port #(
       .NUM_LINKS(NUM_LINKS)
   ) u_fabric (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .die_req_in_valid  (fab_req_in_valid),
-      .die_req_in_ready  (fab_req_in_ready),
+      .die_req_in_valid  (die_req_in_valid),
+      .die_req_in_ready  (die_req_in_ready),
       .die_req_in_opcode (die_req_in_opcode),
       .die_req_in_addr   (die_req_in_addr),
       .die_req_in_txnid  (die_req_in_txnid),
@@ -477,6 +471,7 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
+      .trk_req_next_addr (trk_req_next_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -772,6 +767,7 @@ module mcb_bridge #(
   wire                  flt_lk_hit;
   wire [PRESENCE_W-1:0] flt_lk_presence;
   wire                  flt_lk_u;
+  wire                  flt_lk_victim;
   wire                  flt_lk_pause;
   wire                  se_up_valid;
   wire                  se_up_ready;
@@ -860,8 +856,7 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_in_addr   (die_req_in_addr),
-      .trk_req_in_hold   (trk_req_in_hold),
+      .trk_req_next_addr (trk_req_next_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -1069,7 +1064,7 @@ module mcb_bridge #(
   );
 
   // Remote-sharer filter
-  mcb_filter #(
+  mcb_filter_top #(
       .PRESENCE_W(PRESENCE_W),
       .SETS      (FILTER_SETS),
       .WAYS      (FILTER_WAYS)
@@ -1100,6 +1095,7 @@ module mcb_bridge #(
       .flt_lk_hit             (flt_lk_hit),
       .flt_lk_presence        (flt_lk_presence),
       .flt_lk_u               (flt_lk_u),
+      .flt_lk_victim          (flt_lk_victim),
       .flt_lk_pause           (flt_lk_pause),
       .se_up_valid            (se_up_valid),
       .se_up_ready            (se_up_ready),
@@ -1155,6 +1151,7 @@ module mcb_bridge #(
       .flt_lk_hit          (flt_lk_hit),
       .flt_lk_presence     (flt_lk_presence),
       .flt_lk_u            (flt_lk_u),
+      .flt_lk_victim       (flt_lk_victim),
       .se_up_valid         (se_up_valid),
       .se_up_ready         (se_up_ready),
       .se_up_addr          (se_up_addr),
