@@ -193,11 +193,17 @@ in ``dv/tests/test_link_pair.py`` (``test_latency``).
        bypass (2), tracker die output register (3), fabric output skid (4),
        die samples (5)
      - 5
-   * - Remote REQ flit to die REQ valid
+   * - Remote REQ flit to die REQ valid, 2S
      - receive ``_s1`` (0), ``_s2`` (1), REQ FIFO (2), proxy activation ``s1``
        (3), proxy request register (4), fabric output skid (5), die samples
        (6), with the filter allocation in parallel
      - 6
+   * - Remote REQ flit to die REQ valid, 4S
+     - receive ``_s1`` (0), ``_s2`` (1), REQ FIFO (2), proxy accept with the
+       filter lookup in the proxy's filter request register (3), filter
+       handshake (4), RAM read (5), filter answer (6), proxy decision into
+       the request register (7), fabric output skid (8), die samples (9)
+     - 9
    * - Home CompData transfer to its PHY flit
      - fabric skid output, proxy CompData queue (1), link transmit ``_s1``
        (2), ``_s2`` (3), ``_s3`` (4), PHY samples (5)
@@ -215,10 +221,16 @@ in ``dv/tests/test_link_pair.py`` (``test_latency``).
      - 3
 
 ``test_latency`` measured exactly 3 edges for both link rows, for every class
-and in both directions. In 4S the proxy presents a read the same way as in 2S,
-because the remote phase that would wait for the filter answer is not built
-(see `Not built yet`_). Sequential read throughput is measured by
+and in both directions. Sequential read throughput is measured by
 ``test_seq_read_throughput`` in ``dv/tests/test_bridge_2s.py``.
+
+The 4S home side is one edge over the specification's 8. The filter answers a
+proxy request two edges after its handshake, and the request can reach the
+filter only from a proxy register loaded at the accept edge, because a filter
+request driven straight from the link's REQ output would run from the link
+receiver through the proxy into the filter in one cycle. Reaching 8 needs a
+filter answer one edge sooner. ``test_bridge_4s.py::test_idle_latency``
+measures this path on all 12 socket pairs.
 
 Link transmit
 =============
@@ -462,8 +474,38 @@ waits in bank 0. A victim that the filter chooses is back-invalidated through
 the snoop engine, and a dirty victim is written to the local home with txnid
 entry + 128.
 
-Only the 2S flow is built. A read whose filter entry shows another remote
-holder is reported as a protocol error instead of starting a remote phase.
+In 4S a read must not reach the local home before the proxy knows that no
+other remote socket holds its line. A new read therefore loads a lookup of its
+line (an UPDATE that changes nothing, tagged with the entry plus 128) into the
+filter request register in the cycle it is accepted, while the activation CAM
+and the free-entry pick run. The lookup takes the register only in a cycle in
+which no other filter request waits, so it never delays an allocation or a
+release. The decision stage works on the filter's answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Answer
+     - Decision
+   * - Lookup, entry activated, no other socket present
+     - Home phase. The read is presented from the decision stage when the
+       request register is free, and otherwise through the request pick. Its
+       allocation follows as in 2S.
+   * - Lookup, entry not activated or another socket present
+     - None. The allocation's answer decides.
+   * - Allocation of a read not yet decided
+     - Remote phase if another socket is present, otherwise home phase,
+       presented from the decision stage as above. A read that needs a
+       back-invalidation goes to the local home when the back-invalidation
+       ends.
+   * - Allocation of a read decided by its lookup
+     - None, and no other socket can be present, because only an active
+       transaction on the line adds presence and the entry is the only one.
+
+A read that was not activated in the cycle after its acceptance, or whose
+lookup could not take the register, is decided on its allocation. A read is
+presented once, and never before one of these decisions.
 
 Remote-sharer filter
 ====================
@@ -670,9 +712,6 @@ data is a reset flop.
 Not built yet
 =============
 
-* 4S remote phases in the inbound proxy (snoops of other remote holders before
-  a grant). The snoop engine accepts forward kinds, but the proxy issues only
-  back-invalidations.
 * Link-down completion in the inbound proxy and the snoop engine.
 * A place-and-route build. There is no reduced-size build target, and no unit
   has been placed.

@@ -943,7 +943,9 @@ up to two phases, always in this order.
 Let P' be the set of present sockets other than Q. In 2S, P' is always empty,
 every request goes to the local home at once, the filter allocation runs in
 parallel, and the grant to Q waits for the allocation. In 4S the decision is
-made after the filter lookup.
+made from the filter's presence for the line, read before the request is
+presented or a remote phase starts. A read with P' empty then goes on as in
+2S, presented to the local home with its allocation in parallel.
 
 .. list-table:: Decision table for reads
    :header-rows: 1
