@@ -197,6 +197,7 @@ module mcb_in_proxy #(
   wire                           s0_candidate;
   wire [                    4:0] s0_op;
   wire                           s0_op_good;
+  wire                           s0_read;
   wire [              LineW-1:0] s0_line;
   wire [                    9:0] s0_txnid;
   wire                           entry_available;
@@ -313,6 +314,9 @@ module mcb_in_proxy #(
   wire [            ENTRIES-1:0] ent_remote_data;
   wire [          ENTRIES*2-1:0] ent_remote_fwd_socket;
   wire [         ENTRIES*10-1:0] ent_grant_dbid;
+  wire [            ENTRIES-1:0] ent_early;
+  wire                           lookup_valid;
+  wire                           lookup_take;
 
   // Headers of the CompData sent to a requester
   reg  [                  127:0] direct_hdr;
@@ -339,6 +343,7 @@ module mcb_in_proxy #(
       .s0_candidate    (s0_candidate),
       .s0_op           (s0_op),
       .s0_op_good      (s0_op_good),
+      .s0_read         (s0_read),
       .s0_line         (s0_line),
       .s0_txnid        (s0_txnid),
       .entry_available (entry_available),
@@ -638,6 +643,10 @@ module mcb_in_proxy #(
       .se_request        (se_flag_q),
       .rsp_request       (rsp_flag_q),
       .ack_request       (ack_flag_q),
+      .lookup_valid      (lookup_valid),
+      .lookup_index      (entry_index),
+      .lookup_line       (s0_line),
+      .lookup_take       (lookup_take),
       .direct_valid      (direct_valid),
       .direct_index      (direct_index),
       .direct_line       (direct_line),
@@ -729,13 +738,16 @@ module mcb_in_proxy #(
   endgenerate
 
   // Remote phase (4S). In 2S no other socket is present, so every read goes to the local home
-  // at activation, in parallel with its ALLOC.
+  // at activation, in parallel with its ALLOC. In 4S a new read looks its line up at accept.
   assign remote_alloc = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
       ent_read[flt_entry] && (flt_rsp_status != FltRetry) && !victim_backinv_valid;
   generate
     if (PRESENCE_W > 1) begin : g_remote
-      // Present a read with no other holder in the cycle of its ALLOC answer when the output is
-      // free, instead of through the request pick
+      // Present a read with no other holder in the cycle of its deciding answer when the output
+      // is free, instead of through the request pick
+      wire lookup_answer;
+      assign lookup_valid = s0_new && s0_read;
+      assign lookup_answer = flt_rsp_valid && flt_rsp_tag[7];
       assign s1_present = 1'b0;
       assign remote_present = remote_home_alloc && req_out_free;
       assign direct_valid = remote_present;
@@ -748,6 +760,10 @@ module mcb_in_proxy #(
       ) u_remote (
           .clk            (clk),
           .rst_n          (rst_n),
+          .lookup_start   (lookup_take),
+          .activate_valid (s1_activate),
+          .activate_index (s1_index_q),
+          .lookup_answer  (lookup_answer),
           .alloc_valid    (remote_alloc),
           .alloc_index    (flt_entry),
           .alloc_op       (ent_op[3*flt_entry+:3]),
@@ -760,6 +776,8 @@ module mcb_in_proxy #(
           .done_fwd_socket(se_done_fwd_socket),
           .done_dirty     (se_done_dirty),
           .done_data_valid(se_done_data_valid),
+          .backinv_end    (done_expected),
+          .backinv_read   (ent_read[done_entry]),
           .new_valid      (s0_new),
           .new_index      (entry_index),
           .home_state     (ent_home_state),
@@ -776,6 +794,7 @@ module mcb_in_proxy #(
           .ent_clear_q    (ent_remote_clear),
           .ent_data_q     (ent_remote_data),
           .ent_fwd_socket_q(ent_remote_fwd_socket),
+          .ent_early_q    (ent_early),
           .ent_state      (ent_state)
       );
     end else begin : g_no_remote
@@ -798,6 +817,8 @@ module mcb_in_proxy #(
       assign ent_remote_clear   = {ENTRIES * PRESENCE_W{1'b0}};
       assign ent_remote_data    = {ENTRIES{1'b0}};
       assign ent_remote_fwd_socket = {ENTRIES * 2{1'b0}};
+      assign ent_early          = {ENTRIES{1'b0}};
+      assign lookup_valid       = 1'b0;
       assign ent_state          = ent_home_state;
     end
   endgenerate
@@ -981,7 +1002,10 @@ module mcb_in_proxy #(
     ent_released_q,
     remote_alloc,
     s1_direct,
-    s1_op_q
+    s1_op_q,
+    s0_read,
+    lookup_take,
+    ent_early
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,6 +16,7 @@ module mcb_in_proxy_accept #(
     output wire                       s0_candidate,
     output wire [                4:0] s0_op,
     output wire                       s0_op_good,
+    output wire                       s0_read,
     output wire [               41:0] s0_line,
     output wire [                9:0] s0_txnid,
     output wire                       entry_available,
@@ -82,6 +83,8 @@ module mcb_in_proxy_accept #(
   assign s0_op_good = (s0_op >= MCB_LOP_READ_SHARED) && (s0_op <= MCB_LOP_EVICT);
   assign s0_line = lrx_req_hdr[MCB_HDR_ADDR_LSB+MCB_LINE_OFFSET_W+:LineW];
   assign s0_txnid = lrx_req_hdr[MCB_HDR_TXNID_LSB+:MCB_TXNID_W];
+  assign s0_read = (s0_op == MCB_LOP_READ_SHARED) || (s0_op == MCB_LOP_READ_UNIQUE) ||
+      (s0_op == MCB_LOP_CLEAN_UNIQUE);
   assign lrx_req_ready = link_write_ready && !retry_turn;
   assign s0_new = lrx_req_valid && lrx_req_ready;
   assign s0_candidate = !s0_new && retry_valid;

@@ -38,6 +38,11 @@ module mcb_in_proxy_issue #(
     input  wire [           ENTRIES-1:0] se_request,
     input  wire [           ENTRIES-1:0] rsp_request,
     input  wire [           ENTRIES-1:0] ack_request,
+    // Filter lookup of a read accepted in this cycle (4S)
+    input  wire                          lookup_valid,
+    input  wire [   $clog2(ENTRIES)-1:0] lookup_index,
+    input  wire [                  41:0] lookup_line,
+    output wire                          lookup_take,
     // Read presented straight from the activation stage
     input  wire                          direct_valid,
     input  wire [   $clog2(ENTRIES)-1:0] direct_index,
@@ -158,6 +163,7 @@ module mcb_in_proxy_issue #(
   wire [           9:0] flt_tag_wide;
   wire [           9:0] se_entry_wide;
   wire [           9:0] offer_tag_wide;
+  wire [           9:0] lookup_tag_wide;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -286,6 +292,9 @@ module mcb_in_proxy_issue #(
 
   assign flt_advance = !flt_req_valid || flt_req_ready;
 
+  // Load a lookup only into a cycle that no other filter request wants, so it never delays one
+  assign lookup_take = lookup_valid && flt_advance && !wb_ready && !flt_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flt_req_valid      <= 1'b0;
@@ -304,6 +313,15 @@ module mcb_in_proxy_issue #(
       flt_req_set_mask   <= {PRESENCE_W{1'b0}};
       flt_req_clear_mask <= link_bit(link_of[req_index[IndexW-1:0]]);
       flt_req_u_write    <= 1'b1;
+      flt_req_u_value    <= 1'b0;
+    end else if (lookup_take) begin
+      flt_req_valid      <= 1'b1;
+      flt_req_op         <= FltUpdate;
+      flt_req_addr       <= {lookup_line, 6'd0};
+      flt_req_tag        <= lookup_tag_wide[7:0];
+      flt_req_set_mask   <= {PRESENCE_W{1'b0}};
+      flt_req_clear_mask <= {PRESENCE_W{1'b0}};
+      flt_req_u_write    <= 1'b0;
       flt_req_u_value    <= 1'b0;
     end else if (flt_advance) begin
       flt_req_valid <= flt_valid && !flt_hold;
@@ -375,6 +393,9 @@ module mcb_in_proxy_issue #(
   assign flt_tag_wide = entry_txnid(1'b0, flt_index);
   assign se_entry_wide = entry_txnid(1'b0, se_index);
   assign offer_tag_wide = entry_txnid(1'b0, req_index[IndexW-1:0]);
+
+  // Lookups carry the entry plus 128, so their answers are told apart from the entry's own
+  assign lookup_tag_wide = entry_txnid(1'b1, lookup_index);
 
   // Comp to requesters
   mcb_rr_pick #(

@@ -6,6 +6,11 @@ module mcb_in_proxy_remote #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    // Lookup taken at accept, the activation that follows it, and its answer
+    input  wire                          lookup_start,
+    input  wire                          activate_valid,
+    input  wire [   $clog2(ENTRIES)-1:0] activate_index,
+    input  wire                          lookup_answer,
     // Filter ALLOC answer of a read
     input  wire                          alloc_valid,
     input  wire [   $clog2(ENTRIES)-1:0] alloc_index,
@@ -20,6 +25,8 @@ module mcb_in_proxy_remote #(
     input  wire [                   1:0] done_fwd_socket,
     input  wire                          done_dirty,
     input  wire                          done_data_valid,
+    input  wire                          backinv_end,
+    input  wire                          backinv_read,
     // Entry allocation
     input  wire                          new_valid,
     input  wire [   $clog2(ENTRIES)-1:0] new_index,
@@ -40,6 +47,7 @@ module mcb_in_proxy_remote #(
     output reg  [ENTRIES*PRESENCE_W-1:0] ent_clear_q,
     output reg  [           ENTRIES-1:0] ent_data_q,
     output reg  [         ENTRIES*2-1:0] ent_fwd_socket_q,
+    output reg  [           ENTRIES-1:0] ent_early_q,
     output wire [         ENTRIES*2-1:0] ent_state
 );
 
@@ -60,6 +68,11 @@ module mcb_in_proxy_remote #(
   reg     [           1:0] grant_state;
   reg     [   ENTRIES-1:0] ent_granted_q;
   reg     [ ENTRIES*2-1:0] ent_grant_state_q;
+  reg                      lookup_s1_q;
+  reg     [   ENTRIES-1:0] ent_looked_q;
+  wire                     alone;
+  wire                     early_home;
+  wire                     alloc_open;
   wire                     done_remote;
   wire    [           1:0] done_kind;
   integer                  i;
@@ -83,9 +96,16 @@ module mcb_in_proxy_remote #(
     targets = (kind == KindSharedFwd) ? lowest : others;
   end
 
-  assign start_valid = alloc_valid && (others != {PRESENCE_W{1'b0}});
-  assign home_alloc = alloc_valid && (others == {PRESENCE_W{1'b0}});
-  assign home_done = end_valid && !grant_valid;
+  // Decide on the lookup when the entry activated and no other socket holds the line. Only an
+  // active transaction on the line adds presence, so its ALLOC answer cannot show one later.
+  assign alone = (others == {PRESENCE_W{1'b0}});
+  assign early_home = lookup_answer && ent_looked_q[alloc_index] && alone;
+  assign alloc_open = alloc_valid && !ent_early_q[alloc_index];
+
+  assign start_valid = alloc_open && !alone;
+  assign home_alloc = (alloc_open && alone) || early_home;
+  assign home_done = (end_valid && !grant_valid) ||
+      (backinv_end && backinv_read && !ent_early_q[done_index]);
 
   // Outcome of the phase: data forwarded to Q, dirty data at the home, or nothing
   assign done_remote = done_valid && ent_remote_q[done_index];
@@ -124,6 +144,30 @@ module mcb_in_proxy_remote #(
         ent_remote_q[done_index]  <= 1'b0;
         ent_granted_q[done_index] <= grant_valid;
         ent_data_q[done_index]    <= grant_data;
+      end
+    end
+  end
+
+  // Lookups that may decide: the entry activated in the cycle after its acceptance
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_s1_q  <= 1'b0;
+      ent_looked_q <= {ENTRIES{1'b0}};
+      ent_early_q  <= {ENTRIES{1'b0}};
+    end else begin
+      lookup_s1_q <= lookup_start;
+      if (new_valid) begin
+        ent_looked_q[new_index] <= 1'b0;
+        ent_early_q[new_index]  <= 1'b0;
+      end
+      if (lookup_s1_q && activate_valid) begin
+        ent_looked_q[activate_index] <= 1'b1;
+      end
+      if (lookup_answer) begin
+        ent_looked_q[alloc_index] <= 1'b0;
+      end
+      if (early_home) begin
+        ent_early_q[alloc_index] <= 1'b1;
       end
     end
   end

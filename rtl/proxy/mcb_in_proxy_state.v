@@ -267,7 +267,7 @@ module mcb_in_proxy_state #(
 
   // Decode the filter answer, the snoop completion and the home responses
   assign flt_entry = flt_rsp_tag[IndexW-1:0];
-  assign flt_answer = flt_rsp_valid && ent_valid_q[flt_entry];
+  assign flt_answer = flt_rsp_valid && !flt_rsp_tag[7] && ent_valid_q[flt_entry];
   assign release_answer = flt_answer && (ent_fop[2*flt_entry+:2] == FltRelease);
   assign victim_new_valid = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
       (flt_rsp_status == FltVictim);
@@ -568,8 +568,7 @@ module mcb_in_proxy_state #(
         ent_rsp_sent_q[rsp_load_index] <= 1'b1;
       end
 
-      // Remote phase (4S): snoops after the ALLOC, then a home phase or a grant without one.
-      // A back-invalidation's new line has no other holder, so its read goes to the home.
+      // Remote phase (4S): snoops after the decision, then a home phase or a grant without one
       if (UseU != 0) begin
         if (remote_start) begin
           se_flag_q[flt_entry] <= 1'b1;
@@ -577,7 +576,7 @@ module mcb_in_proxy_state #(
         if (remote_home_alloc && !remote_present) begin
           req_flag_q[{1'b0, flt_entry}] <= 1'b1;
         end
-        if (remote_home_done || (done_expected && ent_read[done_entry])) begin
+        if (remote_home_done) begin
           req_flag_q[{1'b0, done_entry}] <= 1'b1;
         end
         if (remote_grant) begin
