@@ -184,15 +184,15 @@ End-to-end reads and writebacks
        each of three seeds (11, 23 and 37), with random backpressure on every
        channel.
      - every cover point of the 2S build
-   * - ``test_bridge_2s_random.py::test_random_small_filter``
-     - As ``test_random_mixed`` on a 2S build with a 16-set filter, over 64
-       lines per home in two sets, so back-invalidations run all the time,
+   * - ``test_bridge_2s_random.py::test_random_crowded_sets``
+     - As ``test_random_mixed``, over 64 lines per home that map to two sets
+       of the filter, so back-invalidations run all the time,
        with one flit in 1,500 corrupted in each direction. Three seeds (3, 14
        and 27), 12,000 cycles each, with the counter checks of
        ``test_random_three_hop``. A watchdog fails any transaction open for
        longer than four times the die request bound of the specification.
      - every cover point of the 2S build
-   * - ``test_bridge_2s_random.py::test_random_small_filter_rsp_ready``
+   * - ``test_bridge_2s_random.py::test_random_crowded_sets_rsp_ready``
      - The same with ``die_rsp_out_ready`` always high, two seeds (3 and 14).
      - every cover point of the 2S build
    * - ``test_bridge_2s_random.py::test_miss_answer_meets_held_rsp``
@@ -321,8 +321,8 @@ Back-invalidation
 ^^^^^^^^^^^^^^^^^
 
 ``test_backinv`` fills one set of the full-size filter with 17 lines that map
-to it. The planned tests use a build with a small filter (``make pnr`` sizes or
-smaller) so that sets fill quickly.
+to it. The stress cases put their lines into two sets of each home, so that sets fill
+quickly on the full-size filter.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +458,7 @@ Corner cases of the requirements
      - u_cleared
    * - ``test_bridge_4s_random.py::test_random_three_hop``
      - Random traffic from two caching agents on each of the four dies, every
-       socket over every home's 64 lines, which share two sets of a 16-set
+       socket over every home's 64 lines, which share two sets of the
        filter, so remote phases, three-hop forwarding and back-invalidations
        run together. Every link direction corrupts one flit in 1,500 and every
        die channel stalls at random. Two seeds (5 and 21), 10,000 cycles

@@ -245,15 +245,9 @@ BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
     ("mcb_bridge_backinv_sva", "cleared_takes_q"), ("mcb_bridge_backinv_sva", "cleared_offers_q"))
 
 
-# Filter size of the stress builds: 16 sets of 16 ways, so that a few lines per home keep back-invalidations running
-SMALL_FILTER_SETS = 16
-
-
-def bridge_2s_small_filter():
-    """The 2S testbench with a 16-set filter, built as lean as the shared 2S build but without its probes."""
-    sources, includes = bridge_sources("2s")
-    return build("bridge_2s_small_filter", "mcb_bridge_2s_tb", sources, includes,
-                 parameters={"FILTER_SETS": SMALL_FILTER_SETS}, top_ports_only=True, extra_arguments=["-fno-inline"])
+# Filter size of the shared builds. Stress cases keep back-invalidations running by putting their
+# lines into a few sets of it rather than by building a smaller filter.
+FILTER_SETS = 4096
 
 
 def known_failure_marks(name, known_failures):
@@ -312,19 +306,3 @@ def bridge_4s_cases(test_module, names, seeds=None, known_failures=None):
     """Top-level cases on the shared 4S build."""
     return top_level_cases(bridge_4s, test_module, names, seeds, known_failures)
 
-
-def bridge_4s_small_filter():
-    """The 4S testbench with a 16-set filter, with VPI access to the top's ports alone."""
-    sources, includes = bridge_sources("4s")
-    return build("bridge_4s_small_filter", "mcb_bridge_4s_tb", sources, includes,
-                 parameters={"FILTER_SETS": SMALL_FILTER_SETS}, top_ports_only=True, extra_arguments=["-fno-inline"])
-
-
-def bridge_2s_small_filter_cases(test_module, names, seeds=None, known_failures=None):
-    """Top-level cases on the 2S build with the small filter."""
-    return top_level_cases(bridge_2s_small_filter, test_module, names, seeds, known_failures)
-
-
-def bridge_4s_small_filter_cases(test_module, names, seeds=None, known_failures=None):
-    """Top-level cases on the 4S build with the small filter."""
-    return top_level_cases(bridge_4s_small_filter, test_module, names, seeds, known_failures)

@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import SMALL_FILTER_SETS, bridge_2s_small_filter_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_2s_cases  # noqa: E402
 from tlm.bench2s import CSR, Bench, home_line  # noqa: E402
 from tlm.refmodel import (COMP_ACK, READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE,  # noqa: E402
                           WRITE_BACK, I)
@@ -30,14 +30,14 @@ SET = 3
 
 
 def members(count, index=SET):
-    return [home_line(HOME, index + SMALL_FILTER_SETS * k) for k in range(count)]
+    return [home_line(HOME, index + FILTER_SETS * k) for k in range(count)]
 
 
 async def new_bench(dut, lines):
     bench = Bench(dut, HALF_DELAY)
     await bench.start()
     await bench.bring_up(world_options={"lines": {HOME: lines, LOST: []}, "stall": 0.0, "gap": 0.0,
-                                        "filter_sets": SMALL_FILTER_SETS})
+                                        "filter_sets": FILTER_SETS})
     await set_replay(bench, (HOME, LOST), REPLAY_TIMER, REPLAY_LIMIT)
     bench.watchdog = 4 * SLOW_HOME
     return bench
@@ -135,7 +135,7 @@ async def test_lost_requester_in_proxy(dut):
 async def test_backinv_victim_of_lost_socket(dut):
     """A back-invalidation waits for the lost socket's answer when the link goes DOWN.
 
-    Socket 1 fills one set of the 16-set filter with lines of home 0, some modified, and then reads
+    Socket 1 fills one set of the filter with lines of home 0, some modified, and then reads
     a 17th line of the set. Its die holds its snoop answers, so the SnpBackInv of the victim is
     unanswered when every flit between the sockets starts being dropped. A local-home snoop of the
     victim waits for the back-invalidation. At DOWN the back-invalidation must count socket 1 as
@@ -212,4 +212,4 @@ async def test_backinv_victim_of_lost_socket(dut):
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
 # One pytest case per cocotb test, each run from the small-filter 2S build
-test_bridge_2s_linkdown_proxy = bridge_2s_small_filter_cases(__name__, TEST_NAMES)
+test_bridge_2s_linkdown_proxy = bridge_2s_cases(__name__, TEST_NAMES)

@@ -1,4 +1,4 @@
-# Two-socket random stress on a small filter
+# Two-socket random stress on crowded filter sets
 
 import os
 import random
@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import SMALL_FILTER_SETS, bridge_2s_small_filter_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_2s_cases  # noqa: E402
 from tlm.bench2s import SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import SNP_SHARED  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, pulse_ready, random_traffic  # noqa: E402
@@ -29,7 +29,7 @@ LINES_PER_SET = 32
 AGE_LIMIT = 4 * (5 * (2 * HALF_DELAY + HOME_LATENCY + 48) + 640)
 
 
-async def random_small_filter(dut, rsp_stall):
+async def random_crowded_sets(dut, rsp_stall):
     """Random traffic from two agents per socket over 64 lines per home, with corruption and die backpressure.
 
     rsp_stall is the chance that die_rsp_out_ready is low in a cycle. Every other die output stalls
@@ -37,15 +37,15 @@ async def random_small_filter(dut, rsp_stall):
     """
     seed = SEED
     rng = random.Random(seed)
-    lines = pressure_lines(home_line, SOCKETS, SETS, SMALL_FILTER_SETS, LINES_PER_SET)
+    lines = pressure_lines(home_line, SOCKETS, SETS, FILTER_SETS, LINES_PER_SET)
     pass_dirty = (rng.random() < 0.5, rng.random() < 0.5)
     bench = Bench(dut, HALF_DELAY)
     await bench.start()
-    bench.info(f"seed {seed}: bring-up with L = {2 * HALF_DELAY}, a {SMALL_FILTER_SETS}-set filter, homes pass dirty "
+    bench.info(f"seed {seed}: bring-up with L = {2 * HALF_DELAY}, a {FILTER_SETS}-set filter, homes pass dirty "
                f"data {pass_dirty}")
     await bench.bring_up(seed=seed, world_options={"agents_per_socket": 2, "lines": lines, "stall": 0.4, "gap": 0.3,
                                                    "home_latency": HOME_LATENCY, "pass_dirty": pass_dirty,
-                                                   "filter_sets": SMALL_FILTER_SETS})
+                                                   "filter_sets": FILTER_SETS})
     world = bench.world
     for socket in SOCKETS:
         world.env.monitors[(socket, "rsp_out")].stall = rsp_stall
@@ -63,18 +63,18 @@ async def random_small_filter(dut, rsp_stall):
     bench.info(f"figures: {world.completed()} die requests, {stats['remote_snoop.SnpBackInv']} back-invalidation "
                f"snoops, {stats['cab.WriteBack']} CA-B WriteBacks, {corruption.faults()} corrupted flits; "
                + ", ".join(f"{key} {value}" for key, value in sorted(stats.items()) if not key.startswith("violation")))
-    bench.check("random traffic on the small filter")
+    bench.check("random traffic on crowded filter sets")
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_random_small_filter(dut):
-    await random_small_filter(dut, 0.4)
+async def test_random_crowded_sets(dut):
+    await random_crowded_sets(dut, 0.4)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
-async def test_random_small_filter_rsp_ready(dut):
-    """As test_random_small_filter with die_rsp_out_ready always high."""
-    await random_small_filter(dut, 0.0)
+async def test_random_crowded_sets_rsp_ready(dut):
+    """As test_random_crowded_sets with die_rsp_out_ready always high."""
+    await random_crowded_sets(dut, 0.0)
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
@@ -90,7 +90,7 @@ async def test_miss_answer_meets_held_rsp(dut):
     lines = {0: [home_line(0, 0x40 + k) for k in range(4)], 1: [home_line(1, 0x20 + k) for k in range(4)]}
     bench = Bench(dut, HALF_DELAY)
     await bench.start()
-    await bench.bring_up(world_options={"lines": lines, "stall": 0.0, "gap": 0.0, "filter_sets": SMALL_FILTER_SETS})
+    await bench.bring_up(world_options={"lines": lines, "stall": 0.0, "gap": 0.0, "filter_sets": FILTER_SETS})
     world = bench.world
     for line in lines[1]:
         await bench.operate(0, "read_shared", line)
@@ -122,11 +122,11 @@ async def test_backinv_writebacks_at_stalled_dat(dut):
     WriteData must reach the die with the stored value, and the bridge's handshake checkers must stay
     quiet while the output is stalled.
     """
-    members = [home_line(1, 5 + SMALL_FILTER_SETS * k) for k in range(22)]
+    members = [home_line(1, 5 + FILTER_SETS * k) for k in range(22)]
     bench = Bench(dut, HALF_DELAY)
     await bench.start()
     await bench.bring_up(world_options={"lines": {0: [], 1: members}, "stall": 0.0, "gap": 0.0,
-                                        "filter_sets": SMALL_FILTER_SETS})
+                                        "filter_sets": FILTER_SETS})
     world = bench.world
     bench.info("socket 0 takes 16 lines of one set of home 1 and modifies them")
     for line in members[:16]:
@@ -146,18 +146,18 @@ async def test_backinv_writebacks_at_stalled_dat(dut):
     bench.check("test_backinv_writebacks_at_stalled_dat")
 
 
-TEST_NAMES = ["test_random_small_filter", "test_random_small_filter_rsp_ready", "test_miss_answer_meets_held_rsp",
+TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", "test_miss_answer_meets_held_rsp",
               "test_backinv_writebacks_at_stalled_dat"]
-SEEDS = {"test_random_small_filter": (3, 14, 27), "test_random_small_filter_rsp_ready": (3, 14)}
+SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
 SKID_INPUT_CHANGES = ("the die RSP output skid's checker a_in_stable fires: the message held at the skid's input "
                       "changes before it is taken when a filter-miss answer meets it at a stalled die_rsp_out")
 KNOWN_FAILURES = {
-    "test_random_small_filter": (f"{SKID_INPUT_CHANGES} (seeds 3 and 14), and the die DAT output skid's checker "
+    "test_random_crowded_sets": (f"{SKID_INPUT_CHANGES} (seeds 3 and 14), and the die DAT output skid's checker "
                                  "a_in_held fires, its input valid withdrawn before it is taken (seed 27), each "
                                  "within 3,500 cycles"),
-    "test_random_small_filter_rsp_ready": ("a back-invalidation's CA-B WriteBack carries stale data: it follows a "
+    "test_random_crowded_sets_rsp_ready": ("a back-invalidation's CA-B WriteBack carries stale data: it follows a "
                                            "local-home snoop of the same line that a WriteBack in the proxy had "
                                            "answered, after the home core has stored a newer value (line 0x40185 "
                                            "at edge 3,396 with seed 14)"),
@@ -168,4 +168,4 @@ KNOWN_FAILURES = {
 }
 
 # One pytest case per cocotb test and seed, each run from the small-filter 2S build
-test_bridge_2s_random = bridge_2s_small_filter_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)
+test_bridge_2s_random = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)

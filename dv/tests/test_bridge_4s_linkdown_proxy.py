@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import SMALL_FILTER_SETS, bridge_4s_small_filter_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import SOCKETS, Bench4, home_line, link_of  # noqa: E402
 from tlm.refmodel import (READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK,  # noqa: E402
                           I)
@@ -34,7 +34,7 @@ SET = 7
 
 
 def members(count):
-    return [home_line(HOME, SET + SMALL_FILTER_SETS * k) for k in range(count)]
+    return [home_line(HOME, SET + FILTER_SETS * k) for k in range(count)]
 
 
 def down_bit(socket, other):
@@ -49,7 +49,7 @@ async def new_bench(dut, lines):
     bench = Bench4(dut, HALF_DELAY)
     await bench.start()
     await bench.bring_up(seed=SEED, world_options={"lines": {HOME: lines}, "stall": 0.0, "gap": 0.0,
-                                                   "home_latency": HOME_LATENCY, "filter_sets": SMALL_FILTER_SETS})
+                                                   "home_latency": HOME_LATENCY, "filter_sets": FILTER_SETS})
     await set_replay(bench, SOCKETS, REPLAY_TIMER, REPLAY_LIMIT)
     bench.watchdog = 4 * SLOW_HOME
     return bench
@@ -247,4 +247,4 @@ async def test_backinv_victim_of_lost_socket(dut):
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
 # One pytest case per cocotb test, each run from the small-filter 4S build
-test_bridge_4s_linkdown_proxy = bridge_4s_small_filter_cases(__name__, TEST_NAMES)
+test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES)

@@ -1,4 +1,4 @@
-# Four-socket random stress on a small filter
+# Four-socket random stress on crowded filter sets
 
 import os
 import random
@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import SMALL_FILTER_SETS, bridge_4s_small_filter_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, random_traffic  # noqa: E402
 
@@ -33,20 +33,20 @@ async def test_random_three_hop(dut):
     """Random traffic from two agents per socket on all four sockets over 64 lines per home.
 
     Every socket uses every home's lines, so reads meet remote holders and run remote phases with
-    three-hop forwarding, while the 16-set filter back-invalidates all the time. Every link
+    three-hop forwarding, while the two crowded sets of each home back-invalidate all the time. Every link
     direction corrupts flits and every die input and output stalls at random.
     """
     seed = SEED
     rng = random.Random(seed)
-    lines = pressure_lines(home_line, SOCKETS, SETS, SMALL_FILTER_SETS, LINES_PER_SET)
+    lines = pressure_lines(home_line, SOCKETS, SETS, FILTER_SETS, LINES_PER_SET)
     pass_dirty = tuple(rng.random() < 0.5 for _ in SOCKETS)
     bench = Bench4(dut, HALF_DELAY)
     await bench.start()
-    bench.info(f"seed {seed}: bring-up of four sockets with L = {2 * HALF_DELAY}, a {SMALL_FILTER_SETS}-set filter, "
+    bench.info(f"seed {seed}: bring-up of four sockets with L = {2 * HALF_DELAY}, a {FILTER_SETS}-set filter, "
                f"homes pass dirty data {pass_dirty}")
     await bench.bring_up(seed=seed, world_options={"agents_per_socket": 2, "lines": lines, "stall": 0.4, "gap": 0.3,
                                                    "home_latency": HOME_LATENCY, "pass_dirty": pass_dirty,
-                                                   "filter_sets": SMALL_FILTER_SETS})
+                                                   "filter_sets": FILTER_SETS})
     world = bench.world
     agents = [agent for socket in SOCKETS for agent in world.dies[socket].agents]
     for agent in agents:
@@ -82,4 +82,4 @@ KNOWN_FAILURES = {
 }
 
 # One pytest case per cocotb test and seed, each run from the small-filter 4S build
-test_bridge_4s_random = bridge_4s_small_filter_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)
+test_bridge_4s_random = bridge_4s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)

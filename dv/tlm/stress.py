@@ -347,4 +347,4 @@ async def finish_random(bench, ages, corruption, every_link_up):
                        f"or waiting for a replay")
     bench.info(f"ages: {ages.report()}")
     if not bench.world.model.stats["remote_snoop.SnpBackInv"]:
-        bench.fail("no back-invalidation reached a die, so the small filter was never full")
+        bench.fail("no back-invalidation reached a die, so the crowded sets were never full")
