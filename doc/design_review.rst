@@ -226,6 +226,22 @@ run before the tracker, proxy, filter and snoop-engine RTL was started. Each
 counterexample below was a real fault of the plan. The specification carries
 each fix, and ``dv/tests/cases`` holds a directed test description for each.
 
+The models were later changed to release every hold as the RTL does. A held
+request or snoop sleeps, and only the event that ends its hold wakes it (a
+freed entry, a retired grant, the end of a back-invalidation, the local home's
+Comp for a WriteBack, or a snoop leaving the snoop table), so a missed wake-up
+leaves a state in which nothing moves and is reported as a deadlock. The
+pipeline model also delivers the events of a cycle to entries that decide to
+sleep in that cycle, as the RTL does during a lookup. No run of the changed
+models found a counterexample.
+
+A copy of each model with one wake-up removed was reported as a deadlock. In
+the message model the proxy's wake was removed for a local snoop leaving the
+snoop table, and a request held behind that snoop was never woken. In the
+pipeline model a back-invalidation held behind a local snoop woke only when
+that snoop's entry was freed, not when the snoop was held behind the
+back-invalidation itself, and both waited for ever.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 32 20
