@@ -789,7 +789,9 @@ The channel and the return path are modelled as follows:
 
 Synthesis of the model keeps only the bits that reach an assertion, which
 leaves about 2,000 flops. The first replayed delivery is reached at step 20,
-a sequence wrap at step 30 and two wraps at step 50 (``make formal-cover``).
+a WriteBack line that ends in the flit of a new REQ header also at step 20, a
+repeat of the last accepted flit at the receiver at step 21, a sequence wrap
+at step 30 and two wraps at step 50 (``make formal-cover``).
 The solver time grows about threefold with each step past 21 (checking step
 22 took 45 s and step 23 took 140 s on a shared machine), so a bounded proof
 cannot reach a wrap in CI time. The depth of 23 is the smallest that catches
