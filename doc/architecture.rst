@@ -746,9 +746,10 @@ Link layer
 ----------
 
 The harness ``mcb_link_formal`` joins side A's ``mcb_link_tx`` to side B's
-``mcb_link_rx`` through a faulty channel. Each class carries messages whose
-opcode and 6-bit tag follow from a per-class count, so the harness knows which
-message must arrive next. Every other header and data bit is zero.
+``mcb_link_rx`` through a faulty channel. Each class numbers its messages with
+a per-class count in a 6-bit tag, which is placed in the header and in every
+data chunk, so the harness knows which message must arrive next. The opcode is
+fixed per class except for REQ. Every other header and data bit is zero.
 
 .. list-table::
    :header-rows: 1
@@ -792,17 +793,17 @@ leaves about 2,000 flops. The first replayed delivery is reached at step 20,
 a WriteBack line that ends in the flit of a new REQ header also at step 20, a
 repeat of the last accepted flit at the receiver at step 21, a sequence wrap
 at step 30 and two wraps at step 50 (``make formal-cover``).
-The solver time grows about threefold with each step past 21 (checking step
-22 took 45 s and step 23 took 140 s on a shared machine), so a bounded proof
-cannot reach a wrap in CI time. The depth of 23 is the smallest that catches
+The solver time grows about threefold with each step past 21 (in one run on
+the shared machine, checking step 22 took 45 s and step 23 took 140 s), so a
+bounded proof cannot reach a wrap in CI time. The depth of 23 is the smallest that catches
 every planted fault below. You can run a deeper bound with
 ``LINK_DEPTH=<n> make formal``.
 
-k-induction does not close yet. At depth 12 it fails on ``a_snp_in_order``
-from a state that no run reaches, because nothing in the harness ties the
+k-induction does not close yet. At depth 12 it failed on ``a_snp_in_order``
+from an arbitrary start state, because nothing in the harness ties the
 messages held in the replay buffer, the class queues and the unpacker to the
-scoreboard counts. Those invariants are not written yet. ``abc pdr`` made no
-progress on the model in 5 minutes.
+scoreboard counts. Those invariants are not written yet. ``abc pdr`` proved
+none of the assertions in a 5-minute run.
 
 Planted faults
 --------------
