@@ -677,11 +677,10 @@ repeats or reorders no message through corrupted, dropped and replayed flits.
 assertion is proved. A failed assertion, a time-out, a crash or a missing tool
 counts as a failure. On the shared development machine, at a load average of
 about 25, it took 367 s, and the link and tracker proofs used 127 s and 10 s
-of process time. ``make
-formal-faults`` plants the faults of ``dv/formal/faults.tsv`` one at a time
-in a copy of the RTL and checks that each makes its named assertion fail.
-``make formal-cover`` shows the depth at which each harness first reaches its
-cover points.
+of process time. ``make formal-faults`` plants the faults of
+``dv/formal/faults.tsv`` one at a time in a copy of the RTL and checks that
+each makes its named assertion fail. ``make formal-cover`` shows the depth at
+which each harness first reaches its cover points.
 
 .. list-table::
    :header-rows: 1
