@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -96,12 +97,15 @@ def run_sby(script, work, limit):
     """Run sby and sort its end into pass, fail or undecided; a time-out or crash is undecided."""
     start = time.time()
     try:
-        run = subprocess.run(["sby", "-f", str(script), "-d", str(work / "sby")], capture_output=True,
-                             text=True, timeout=limit)
-        log = run.stdout + run.stderr
-    except subprocess.TimeoutExpired as expired:
-        out = expired.stdout or b""
-        log = (out.decode() if isinstance(out, bytes) else out) + "\ntime-out\n"
+        # Start sby in a process group of its own, so a time-out also ends its solvers
+        run = subprocess.Popen(["sby", "-f", str(script), "-d", str(work / "sby")], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        try:
+            log, _ = run.communicate(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(run.pid, signal.SIGTERM)
+            log, _ = run.communicate()
+            log += "\ntime-out\n"
     except FileNotFoundError:
         log = "sby is not on PATH\n"
     (work / "sby.log").write_text(log)
