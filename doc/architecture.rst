@@ -676,11 +676,12 @@ repeats or reorders no message through corrupted, dropped and replayed flits.
 ``make formal`` runs both proofs, one per core, and fails unless every
 assertion is proved. A failed assertion, a time-out, a crash or a missing tool
 counts as a failure. On the shared development machine, at a load average of
-about 25, it took 367 s, and the link and tracker proofs used 127 s and 10 s
-of process time. ``make formal-faults`` plants the faults of
-``dv/formal/faults.tsv`` one at a time in a copy of the RTL and checks that
-each makes its named assertion fail. ``make formal-cover`` shows the depth at
-which each harness first reaches its cover points.
+about 25, it took between 140 s and 508 s in three runs, and the link proof
+used about 130 s of process time and the tracker proof 10 s.
+``make formal-faults`` plants the faults of ``dv/formal/faults.tsv`` one at a
+time in a copy of the RTL and checks that each makes its named assertion fail.
+``make formal-cover`` shows the depth at which each harness first reaches its
+cover points.
 
 .. list-table::
    :header-rows: 1
