@@ -48,7 +48,7 @@ PROOFS = {
         "files": TRACKER_FILES,
         "mode": "prove",
         "depth": 10,
-        "engine": "smtbmc yices",
+        "engine": "smtbmc bitwuzla",
         "cover_depth": 20,
         "limit": 600,
     },

@@ -7,19 +7,16 @@ module mcb_out_tracker_formal #(
 ) (
     input wire clk,
 
-    // Die request at the REQ input
+    // Die request at the REQ input, with the fabric's decode of it
     input wire        die_valid,
     input wire [ 2:0] die_opcode,
     input wire [47:0] die_addr,
     input wire [ 9:0] die_txnid,
+    input wire        die_remote,
     input wire [ 1:0] die_link,
 
-    // Request offered to the tracker
-    input wire        trk_req_valid,
-    input wire [ 2:0] trk_req_opcode,
-    input wire [47:0] trk_req_addr,
-    input wire [ 9:0] trk_req_txnid,
-    input wire [ 1:0] trk_req_link,
+    // Readiness of the decode-error path for a request not sent to the tracker
+    input wire err_ready,
 
     // Every other input is left free
     input wire [          1:0] cfg_socket_id,
@@ -80,49 +77,59 @@ module mcb_out_tracker_formal #(
     end
   end
 
-  // Record the request between the die input and the tracker. The fabric takes a die request only
-  // while the tracker does not hold its line, and only when no other request is between the input
-  // and the tracker, as the REQ skid refuses the input while its second register is full.
-  reg         pend_valid_q = 1'b0;
-  reg  [ 2:0] pend_opcode_q;
-  reg  [47:0] pend_addr_q;
-  reg  [ 9:0] pend_txnid_q;
-  reg  [ 1:0] pend_link_q;
-  reg         stall_q = 1'b0;
+  // Die REQ skid of the fabric port
+  // The decode travels with its request because the range table changes only while no request is
+  // outstanding, so a request keeps its route and link for as long as it waits at the skid head.
+  localparam integer ReqW = 3 + LineW + 10 + 1 + 2;
+
+  wire            req_valid_s1;
+  wire            req_ready_s1;
+  wire [ReqW-1:0] req_data_s1;
+  wire [ReqW-1:0] req_data_s0;
+  wire [     2:0] req_opcode_s1;
+  wire [LineW-1:0] req_line_s1;
+  wire [     9:0] req_txnid_s1;
+  wire            req_remote_s1;
+  wire [     1:0] req_link_s1;
+  wire [LineW-1:0] req_next_line;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_skid #(
+      .WIDTH(ReqW)
+  ) u_req_in_skid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (die_valid),
+      .in_hold      (1'b0),
+      .in_ready     (),
+      .in_data      ({die_opcode, die_addr[47:OffsetW], die_txnid, die_remote, die_link}),
+      .out_valid    (req_valid_s1),
+      .out_ready    (req_ready_s1),
+      .out_data     (req_data_s1),
+      .out_next_data(req_data_s0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {req_opcode_s1, req_line_s1, req_txnid_s1, req_remote_s1, req_link_s1} = req_data_s1;
+  assign req_next_line = req_data_s0[ReqW-4-:LineW];
+
+  // Route the head as the fabric port does
+  wire        req_to_trk_s1 = (req_opcode_s1 <= MCB_DREQ_EVICT) && req_remote_s1;
+  wire        trk_req_valid = req_valid_s1 && req_to_trk_s1;
   wire        trk_req_ready;
-  wire        trk_req_in_hold;
-  wire        pend_take = trk_req_valid && trk_req_ready;
-  wire        die_take = die_valid && !trk_req_in_hold && (!pend_valid_q || pend_take);
+  wire [ 2:0] trk_req_opcode = req_opcode_s1;
+  wire [47:0] trk_req_addr = {req_line_s1, {OffsetW{1'b0}}};
+  wire [ 9:0] trk_req_txnid = req_txnid_s1;
+  wire [ 1:0] trk_req_link = req_link_s1;
+  wire [47:0] trk_req_next_addr = {req_next_line, {OffsetW{1'b0}}};
+  wire        trk_take = trk_req_valid && trk_req_ready;
 
-  always @(posedge clk) begin
-    if (!started) begin
-      pend_valid_q <= 1'b0;
-    end else if (die_take) begin
-      pend_valid_q <= 1'b1;
-    end else if (pend_take) begin
-      pend_valid_q <= 1'b0;
-    end
-    if (die_take) begin
-      pend_opcode_q <= die_opcode;
-      pend_addr_q   <= die_addr;
-      pend_txnid_q  <= die_txnid;
-      pend_link_q   <= die_link;
-    end
-    stall_q <= started && trk_req_valid && !trk_req_ready;
-  end
+  assign req_ready_s1 = req_to_trk_s1 ? trk_req_ready : err_ready;
 
-  // Offer only the recorded request, decoded to a link of the build, and hold it until taken
+  // Decode a remote request to a link of the build
   always @* begin
-    assume (die_link < NUM_LINKS);
     if (trk_req_valid) begin
-      assume (pend_valid_q);
-      assume (trk_req_addr[47:OffsetW] == pend_addr_q[47:OffsetW]);
-      assume (trk_req_opcode == pend_opcode_q);
-      assume (trk_req_txnid == pend_txnid_q);
-      assume (trk_req_link == pend_link_q);
-    end
-    if (stall_q) begin
-      assume (trk_req_valid);
+      assume (trk_req_link < NUM_LINKS);
     end
   end
 
@@ -142,8 +149,7 @@ module mcb_out_tracker_formal #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_in_addr   (die_addr),
-      .trk_req_in_hold   (trk_req_in_hold),
+      .trk_req_next_addr (trk_req_next_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -220,19 +226,18 @@ module mcb_out_tracker_formal #(
   // Entry table, read by name because the property is about the tracker's own state
   wire [      ENTRIES-1:0] ent_valid = u_dut.ent_valid_q;
   wire [ENTRIES*LineW-1:0] ent_line = u_dut.ent_line_q;
-  wire [        LineW-1:0] pend_line = pend_addr_q[47:OffsetW];
 
-  // Find two live entries of one line, and a live entry of the pending line
+  // Find two live entries of one line, and a live entry of the line at the tracker input
   reg                      line_twice;
-  reg                      pend_tracked;
+  reg                      req_tracked;
 
   always @* begin : scan
     integer i;
     integer j;
-    line_twice   = 1'b0;
-    pend_tracked = 1'b0;
+    line_twice  = 1'b0;
+    req_tracked = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      pend_tracked = pend_tracked || (ent_valid[i] && (ent_line[i*LineW+:LineW] == pend_line));
+      req_tracked = req_tracked || (ent_valid[i] && (ent_line[i*LineW+:LineW] == req_line_s1));
       for (j = i + 1; j < ENTRIES; j = j + 1) begin
         line_twice = line_twice || (ent_valid[i] && ent_valid[j] &&
             (ent_line[i*LineW+:LineW] == ent_line[j*LineW+:LineW]));
@@ -244,10 +249,9 @@ module mcb_out_tracker_formal #(
   a_one_entry_per_line :
   assert property (@(posedge clk) !started || !line_twice);
 
-  // A request between the die input and the tracker has no live entry of its line. This is the
-  // invariant that makes the property inductive.
+  // The tracker takes no request whose line is live
   a_req_line_untracked :
-  assert property (@(posedge clk) !started || !pend_valid_q || !pend_tracked);
+  assert property (@(posedge clk) !started || !trk_take || !req_tracked);
 
   // The held free pick is not live, and a taken request gets it
   a_free_pick_fresh :
@@ -255,15 +259,16 @@ module mcb_out_tracker_formal #(
   a_alloc_free :
   assert property (@(posedge clk) !started || !u_dut.alloc_fire || !ent_valid[u_dut.free_idx]);
 
-  // Reach a full table, and a second entry for a line after the first retired
+  // Reach a full table, a request held for its live line, and a second entry for a line after the
+  // first retired
   reg [LineW-1:0] first_line_q;
   reg             first_seen_q = 1'b0;
   reg             first_gone_q = 1'b0;
 
   always @(posedge clk) begin
-    if (started && pend_take && !first_seen_q) begin
+    if (started && trk_take && !first_seen_q) begin
       first_seen_q <= 1'b1;
-      first_line_q <= pend_line;
+      first_line_q <= req_line_s1;
     end
     if (started && first_seen_q && !(|ent_valid)) begin
       first_gone_q <= 1'b1;
@@ -272,8 +277,11 @@ module mcb_out_tracker_formal #(
 
   c_full :
   cover property (@(posedge clk) started && (&ent_valid));
+  c_line_held :
+  cover property (@(posedge clk) started && trk_req_valid && !trk_req_ready && req_tracked &&
+      u_dut.free_valid && u_dut.issue_in_ready);
   c_line_again :
-  cover property (@(posedge clk) started && first_gone_q && pend_take &&
-      (pend_line == first_line_q));
+  cover property (@(posedge clk) started && first_gone_q && trk_take &&
+      (req_line_s1 == first_line_q));
 
 endmodule
