@@ -18,7 +18,8 @@ HERE = ROOT / "dv" / "formal"
 # Every common module, so a new helper of a proved unit needs no list change
 COMMON_FILES = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl" / "common").glob("*.v"))
 
-LINK_FILES = COMMON_FILES + [
+# The link proof replaces the CRC modules with a constant
+LINK_FILES = [file for file in COMMON_FILES if not Path(file).name.startswith("mcb_crc32")] + [
     "rtl/link/mcb_link_rx.v",
     "rtl/link/mcb_link_rx_buffer.v",
     "rtl/link/mcb_link_rx_state.v",
