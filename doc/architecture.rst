@@ -797,8 +797,8 @@ repeats or reorders no message through corrupted, dropped and replayed flits.
 ``make formal`` runs both proofs, one per core, and fails unless every
 assertion is proved. A failed assertion, a time-out, a crash or a missing tool
 counts as a failure. On the shared development machine, at a load average of
-about 25, it took between 140 s and 508 s in three runs, and the link proof
-used about 130 s of process time and the tracker proof 10 s.
+about 25, it took between 86 s and 508 s in four runs. In the 86 s run the link
+proof used 70 s of process time and the tracker proof 17 s.
 ``make formal-faults`` plants the faults of ``dv/formal/faults.tsv`` one at a
 time in a copy of the RTL and checks that each makes its named assertion fail.
 ``make formal-cover`` shows the depth at which each harness first reaches its
@@ -815,7 +815,7 @@ cover points.
    * - Outbound tracker
      - 4 entries, 3 links, 4 remote-snoop entries per link, full 42-bit
        lines
-     - k-induction, depth 10 (smtbmc, yices)
+     - k-induction, depth 10 (smtbmc, bitwuzla)
      - unbounded
    * - Link layer
      - 3-bit sequence numbers (4-flit replay buffer), 3 credits per class,
@@ -826,9 +826,13 @@ cover points.
 Outbound tracker
 ----------------
 
-The harness ``mcb_out_tracker_formal`` drives the tracker at its ports and
-reads only ``ent_valid_q``, ``ent_line_q``, ``free_valid``, ``free_idx`` and
-``alloc_fire`` inside it.
+The harness ``mcb_out_tracker_formal`` drives the tracker's request ports
+through its own copy of the fabric port's REQ skid (``mcb_skid``), wired as in
+``mcb_fabric_die_in``. The skid head drives ``trk_req_addr``,
+``trk_req_opcode`` and ``trk_req_txnid``, and the skid's ``out_next_data``
+drives ``trk_req_next_addr``. Inside the tracker the harness reads only
+``ent_valid_q``, ``ent_line_q``, ``free_valid``, ``free_idx`` and
+``alloc_fire`` for the assertions, and ``issue_in_ready`` for a cover point.
 
 .. list-table::
    :header-rows: 1
@@ -839,29 +843,40 @@ reads only ``ent_valid_q``, ``ent_line_q``, ``free_valid``, ``free_idx`` and
    * - ``a_one_entry_per_line``
      - No two live entries have the same line.
    * - ``a_req_line_untracked``
-     - A request between the die REQ input and ``trk_req`` has no live entry
-       of its line. This is the strengthening invariant of the induction.
+     - A request that the tracker takes has no live entry of its line.
    * - ``a_free_pick_fresh``
      - The free entry held by ``mcb_rr_pick`` is not live.
    * - ``a_alloc_free``
      - A request taken by the tracker gets an entry that is not live.
 
-The proof assumes the following of the tracker's inputs, which the fabric
-port guarantees:
+``a_one_entry_per_line`` needs no strengthening invariant. On its own it is
+proved by induction at depth 3 and fails at depth 2, because the registered
+match ties the request at the skid head to the table of the cycle before.
+``a_req_line_untracked`` states that step at the tracker's request port.
+The tracker proof runs on bitwuzla because yices did not finish the
+induction step within the 600 s limit.
 
-* A request offered on ``trk_req`` is the one the fabric last took at the die
-  REQ input, with the same line, opcode, txnid and link. The fabric takes a die
-  request only while ``trk_req_in_hold`` is low for its address, and only
-  while no other request is between the input and the tracker, because the REQ
-  skid refuses its input while its second register is full. A taken request
-  can wait any number of cycles before it is offered.
-* A raised ``trk_req_valid`` stays high until the tracker takes the request.
-* ``trk_req_link`` names a link of the build.
+The die REQ input of the skid is free in every cycle. The harness models the
+rest of the fabric port as follows:
+
+* The fabric's decode of a request (remote or not, and its link) enters the
+  skid with the request and stays with it at the head. The range table may
+  change only while no request is outstanding, so the decode of a waiting
+  request does not change.
+* The head goes to the tracker when it is remote and its opcode is one of
+  ReadShared, ReadUnique, CleanUnique, WriteBack and Evict. Any other head
+  leaves the skid when a free input (the decode-error path's ready) is high.
+* ``trk_req_link`` names a link of the build while ``trk_req_valid`` is high.
 * A link that goes DOWN stays DOWN.
 
 Every other input is free in every cycle, including the link messages, the
 die's answers and every ready. The proof therefore covers any order and timing
 of completions, retirements and link-down events, legal or not.
+
+The harness reaches a request held back while its line is live, with a free
+entry and issue-queue room, at step 5, a second entry for a line after the
+first one retired at step 7, and a full table at step 8 (``make
+formal-cover``).
 
 Link layer
 ----------
@@ -975,20 +990,28 @@ named assertion fail.
      - ``a_link_stays``
      - 8
    * - 9
-     - The tracker's CAM leaves out the request at its input
+     - The tracker's CAM leaves out the request taken in the same cycle
      - ``a_req_line_untracked``
-     - 4
+     - 5
    * - 10
      - The tracker's CAM leaves out entry 0
      - ``a_req_line_untracked``
-     - 5
+     - 6
    * - 11
      - The free pick ignores which entries are live
      - ``a_free_pick_fresh``
-     - 7
+     - 8
    * - 12
      - The free pick no longer hides the entry being taken
      - ``a_free_pick_fresh``
+     - 8
+   * - 13
+     - ``trk_req_ready`` ignores the registered line match
+     - ``a_req_line_untracked``
+     - 5
+   * - 14
+     - The skid's ``out_next_data`` skips a request in its second register
+     - ``a_req_line_untracked``
      - 7
 
 Faults 1, 4, 5 and 6 first fail at step 22, so the depth of 23, which checks

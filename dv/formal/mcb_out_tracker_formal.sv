@@ -80,17 +80,18 @@ module mcb_out_tracker_formal #(
   // Die REQ skid of the fabric port
   // The decode travels with its request because the range table changes only while no request is
   // outstanding, so a request keeps its route and link for as long as it waits at the skid head.
-  localparam integer ReqW = 3 + LineW + 10 + 1 + 2;
+  localparam integer LineLsb = 10 + 1 + 2;
+  localparam integer ReqW = 3 + LineW + LineLsb;
 
-  wire            req_valid_s1;
-  wire            req_ready_s1;
-  wire [ReqW-1:0] req_data_s1;
-  wire [ReqW-1:0] req_data_s0;
-  wire [     2:0] req_opcode_s1;
+  wire             req_valid_s1;
+  wire             req_ready_s1;
+  wire [ ReqW-1:0] req_data_s1;
+  wire [ ReqW-1:0] req_data_s0;
+  wire [      2:0] req_opcode_s1;
   wire [LineW-1:0] req_line_s1;
-  wire [     9:0] req_txnid_s1;
-  wire            req_remote_s1;
-  wire [     1:0] req_link_s1;
+  wire [      9:0] req_txnid_s1;
+  wire             req_remote_s1;
+  wire [      1:0] req_link_s1;
   wire [LineW-1:0] req_next_line;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -111,7 +112,7 @@ module mcb_out_tracker_formal #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign {req_opcode_s1, req_line_s1, req_txnid_s1, req_remote_s1, req_link_s1} = req_data_s1;
-  assign req_next_line = req_data_s0[ReqW-4-:LineW];
+  assign req_next_line = req_data_s0[LineLsb+:LineW];
 
   // Route the head as the fabric port does
   wire        req_to_trk_s1 = (req_opcode_s1 <= MCB_DREQ_EVICT) && req_remote_s1;
