@@ -230,7 +230,7 @@ filter only from a proxy register loaded at the accept edge, because a filter
 request driven straight from the link's REQ output would run from the link
 receiver through the proxy into the filter in one cycle. Reaching 8 needs a
 filter answer one edge sooner. ``test_bridge_4s.py::test_idle_latency``
-measures this path on all 12 socket pairs.
+measured 9 edges on each of the 12 socket pairs.
 
 Link transmit
 =============
@@ -501,7 +501,7 @@ release. The decision stage works on the filter's answer.
        ends.
    * - Allocation of a read decided by its lookup
      - None, and no other socket can be present, because only an active
-       transaction on the line adds presence and the entry is the only one.
+       transaction on the line adds presence and the read is the only one.
 
 A read that was not activated in the cycle after its acceptance, or whose
 lookup could not take the register, is decided on its allocation. A read is

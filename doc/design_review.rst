@@ -97,8 +97,9 @@ row, as it is named in ``dv``.
      - major
      - In 2S the request is presented at once with the filter allocation in
        parallel (6 cycles). In 4S the budget is 8 cycles.
-     - ``test_bridge_2s.py::test_idle_latency`` (2S: 6 cycles measured); the
-       4S figure is not yet measured
+     - ``test_bridge_2s.py::test_idle_latency`` (2S: 6 cycles measured) and
+       ``test_bridge_4s.py::test_idle_latency`` (4S: 9 cycles measured, one
+       over the budget)
    * - 9
      - The 2S build with full tables is about 95,000 cells, with about 68,000
        in CAM flops, and does not route within 24 GB.

@@ -1064,7 +1064,8 @@ set valid, a victim is chosen by pseudo-LRU among the ways that are neither
 busy nor reserved. The victim's way is rewritten as reserved for the new line,
 and SnpBackInv goes to every socket present for the victim. If the answers
 bring dirty data, the bridge sends a CA-B WriteBack of the victim to the local
-home. Only then does the new request go on, holding its proxy entry throughout.
+home. Only then does the allocation end. The new request holds its proxy entry
+throughout, and its grant waits for the allocation.
 A clean victim needs no message to the local home.
 
 A back-invalidation of V is not sent while a local-home snoop for V is in the

@@ -427,6 +427,16 @@ Corner cases of the requirements
    * - ``test_bridge_4s.py::test_random`` (planned)
      - Random traffic from four dies, eight seeds.
      - every cover point of the 4S build
+   * - ``test_bridge_4s_protocol.py::test_reads_meet_at_accept``
+     - Two ReadUnique of one line reach the home together. The one accepted
+       second looked the line up before the first one's allocation, so it
+       must be decided on its own allocation: one CA-B read, and one
+       forwarding SnpUnique to the first requester.
+     - none
+   * - ``test_bridge_4s_protocol.py::test_read_alone_with_backinv``
+     - A read that no other socket holds, whose allocation needs a
+       back-invalidation, reaches the local home exactly once.
+     - none
 
 CSR and errors
 ^^^^^^^^^^^^^^
@@ -548,7 +558,12 @@ ports with a cycle counter on the 2S build unless stated.
      - ``phy_rx_flit`` with the CompData's last data slot
      - ``die_dat_out_valid`` with that CompData
    * - ``test_bridge_2s.py::test_idle_latency`` (home side)
-     - 6 (2S), 8 (4S, planned)
+     - 6
+     - ``phy_rx_flit`` with the request's header slot
+     - ``die_req_out_valid`` with the CA-B request
+   * - ``test_bridge_4s.py::test_idle_latency`` (home side, all 12 socket
+       pairs)
+     - 8
      - ``phy_rx_flit`` with the request's header slot
      - ``die_req_out_valid`` with the CA-B request
    * - ``test_bridge_2s.py::test_idle_latency`` (home CompData)
@@ -609,7 +624,8 @@ Design-review rows
    * - 7
      - ``test_perf.py::test_reads_with_evictions`` (planned)
    * - 8
-     - ``test_bridge_2s.py::test_idle_latency``
+     - ``test_bridge_2s.py::test_idle_latency``,
+       ``test_bridge_4s.py::test_idle_latency``
    * - 9
      - ``make pnr`` report (planned); ``make synth`` of a full build top
        (planned; unit synthesis runs with ``make synth-unit``)
