@@ -385,7 +385,8 @@ test_bridge_4s = bridge_4s_cases(
     __name__,
     TEST_NAMES,
     known_failures={
-        "test_idle_latency": "a 4S read is presented to the local home only after its filter ALLOC answer, which the "
-        "decision table needs, so the home side takes 12 edges against the bound of 8",
+        "test_idle_latency": "a 4S read is presented from the decision on a filter lookup loaded into the proxy's "
+        "filter request register at accept, and the filter answers two edges after its handshake, so the home side "
+        "takes 9 edges against the bound of 8",
     },
 )

@@ -780,6 +780,77 @@ async def test_model_backinv_after_snoop_of_writeback(dut):
     await finish(bench, "test_model_backinv_after_snoop_of_writeback")
 
 
+# Decisions taken on the filter's answer at the home
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_reads_meet_at_accept(dut):
+    first_socket, second_socket = 1, 3
+    bench = await protocol_bench(dut)
+    world = bench.world
+    line = world.lines[HOME][0]
+    pair = (first_socket, second_socket)
+    bench.info(f"line {line:#x}: sockets {first_socket} and {second_socket} send ReadUnique in the same cycle; the one "
+               f"accepted second finds the other active and must be decided on the other's presence")
+    start_probe(bench)
+    for socket in pair:
+        world.agent(socket, line).operate("read_unique", line)
+    await bench.wait_until(world.idle, 3000, "both ReadUnique")
+    await bench.cycles(4 * bench.half_delay + 40)
+
+    reads = cab_reads(bench, HOME, line)
+    snoops = [(target, stamp, header) for target in pair for stamp, header in sent(bench, HOME, target, SNOOP_OPCODES, line)]
+    bench.info(f"line {line:#x}: CA-B reads {[(e[0], e[3].op) for e in reads]}, snoops "
+               f"{[(t, st, h.opcode, h.fwd, h.fwd_socket) for t, st, h in snoops]}")
+    if len(reads) != 1:
+        bench.fail(f"line {line:#x}: {len(reads)} CA-B reads at home {HOME}, one expected (the second read must take a "
+                   f"remote phase)")
+    if len(snoops) != 1:
+        bench.fail(f"line {line:#x}: {len(snoops)} snoops from the home to sockets {pair}, one expected")
+    else:
+        target, _, header = snoops[0]
+        winner = second_socket if target == first_socket else first_socket
+        # The earlier requester holds E, so U = 1: SnpUnique, the holder forwarding to the later one
+        if (header.opcode, header.fwd, header.fwd_socket) != (fl.OP_SNP_UNIQUE, 1, winner):
+            bench.fail(f"line {line:#x}: snoop to socket {target} has opcode {header.opcode} fwd {header.fwd} fwd socket "
+                       f"{header.fwd_socket}, SnpUnique forwarding to socket {winner} expected")
+        expect_states(bench, line, {winner: (E, M), target: (I,)})
+    await finish(bench, "test_reads_meet_at_accept")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_read_alone_with_backinv(dut):
+    requester = 1
+    index = 0x1A7
+    members = [home_line(HOME, index + FILTER_SETS * k) for k in range(17)]
+    fills, newcomer = members[:16], members[16]
+    bench = await protocol_bench(dut, lines={HOME: members})
+    world = bench.world
+    label = f"set {index:#x}"
+    bench.info(f"{label}: socket {requester} reads 16 lines of the set, one after another, so every way is taken")
+    for line in fills:
+        await bench.operate(requester, "read_shared", line)
+    bench.info(f"{label}: socket {requester} reads line {newcomer:#x}; no other socket holds it, and its ALLOC needs a "
+               f"back-invalidation")
+    start_probe(bench)
+    await bench.operate(requester, "read_shared", newcomer)
+    await bench.wait_until(world.idle, 3000, "the back-invalidation")
+    await bench.cycles(4 * bench.half_delay + 40)
+
+    reads = cab_reads(bench, HOME, newcomer)
+    backinvs = sent(bench, HOME, requester, (fl.OP_SNP_BACK_INV,))
+    bench.info(f"{label}: CA-B reads of the new line at edges {[e[0] for e in reads]}, SnpBackInv "
+               f"{[(stamp, hex(h.addr >> LINE_SHIFT)) for stamp, h in backinvs]}")
+    if len(reads) != 1:
+        bench.fail(f"{label}: {len(reads)} CA-B reads of line {newcomer:#x}, one expected")
+    if len(backinvs) != 1 or (backinvs[0][1].addr >> LINE_SHIFT) not in fills:
+        bench.fail(f"{label}: expected one SnpBackInv of a line of the set to socket {requester}, saw "
+                   f"{[hex(h.addr >> LINE_SHIFT) for _, h in backinvs]}")
+    else:
+        victim = backinvs[0][1].addr >> LINE_SHIFT
+        expect_states(bench, victim, {requester: (I,)})
+    expect_states(bench, newcomer, {requester: (S,)})
+    await finish(bench, "test_read_alone_with_backinv")
+
+
 TEST_NAMES = [
     "test_readshared_clean_holders_forward",
     "test_readshared_unique_owner",
@@ -795,6 +866,8 @@ TEST_NAMES = [
     "test_model_cleanunique_gets_compdata",
     "test_model_unique_bit_every_grant",
     "test_model_backinv_after_snoop_of_writeback",
+    "test_reads_meet_at_accept",
+    "test_read_alone_with_backinv",
 ]
 
 # One pytest case per cocotb test, each run from the shared 4S build
