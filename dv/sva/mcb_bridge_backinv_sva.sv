@@ -46,7 +46,7 @@ module mcb_bridge_backinv_sva #(
   localparam logic [1:0] StatusVictim = 2'd2;
   localparam logic [1:0] KindBackInv = 2'd0;
 
-  // Clears issued after an allocation but before its answer are kept this many cycles
+  // Slots of recent clears, two a cycle, so an answer sees the clears since its allocation
   localparam int History = 8;
 
   // Start checking after the first reset
