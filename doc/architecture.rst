@@ -187,7 +187,10 @@ them against lookups in the same cycle, so it has a one-entry input slot
 (``mcb_slot``) on each of those two ports, placed by ``mcb_filter_top``. The
 slot's ready is its own empty flag. A request passes straight through while
 the slot is empty, so an uncontended request loses no cycle, and it is kept
-in the slot when the filter does not read it in that cycle.
+in the slot when the filter does not issue it in that cycle. The proxy's slot
+also refuses requests while a snoop-engine update waits in its slot, because
+the snoop engine has already retired that update's entry, and a proxy
+operation on the line must be issued after the update.
 
 The outbound tracker must compare a die request's line with its entries
 before it takes the request. It makes that compare a cycle early on the line
@@ -215,10 +218,8 @@ The following boundaries do not yet follow the rules.
   ``lrx_rsp_ready``, ``lrx_dat_ready`` and ``lrx_snp_ready`` on the header
   checks, and the receive routing's readies on the opcode it routes by.
 
-The latency budgets of the interface specification still hold with the
-slots: 6 cycles on the 2S home side, 8 on the 4S home side, 4 for a
-filter-miss answer, 6 from a die REQ to its flit at the PHY and 6 from
-CompData to the die.
+The slots and the early same-line compare add no cycle to a request that
+does not wait, so none of the latencies below changes.
 
 Pipelines and latency
 =====================
