@@ -1836,4 +1836,7 @@ Until it is issued, a snoop-engine update is not seen by lookups, which can
 then still find the presence that the update clears, so presence stays a
 superset of the holders. Because the proxy port waits for the update slot, a
 proxy operation that follows the snoop's retirement is issued after the
-update.
+update. An allocation issued before the update can name the update's
+line as its victim. Its answer then leaves out of the victim's presence every
+socket that the waiting update clears, because the snoop has already retired
+and its broadcast can reach the proxy before the answer.
