@@ -232,12 +232,24 @@ module mcb_fabric_die_out (
 
   // Put filter-miss answers ahead of the merged stream. The snoop engine sends one only when the
   // skid has room, so it never waits and keeps its 4-cycle answer.
-  wire             rsp_out_valid_s0 = se_miss_valid || rsp_merge_valid;
-  wire             rsp_out_ready_s0;
+  wire rsp_out_valid_s0 = se_miss_valid || rsp_merge_valid;
+  wire rsp_out_ready_s0;
   wire [RSP_W-1:0] rsp_out_data_s0 = se_miss_valid ?
       {MCB_DRSP_SNP_RESP, se_miss_txnid, {TXNID_W{1'b0}}, MCB_STATE_I, 1'b0} : rsp_merge_data;
 
-  assign fab_miss_room   = rsp_out_ready_s0;
+  // Deny the miss path while a merged message waits at the skid. It was shown to the skid
+  // without being taken, so it must stay at the skid input until the skid takes it.
+  reg rsp_merge_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_merge_wait_q <= 1'b0;
+    end else begin
+      rsp_merge_wait_q <= rsp_merge_valid && !rsp_out_ready_s0;
+    end
+  end
+
+  assign fab_miss_room   = rsp_out_ready_s0 && !rsp_merge_wait_q;
   assign rsp_merge_ready = rsp_out_ready_s0 && !se_miss_valid;
 
   // Ask for a lookup-free cycle when a miss answer holds back the merged message and no earlier
@@ -284,13 +296,19 @@ module mcb_fabric_die_out (
   wire       wb_skid_pop = die_req_out_valid && die_req_out_ready &&
       (die_req_out_opcode == MCB_DREQ_WRITE_BACK);
   wire prx_write_data = prx_dat_out_opcode == MCB_DDAT_WRITE_DATA;
-  wire prx_dat_allowed = !prx_write_data || (wb_in_skid_q == 2'd0);
+
+  // Keep WriteData offered once it is shown to the merge. A later WriteBack entering the skid
+  // belongs to another line, and withdrawing the offer would drop a raised valid.
+  reg prx_dat_shown_q;
+  wire prx_dat_allowed = !prx_write_data || (wb_in_skid_q == 2'd0) || prx_dat_shown_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_in_skid_q <= 2'd0;
+      wb_in_skid_q    <= 2'd0;
+      prx_dat_shown_q <= 1'b0;
     end else begin
-      wb_in_skid_q <= wb_in_skid_q + {1'b0, wb_skid_push} - {1'b0, wb_skid_pop};
+      wb_in_skid_q    <= wb_in_skid_q + {1'b0, wb_skid_push} - {1'b0, wb_skid_pop};
+      prx_dat_shown_q <= prx_dat_out_valid && prx_dat_allowed && !prx_dat_out_ready;
     end
   end
 
