@@ -420,7 +420,8 @@ FIFOs. RSP and DAT inputs are routed by opcode. These input paths are
 merge the tracker, snoop engine, proxy and error completions onto the RSP and
 DAT output skids. Filter-miss answers come from the snoop engine on a port of
 their own and go into the RSP skid ahead of the merge. The engine sends one
-only when the skid has room. When one holds back the merged message, the port
+only when the skid has room and no merged message that the skid refused in
+the cycle before waits at its input. When one holds back the merged message, the port
 raises ``fab_rsp_pause`` and the engine starts no local lookup in the next
 cycle, which frees the answer stage three cycles after the ask. Unused opcodes
 on the die inputs and REQ decode errors take turns at the error report through
@@ -443,7 +444,9 @@ The same-line CAM compares the line that the fabric port's REQ skid will
 present in the next cycle with every live entry and with the request taken in
 this cycle, and registers the match. While the match is set,
 ``trk_req_ready`` is low and the request waits in the REQ skid. Its WriteData
-waits in the fabric port as for any WriteBack still in the skid. An entry that
+waits in the fabric port as for any WriteBack still in the skid. Once offered
+to the DAT merge, a WriteData stays offered until it is taken, even when a
+later WriteBack enters the REQ skid. An entry that
 retires still matches in its last cycle, so a held request is taken one cycle
 after its line is freed. A die request takes an entry in the ``_s1`` cycle of
 the fabric port if its line is not live, an entry is free and the issue queue
@@ -645,13 +648,17 @@ requests, so local-home snoops use at most 56.
      - Work
    * - ``s1``
      - A local-home snoop, a proxy request or a retry takes the stage. The
-       filter lookup and the proxy CAM start in the handshake cycle.
+       filter lookup and the proxy CAM start in the handshake cycle. A
+       forwarding remote phase (4S) looks the filter up as well, to read U
+       again, so no proxy request is taken in the cycle after a pause.
    * - ``s2``
      - Own-table compare. A local snoop waits behind a proxy request of its
        line, and a back-invalidation behind an active local snoop.
    * - ``s3``
      - Decision on the filter and proxy results. A filter miss is answered I
-       from this stage if the fabric port's RSP skid has room.
+       from this stage if the fabric port's RSP skid has room. A forwarding
+       remote phase that finds U clear, or that waits for a local snoop of
+       its line, is changed to a non-forwarding SnpUnique.
 
 A snoop that must wait is held with its reason. One waiting behind another
 snoop-table entry wakes when that entry finishes, one waiting for an open grant

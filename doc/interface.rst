@@ -996,7 +996,10 @@ there, before any snoop is sent, for a local-home snoop of its line that has
 passed its holds, and for the grant-table hold of each snooped socket. When it
 has waited for a local-home snoop, a forwarding SnpUnique is sent without
 forwarding, because that snoop may have downgraded the owner after U was
-read. Such a phase ends with no data at Q, and the home phase runs.
+read. A local-home snoop can also downgrade the owner and leave the snoop
+table before the phase reaches it, so a forwarding phase reads U again as it
+enters the snoop table and is sent without forwarding when U is clear. Such a
+phase ends with no data at Q, and the home phase runs.
 
 Every grant to a remote socket writes U (4S) and is recorded in the grant
 table until Q's CompAck returns. The proxy reserves a grant-table entry
@@ -1155,7 +1158,9 @@ A filter-miss answer goes to ``die_rsp_out`` ahead of the bridge's other RSP
 messages (the tracker's Comp, the proxy's CompAck, combined snoop answers and
 decode-error completions), which share the output in round-robin order. The
 snoop engine sends the answer only when the output skid has room, so with
-``die_rsp_out_ready`` high it never waits. When a filter-miss answer holds back
+``die_rsp_out_ready`` high it never waits. The skid has no room for it while a
+merged message that the skid refused waits at its input, because that message
+must be taken before anything else enters. When a filter-miss answer holds back
 the message that the round-robin merge has picked, the fabric port asks the
 snoop engine for one lookup-free cycle, which the snoop engine takes like a
 filter pause. With ``die_rsp_out_ready`` high, the picked message is then sent
