@@ -593,6 +593,85 @@ async def test_dirty_data_at_home_to_requester(dut):
     await finish(bench, "test_dirty_data_at_home_to_requester")
 
 
+# Local downgrade finishing while a remote phase is between its filter read and the snoop table
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_local_downgrade_before_remote_phase(dut):
+    requester, owner = 1, 2
+    lines = {HOME: [home_line(HOME, 0x30 + k) for k in range(34)]}
+    bench = await protocol_bench(dut, lines=lines)
+    world = bench.world
+    calibration, sweep = lines[HOME][0], lines[HOME][1:]
+
+    # Time the local SnpShared of an E line and, on another line, the ReadUnique's forwarding SnpUnique
+    await bench.operate(owner, "read_unique", calibration)
+    await bench.cycles(4 * bench.half_delay + 20)
+    start_probe(bench)
+    begin = bench.edge_now()
+    answered = []
+    world.homes[HOME]._snoop_cab(calibration, SNP_SHARED, lambda: answered.append(bench.edge_now()))
+    await bench.wait_until(lambda: answered and world.idle(), 3000, "the calibration snoop to complete")
+    snoop_time = answered[0] - begin
+    probe = sweep.pop()
+    await bench.operate(owner, "read_unique", probe)
+    await bench.cycles(4 * bench.half_delay + 20)
+    start_probe(bench)
+    begin = bench.edge_now()
+    await bench.operate(requester, "read_unique", probe)
+    unique = first(sent(bench, HOME, owner, (fl.OP_SNP_UNIQUE,), probe), lambda h: True)
+    if not answered or unique is None:
+        bench.fail("calibration: the local SnpShared or the forwarding SnpUnique did not happen")
+        bench.check("calibration")
+    request_time = unique[0] - begin
+    bench.info(f"calibration: the local SnpShared is answered after {snoop_time} edges, the forwarding SnpUnique "
+               f"leaves {request_time} edges after the ReadUnique")
+
+    # Issue the ReadUnique one edge later on each line, so the local snoop ends around the time the
+    # remote phase reaches the snoop table. Once the SnpShared has gone out first, U is clear and the
+    # remote phase may neither forward nor skip the home phase.
+    outcomes = {}
+    for step, line in enumerate(sweep):
+        await bench.operate(owner, "read_unique", line)
+        await bench.cycles(4 * bench.half_delay + 20)
+        delay = snoop_time - request_time - 12 + step
+        label = f"line {line:#x}, ReadUnique {delay} edges after the local SnpShared"
+        start_probe(bench)
+        begin = bench.edge_now()
+        answered = []
+        if delay < 0:
+            world.agent(requester, line).operate("read_unique", line)
+            await bench.cycles(-delay)
+        world.homes[HOME]._snoop_cab(line, SNP_SHARED, lambda: answered.append(bench.edge_now()))
+        if delay >= 0:
+            await bench.cycles(delay)
+            world.agent(requester, line).operate("read_unique", line)
+        await bench.wait_until(lambda: answered and world.idle(), 3000, f"{label} to complete")
+        await bench.cycles(4 * bench.half_delay + 40)
+        shared = first(sent(bench, HOME, owner, (fl.OP_SNP_SHARED,), line), lambda h: True)
+        unique = first(sent(bench, HOME, owner, (fl.OP_SNP_UNIQUE,), line), lambda h: True)
+        forwarded = sent(bench, owner, requester, (fl.OP_COMP_DATA,))
+        reads = cab_reads(bench, HOME, line, after=begin)
+        if shared is None:
+            bench.fail(f"{label}: the local SnpShared never reached socket {owner}")
+        elif unique is None or unique[0] < shared[0]:
+            outcomes[line] = "remote phase first"
+        else:
+            outcomes[line] = "local snoop first"
+            if unique[1].fwd or forwarded or not reads:
+                bench.fail(f"{label}: after the local SnpShared the SnpUnique carried fwd {unique[1].fwd}, socket "
+                           f"{owner} forwarded {len(forwarded)} CompData and the home saw {len(reads)} CA-B reads; "
+                           f"fwd 0, no forwarded data and a home phase expected")
+        bench.info(f"{label}: {outcomes.get(line)}, SnpUnique fwd {unique and unique[1].fwd}, forwarded "
+                   f"{len(forwarded)}, CA-B reads {len(reads)}")
+        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
+        if holders and bench.state_of(HOME, line) != I:
+            bench.fail(f"{label}: sockets {holders} hold the line unique while the local core holds it")
+        bench.check(label)
+    if "local snoop first" not in outcomes.values():
+        bench.fail(f"no line of the sweep had its local SnpShared reach socket {owner} first: "
+                   f"{sorted(set(outcomes.values()))}")
+    await finish(bench, "test_local_downgrade_before_remote_phase")
+
+
 # Model cases
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_model_cleanunique_gets_compdata(dut):
@@ -792,6 +871,7 @@ TEST_NAMES = [
     "test_snpunique_between_compdata_and_comp",
     "test_dirty_owner_two_readshared",
     "test_dirty_data_at_home_to_requester",
+    "test_local_downgrade_before_remote_phase",
     "test_model_cleanunique_gets_compdata",
     "test_model_unique_bit_every_grant",
     "test_model_backinv_after_snoop_of_writeback",

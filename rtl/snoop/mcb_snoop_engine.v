@@ -57,11 +57,8 @@ module mcb_snoop_engine #(
     input  wire                  flt_lk_pause,
     input  wire                  flt_lk_hit,
     input  wire [PRESENCE_W-1:0] flt_lk_presence,
-    // The unique bit is only ever cleared by this unit
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                  flt_lk_u,
     input  wire                  flt_lk_victim,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Filter update
     output wire                  se_up_valid,
@@ -206,6 +203,7 @@ module mcb_snoop_engine #(
 
   // Proxy request kinds
   localparam [1:0] KindBackInv = 2'd0;
+  localparam [1:0] KindUniqueFwd = 2'd3;
 
   function [ENTRIES-1:0] entry_bit;
     input [IdxW-1:0] idx;
@@ -297,11 +295,14 @@ module mcb_snoop_engine #(
   // A retry waiting behind an allocation has the next cycle to itself. A local retry is held
   // back in the cycle after a lookup pause, when no lookup may start.
   wire retry_local = ent_local[retry_pick_idx];
-  wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire && !(pause_q && retry_local);
+  wire retry_fwd = !retry_local && (ent_op[retry_pick_idx*2+:2] == KindUniqueFwd);
+  wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire &&
+      !(pause_q && (retry_local || retry_fwd));
   wire alloc_fire = local_fire || proxy_fire;
 
+  // A forwarding remote phase looks the filter up too, so no proxy request starts in a pause
   assign se_snp_in_ready = snp_ready_q && free_pick_valid;
-  assign se_req_ready = free_pick_valid && !local_fire && !retry_turn_q;
+  assign se_req_ready = free_pick_valid && !local_fire && !retry_turn_q && !pause_q;
 
   wire [IdxW-1:0] s1_idx = alloc_fire ? free_pick_idx : retry_pick_idx;
   wire s1_valid = alloc_fire || retry_fire;
@@ -310,9 +311,11 @@ module mcb_snoop_engine #(
       proxy_fire ? se_req_addr[MCB_ADDR_W-1:OffsetW] : retry_line_q;
   wire s1_bi = proxy_fire ? (se_req_kind == KindBackInv) :
       (!retry_local && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
+  wire s1_fwd = proxy_fire ? (se_req_kind == KindUniqueFwd) : (retry_fire && retry_fwd);
 
-  // Lookups start in the cycle of the handshake
-  assign se_lk_valid  = s1_valid && s1_local;
+  // Lookups start in the cycle of the handshake. A forwarding remote phase reads U again,
+  // because a local snoop may have cleared it and left the table since the proxy read it.
+  assign se_lk_valid  = s1_valid && (s1_local || s1_fwd);
   assign se_lk_addr   = {s1_line, {OffsetW{1'b0}}};
   assign se_cam_valid = s1_valid;
   assign se_cam_addr  = {s1_line, {OffsetW{1'b0}}};
@@ -359,6 +362,7 @@ module mcb_snoop_engine #(
   reg s2_bi_q;
   reg [LineW-1:0] s2_line_q;
   reg s2_late_q;
+  reg s2_fwd_q;
 
   // A local snoop waits for a proxy entry of its line. A back-invalidation waits for every local
   // snoop of its line except those held by the line-busy hold, which arrived after the victim
@@ -397,6 +401,7 @@ module mcb_snoop_engine #(
   reg s3_own_hit_q;
   reg [IdxW-1:0] s3_own_idx_q;
   reg s3_ordered_q;
+  reg s3_fwd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,6 +411,7 @@ module mcb_snoop_engine #(
       s2_bi_q <= 1'b0;
       s2_line_q <= {LineW{1'b0}};
       s2_late_q <= 1'b0;
+      s2_fwd_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s3_idx_q <= {IdxW{1'b0}};
       s3_local_q <= 1'b0;
@@ -415,6 +421,7 @@ module mcb_snoop_engine #(
       s3_own_hit_q <= 1'b0;
       s3_own_idx_q <= {IdxW{1'b0}};
       s3_ordered_q <= 1'b0;
+      s3_fwd_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid;
       s2_idx_q <= s1_idx;
@@ -422,6 +429,7 @@ module mcb_snoop_engine #(
       s2_bi_q <= s1_bi;
       s2_line_q <= s1_line;
       s2_late_q <= event_match(s1_line);
+      s2_fwd_q <= s1_valid && s1_fwd;
       s3_valid_q <= s2_valid_q;
       s3_idx_q <= s2_idx_q;
       s3_local_q <= s2_local_q;
@@ -431,6 +439,7 @@ module mcb_snoop_engine #(
       s3_own_hit_q <= (|own_vec_s2) || s1_own_s2;
       s3_own_idx_q <= own_idx_s2;
       s3_ordered_q <= s2_local_q && ent_ordered[s2_idx_q];
+      s3_fwd_q <= s2_valid_q && s2_fwd_q;
     end
   end
 
@@ -476,6 +485,8 @@ module mcb_snoop_engine #(
   // A remote phase (4S) waits for the passed local snoops of its line like a back-invalidation
   wire remote_wait_s3 = !s3_bi_q && s3_own_hit_q;
   wire proxy_wait_s3 = bi_wait_s3 || remote_wait_s3;
+  // The same holds when the filter no longer shows U for the line
+  wire unforward_s3 = remote_wait_s3 || (s3_fwd_q && !flt_lk_u);
   wire grant_proxy_s3 = !proxy_wait_s3 && ((prx_cam_grant & targets_s3 & ~down_q) != {PW{1'b0}});
 
   reg [3:0] dec_state;
@@ -796,7 +807,7 @@ module mcb_snoop_engine #(
       .dec_wait_idx    (s3_own_idx_q),
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
-      .dec_unforward   (!s3_local_q && remote_wait_s3),
+      .dec_unforward   (!s3_local_q && unforward_s3),
       .dec_ordered     (s3_local_q && pass_s3),
       .dec_err         (s3_local_q && lost_s3 && !dec_hold),
       .send_valid      (snd_load),
