@@ -652,7 +652,12 @@ async def test_local_downgrade_before_remote_phase(dut):
         reads = cab_reads(bench, HOME, line, after=begin)
         if shared is None:
             bench.fail(f"{label}: the local SnpShared never reached socket {owner}")
-        elif unique is None or unique[0] < shared[0]:
+        elif unique is None:
+            outcomes[line] = "no remote phase"
+            if forwarded or not reads:
+                bench.fail(f"{label}: with no SnpUnique, socket {owner} forwarded {len(forwarded)} CompData and the "
+                           f"home saw {len(reads)} CA-B reads; a home phase alone expected")
+        elif unique[0] < shared[0]:
             outcomes[line] = "remote phase first"
         else:
             outcomes[line] = "local snoop first"
