@@ -151,20 +151,15 @@ TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", 
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
-SKID_INPUT_CHANGES = ("the die RSP output skid's checker a_in_stable fires: the message held at the skid's input "
-                      "changes before it is taken when a filter-miss answer meets it at a stalled die_rsp_out")
+ANSWER_LATE = ("the back-invalidation checker's a_answer_in_history fires at socket 1: a filter allocation that "
+               "chose a victim is answered 4 or more cycles after it was issued")
 KNOWN_FAILURES = {
-    "test_random_crowded_sets": (f"{SKID_INPUT_CHANGES} (seeds 3 and 14), and the die DAT output skid's checker "
-                                 "a_in_held fires, its input valid withdrawn before it is taken (seed 27), each "
-                                 "within 3,500 cycles"),
+    "test_random_crowded_sets": f"{ANSWER_LATE} (seeds 3, 14 and 27, each near edge 1,120)",
     "test_random_crowded_sets_rsp_ready": ("a back-invalidation's CA-B WriteBack carries stale data: it follows a "
                                            "local-home snoop of the same line that a WriteBack in the proxy had "
                                            "answered, after the home core has stored a newer value (line 0x40185 "
                                            "at edge 3,396 with seed 14)"),
-    "test_miss_answer_meets_held_rsp": SKID_INPUT_CHANGES,
-    "test_backinv_writebacks_at_stalled_dat": ("the die DAT output skid's checker a_in_held fires about 90 cycles "
-                                               "after die_dat_out_ready goes low, while back-invalidation WriteBacks "
-                                               "wait for the output: a valid at the skid's input is withdrawn"),
+    "test_backinv_writebacks_at_stalled_dat": f"{ANSWER_LATE} (edge 2,378, 28 cycles after die_dat_out_ready goes low)",
 }
 
 # One pytest case per cocotb test and seed, each run from the small-filter 2S build
