@@ -13,7 +13,8 @@ import pytest
 TESTS_DIR = Path(__file__).resolve().parent
 DV_DIR = TESTS_DIR.parent
 ROOT = DV_DIR.parent
-BUILD_ROOT = ROOT / "build" / "sim"
+# MCB_SIM_BUILD moves the shared builds, for example to keep a second copy of one build apart
+BUILD_ROOT = Path(os.environ.get("MCB_SIM_BUILD") or ROOT / "build" / "sim").resolve()
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
 # Compile every generated C++ file on its own so the files spread over the make jobs. Verilator
@@ -97,20 +98,21 @@ def top_ports_control(name, toplevel, probes=()):
 
 
 def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports_only=False, extra_arguments=(),
-          probes=()):
+          probes=(), defines=None):
     """Build a testbench once for every pytest worker and every test file that names it.
 
     The first worker to take the lock builds into build/sim/<name>, and the others wait for it. The
     build is keyed on the source list and contents, includes, parameters and options, so a change to
     any of them rebuilds. A failed build fails the other callers of the same pytest run at once.
-    top_ports_only limits VPI access to the top module and the probes (module, signal) below it, and
-    extra_arguments go to Verilator after the shared options.
+    top_ports_only limits VPI access to the top module and the probes (module, signal) below it,
+    extra_arguments go to Verilator after the shared options, and defines are Verilog macros.
     """
     if name in _builds:
         return _builds[name]
     from cocotb_tools import runner as cocotb_runner
 
     parameters = dict(parameters or {})
+    defines = dict(defines or {})
     sources = list(dict.fromkeys(Path(path) for path in sources))
     missing = [str(path) for path in sources if not path.exists()]
     assert not missing, f"{name}: missing sources {missing}"
@@ -121,7 +123,8 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
         control = top_ports_control(name, toplevel, probes)
         arguments += ["--no-public-flat-rw", str(control)]
         keyed.append(control)
-    key = fingerprint(toplevel, keyed, includes, parameters, arguments)
+    macros = [f"+define+{macro}={value}" for macro, value in sorted(defines.items())]
+    key = fingerprint(toplevel, keyed, includes, parameters, arguments + macros)
     session = os.environ.get("PYTEST_XDIST_TESTRUNUID") or str(os.getpid())
     directory = BUILD_ROOT / name
     stamp = directory / "build.key"
@@ -147,6 +150,7 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
                     includes=includes,
                     hdl_toplevel=toplevel,
                     parameters=parameters,
+                    defines=defines,
                     build_dir=directory,
                     build_args=arguments + ["-j", str(build_jobs())],
                     timescale=("1ns", "1ps"),
@@ -161,8 +165,11 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
     return _builds[name]
 
 
-def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS):
-    """Run one cocotb test from a shared build, in its own folder with its own results and log."""
+def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS, seed=None):
+    """Run one cocotb test from a shared build, in its own folder with its own results and log.
+
+    A testcase of None runs every test of the module, and then label names the folder.
+    """
     label = label or testcase
 
     # Select one guarded mutant of a mutants copy; selector 0 runs the unchanged design
@@ -183,8 +190,9 @@ def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSA
             test_module=test_module,
             test_dir=folder,
             build_dir=build.directory,
-            testcase=[testcase],
+            testcase=[testcase] if testcase else None,
             plusargs=plusargs,
+            seed=seed,
             extra_env=extra_env or {},
             results_xml=str(results),
             log_file=log,

@@ -3,61 +3,32 @@
 import os
 import pathlib
 import subprocess
+import sys
 
 import pytest
-from cocotb_tools import runner as cocotb_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 TEST_DIR = pathlib.Path(__file__).resolve().parent
-BUILD_ROOT = ROOT / "build" / "common"
 RTL_COMMON = ROOT / "rtl" / "common"
 SVA_DIR = ROOT / "dv" / "sva"
 MACRO_MODELS = sorted((RTL_COMMON / "sim").glob("fakeram7_*.v"))
 
-# Keep compile load moderate on the shared machine
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+# The case modules are imported by name inside the simulator, and simbuild from dv/tests
+for folder in (TEST_DIR, TEST_DIR.parent):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 
-BUILD_ARGS = ["--assert", "-Wall", "-j", "2"]
+import simbuild  # noqa: E402
+
+INCLUDES = [ROOT / "rtl" / "include", RTL_COMMON]
 
 
 def run(name, toplevel, sources, test_module, parameters=None, defines=None, env=None):
-    print(f"common tests: building {name}")
-    sim = cocotb_runner.get_runner("verilator")
-    build_dir = BUILD_ROOT / name
-    sim.build(
-        sources=[str(source) for source in sources],
-        includes=[str(ROOT / "rtl" / "include"), str(RTL_COMMON)],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=BUILD_ARGS,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        always=True,
-    )
-    print(f"common tests: running {name}")
-    results = sim.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        test_dir=TEST_DIR,
-        build_dir=build_dir,
-        results_xml=str(build_dir / "results.xml"),
-        extra_env=env or {},
-        seed=1,
-    )
-    check_results(results)
-
-
-def check_results(results):
-    # A run that produced no passing case counts as a failure
-    from xml.etree import ElementTree
-
-    tree = ElementTree.parse(results)
-    cases = list(tree.iter("testcase"))
-    failed = [case.get("name") for case in cases if case.find("failure") is not None]
-    failed += [case.get("name") for case in cases if case.find("error") is not None]
-    assert cases, f"no test cases ran ({results})"
-    assert not failed, f"failed cases: {failed}"
+    """Build a unit testbench once, shared by every worker through simbuild, and run every case of test_module."""
+    print(f"common tests: {name}")
+    build = simbuild.build(f"common_{name}", toplevel, sources, includes=INCLUDES, parameters=parameters,
+                           extra_arguments=["-Wall"], defines=defines)
+    simbuild.run(build, test_module, None, label=name, extra_env=env, seed=1)
 
 
 def test_crc32():
