@@ -703,17 +703,24 @@ async def test_model_backinv_after_snoop_of_writeback(dut):
         world.agent(owner, line).operate("read_shared", line)
     await bench.wait_until(world.idle, 3000, "the credit-spending reads")
 
-    # Socket 2's CompAck for V is held back until released below
+    # Socket 2's CompAck for V, and the local home's CompData for the fill lines, are held back until
+    # released below. Each held fill read keeps its proxy transaction open, so its way stays busy and
+    # V is the only way of the full set that the victim choice may take, whatever its pick order.
     original_send = world.env.send
     held_acks = []
-    start_probe(bench)
+    held_fills = []
+    home = world.homes[HOME]
 
     def send(socket, channel, msg, on_accept=None):
         if socket == owner and channel == "rsp_in" and msg.op == COMP_ACK and not held_acks:
             held_acks.append((socket, channel, msg, on_accept))
             return
+        if socket == HOME and channel == "dat_in" and msg.op == COMP_DATA and home.grants.get(msg.dbid) in fills:
+            held_fills.append((socket, channel, msg, on_accept))
+            return
         original_send(socket, channel, msg, on_accept)
     world.env.send = send
+    start_probe(bench)
 
     def core_after_grant(edge, socket, channel, msg):
         # A second local core asks for V as soon as the local home has granted the bridge
@@ -726,13 +733,19 @@ async def test_model_backinv_after_snoop_of_writeback(dut):
     await bench.wait_until(lambda: held_acks, 500, "socket 2's CompData for V")
     await bench.wait_until(lambda: die_events(bench, HOME, "snp_in", lambda m: m.line == victim), 500,
                            "the local home's SnpUnique of V")
-    bench.info(f"{label}: socket {filler} fills the other 15 ways, then reads N so that V is the victim")
+    bench.info(f"{label}: socket {filler} fills the other 15 ways and the local home holds their CompData, "
+               f"so only V can be the victim of N")
     for line in fills:
-        await bench.operate(filler, "read_shared", line)
+        world.agent(filler, line).operate("read_shared", line)
+    await bench.wait_until(lambda: len(held_fills) == len(fills), 3000, "the local home's CompData for the 15 fills")
     world.agent(filler, newcomer).operate("read_shared", newcomer)
     await bench.cycles(200)
-    bench.info(f"{label}: releasing socket {owner}'s CompAck; it then writes V back with D1")
+    bench.info(f"{label}: releasing the fills' CompData, then socket {owner}'s CompAck; it then writes V back with D1")
     world.env.send = original_send
+    for held in held_fills:
+        original_send(*held)
+    await bench.wait_until(lambda: not any(world.agent(filler, line).busy(line) for line in fills), 1500,
+                           "the 15 fill reads")
     original_send(*held_acks[0])
     await bench.wait_until(lambda: not world.agent(owner, victim).busy(victim), 500, "socket 2's read of V to retire")
     set_modified(bench, owner, victim, d1)
@@ -755,6 +768,11 @@ async def test_model_backinv_after_snoop_of_writeback(dut):
                                        lambda h: h[1].txnid == backinv[1].txnid and h[0] >= backinv[0])
     die_snoops = die_events(bench, owner, "snp_out", lambda m: m.line == victim)
     cab_writebacks = die_events(bench, HOME, "req_out", lambda m: m.op == WRITE_BACK and m.line == victim)
+    any_backinv = [(socket, hex(h.addr >> LINE_SHIFT), stamp) for socket in SOCKETS if socket != HOME
+                   for stamp, h in sent(bench, HOME, socket, (fl.OP_SNP_BACK_INV,))]
+    fill_reads = die_events(bench, HOME, "req_out", lambda m: m.line in fills or m.line == newcomer)
+    bench.info(f"{label}: every SnpBackInv from home {HOME} (socket, line, edge) {any_backinv}; CA-B reads of the fills "
+               f"and N at the local home (line, edge) {[(hex(e[3].line), e[0]) for e in fill_reads]}")
     bench.info(f"{label}: local snoop answer {answer and (answer[3].op, answer[0])}, SnpBackInv sent "
                f"{backinv and backinv[0]}, its answer {backinv_answer and (backinv_answer[1].opcode, backinv_answer[0])}, "
                f"die snoops at socket {owner} {[(e[3].op, e[0]) for e in die_snoops]}, CA-B WriteBacks of V "
@@ -802,7 +820,9 @@ test_bridge_4s_protocol = bridge_4s_cases(
     __name__,
     TEST_NAMES,
     known_failures={
-        "test_model_backinv_after_snoop_of_writeback": "its set-up no longer makes line V the victim of the full set, "
-        "so no SnpBackInv of V reaches socket 2 and the case stops before its scenario",
+        "test_model_backinv_after_snoop_of_writeback": "with the other 15 ways of V's set busy (their local-home "
+        "CompData held), N's allocation does not take V while socket 2's CompAck for V is held and the local home's "
+        "SnpUnique of V waits: N reaches the local home only after the fills are released and that snoop has been "
+        "answered, and no SnpBackInv is sent at all",
     },
 )
