@@ -451,3 +451,70 @@ phase arrives, which takes a full snoop table (56 held local-home snoops and
   Comp waits for RSP credit, and Q's remote phase then snoops R, which
   answers from its writeback buffer. Expected: R is left out of the phase.
   Seen by reading: Q gets R's old data in M.
+
+Review of the unit-boundary, 4S home-side, WriteBack and victim-presence changes
+================================================================================
+
+Four later changes were reviewed the same way, by a reviewer who had no part
+in them and was given only the requirements, the specification as it stood
+before them, and the changes to the specification and architecture. The
+changes were the victim-presence rule for back-invalidations, the input slots
+of the unit-boundary rule, the 4S filter lookup at accept, and a WriteBack that
+clears its sender's presence at activation and is presented between reads.
+Rows C1, C3 and C5 fall on the WriteBack change, which was not merged for this
+reason, so WriteBacks keep the earlier presentation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - C1
+     - The owner's WriteBack of V sends its presence clear after an ALLOC
+       has chosen V as a victim, finds V gone and is answered Comp as
+       stale. The Comp overtakes the SnpBackInv, the owner's writeback
+       buffer is freed, the die answers I, and the only dirty copy is lost.
+     - critical
+     - The WriteBack change was not merged. A WriteBack still clears
+       presence only when it is presented.
+     - Not applicable
+   * - C2
+     - A local-home snoop's update waits in the filter's update slot and
+       the snoop retires. An ALLOC already in the proxy slot is issued first,
+       chooses V with the cleared socket still present, and its answer comes
+       after the retire broadcast, so the back-invalidation snoops a socket
+       that answers from its writeback buffer with old data.
+     - critical
+     - The filter leaves out of an allocation's victim presence every socket
+       that an update of the victim line still waiting in the update slot
+       clears. The update cannot be issued between the allocation's set read
+       and its answer, because the set has a write in flight. The
+       back-invalidation checker keeps 64 cycles of clear history for such
+       allocations.
+     - ``a_back_inv_presence`` in every 2S run; no directed case
+   * - C3
+     - A WriteBack's presence clear waits behind lookups while a local-home
+       snoop takes the WriteBack's line. The clear later decides the
+       WriteBack again, which presents the old line a second time or sends a
+       second Comp.
+     - critical
+     - The WriteBack change was not merged.
+     - Not applicable
+   * - C4
+     - The 4S home side counts 9 edges from the REQ flit to die REQ valid
+       against the specification's 8, while the unit-boundary text said 8
+       still held.
+     - major
+     - No fix. A filter answer one edge sooner, or a lookup started from the
+       link receiver's REQ output, is needed. The miss is listed in the README.
+     - ``test_bridge_4s.py::test_idle_latency`` (strict known failure)
+   * - C5
+     - Reads presented from the 4S decision stage keep a waiting CA-B
+       WriteBack from the request register for as long as they arrive.
+     - major
+     - The WriteBack change was not merged.
+     - Not applicable
