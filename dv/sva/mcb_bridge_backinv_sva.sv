@@ -49,6 +49,7 @@ module mcb_bridge_backinv_sva #(
   // Slots of recent clears, two a cycle, so an answer sees the clears since its allocation even
   // after the allocation waited out the lookup pause bound in the filter's input slot
   localparam int History = 128;
+  localparam int HistW = $clog2(History);
 
   // Start checking after the first reset
   logic seen;
@@ -80,7 +81,7 @@ module mcb_bridge_backinv_sva #(
   logic        [      History-1:0][         41:0] hist_line_q;
   logic        [      History-1:0][NUM_LINKS-1:0] hist_mask_q;
   int unsigned                                    hist_time_q      [      History];
-  logic        [$clog2(History)-1:0]                hist_next_q;
+  logic        [   HistW-1:0]                hist_next_q;
 
   // Per proxy entry: issue cycle of its allocation, and its victim record
   int unsigned                                    issued_q         [PROXY_ENTRIES];
@@ -127,11 +128,11 @@ module mcb_bridge_backinv_sva #(
       hist_line_q[hist_next_q] <= flt_req_line;
       hist_mask_q[hist_next_q] <= flt_req_clear_mask;
       hist_time_q[hist_next_q] <= now_q;
-      hist_valid_q[hist_next_q+1'b1] <= snoop_clear;
-      hist_line_q[hist_next_q+1'b1] <= se_up_line;
-      hist_mask_q[hist_next_q+1'b1] <= se_up_clear_mask;
-      hist_time_q[hist_next_q+1'b1] <= now_q;
-      hist_next_q <= hist_next_q + 2'd2;
+      hist_valid_q[hist_next_q+HistW'(1)] <= snoop_clear;
+      hist_line_q[hist_next_q+HistW'(1)] <= se_up_line;
+      hist_mask_q[hist_next_q+HistW'(1)] <= se_up_clear_mask;
+      hist_time_q[hist_next_q+HistW'(1)] <= now_q;
+      hist_next_q <= hist_next_q + HistW'(2);
 
       if (flt_req_fire && flt_req_op == OpAlloc) issued_q[flt_req_entry] <= now_q;
 
