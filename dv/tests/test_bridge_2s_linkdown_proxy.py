@@ -211,5 +211,5 @@ async def test_backinv_victim_of_lost_socket(dut):
 
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
-# One pytest case per cocotb test, each run from the small-filter 2S build
+# One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_linkdown_proxy = bridge_2s_cases(__name__, TEST_NAMES)

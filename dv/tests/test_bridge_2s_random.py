@@ -151,16 +151,12 @@ TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", 
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
-ANSWER_LATE = ("the back-invalidation checker's a_answer_in_history fires at socket 1: a filter allocation that "
-               "chose a victim is answered 4 or more cycles after it was issued")
+STALE_TARGET = ("the back-invalidation checker's a_back_inv_presence fires: a SnpBackInv goes to a socket whose "
+                "presence was cleared after its victim was chosen")
 KNOWN_FAILURES = {
-    "test_random_crowded_sets": f"{ANSWER_LATE} (seeds 3, 14 and 27, each near edge 1,120)",
-    "test_random_crowded_sets_rsp_ready": ("a back-invalidation's CA-B WriteBack carries stale data: it follows a "
-                                           "local-home snoop of the same line that a WriteBack in the proxy had "
-                                           "answered, after the home core has stored a newer value (line 0x40185 "
-                                           "at edge 3,396 with seed 14)"),
-    "test_backinv_writebacks_at_stalled_dat": f"{ANSWER_LATE} (edge 2,378, 28 cycles after die_dat_out_ready goes low)",
+    "test_random_crowded_sets": f"{STALE_TARGET} (seeds 3, 14 and 27, between edges 3,588 and 5,878)",
+    "test_random_crowded_sets_rsp_ready": f"{STALE_TARGET} (seeds 3 and 14, at edges 6,858 and 6,496)",
 }
 
-# One pytest case per cocotb test and seed, each run from the small-filter 2S build
+# One pytest case per cocotb test and seed, each run from the shared 2S build
 test_bridge_2s_random = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)

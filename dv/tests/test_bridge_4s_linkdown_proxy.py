@@ -246,5 +246,5 @@ async def test_backinv_victim_of_lost_socket(dut):
 
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
-# One pytest case per cocotb test, each run from the small-filter 4S build
+# One pytest case per cocotb test, each run from the shared 4S build
 test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES)

@@ -81,5 +81,5 @@ KNOWN_FAILURES = {
                               "socket 3 took the line shared through a local-home SnpShared, with no home phase"),
 }
 
-# One pytest case per cocotb test and seed, each run from the small-filter 4S build
+# One pytest case per cocotb test and seed, each run from the shared 4S build
 test_bridge_4s_random = bridge_4s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)

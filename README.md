@@ -51,29 +51,30 @@ File lists are `rtl/mcb_2s.f` and `rtl/mcb_4s.f`. Include directories are
 
 | Command | What it does |
 |---|---|
-| `make lint test elab mutants` | The CI checks: Verilator `-Wall` and slang on both builds, every test in `dv/tests` (one pytest worker per core), Yosys elaboration with no latch, loop, undriven or multiply driven net, and the mutant rows marked for CI |
-| `make model` | The two Murphi models with every configuration (outside CI, about 25 minutes) |
+| `make lint test elab formal mutants` | The CI checks: Verilator `-Wall` and slang on both builds, every test in `dv/tests` (one pytest worker per core), Yosys elaboration with no latch, loop, undriven or multiply driven net, the SymbiYosys proofs of the link layer and the outbound tracker, and the mutant rows marked for CI |
+| `make model` | The two Murphi models with every configuration (outside CI, 300 s limit per run) |
 | `make prove-m27` | The eqy equivalence run behind the waiver of mutant M27 (outside CI) |
 | `make synth-unit UNIT=<module>` | Synthesis of one unit with the ASAP7 flow and OpenSTA at the slow corner, before placement |
 | `make synth` | The same for the full build top (`SYN_TOP`, default `mcb_bridge_4s`) |
 | `make mutants-draw`, `make mutants` | Draw mutant rows, and run the rows marked for CI |
-| `make formal` | Bounded SymbiYosys proof of the link layer (outside CI, about 30 minutes) |
-| `make formal-faults`, `make formal-cover` | Planted link faults against that proof, and the deepest behaviour it reaches |
+| `make formal` | SymbiYosys proofs at reduced size: the outbound tracker never holds two entries for one line (k-induction, unbounded), and the link layer loses, duplicates and reorders nothing (bounded, 23 steps). In CI, about 2 minutes on 2 cores |
+| `make formal-faults`, `make formal-cover` | Planted faults against those proofs (link and tracker), and the depth at which each cover point is reached |
 | `make prove-m21`, `make prove-m30` | Yosys equivalence proofs behind mutants M21 and M30 (outside CI) |
 | `python3 scripts/gen_csr_header.py` | Write the software register header `sw/mcb_csr.h` from `rtl/include/mcb_csr_map.vh` |
 
 `.ci/run` installs what the checks use and runs them in order, printing the
 time each takes. It installs make, g++, perl, coreutils and git with apt-get
 when any is missing, and cocotb 2.1.0, pytest, pytest-xdist and PyYAML with
-pip. It needs no home directory. Verilator 5.052, slang and Yosys must be on
-the PATH, and a missing one fails the run. Worker and job counts follow
+pip. It needs no home directory. Verilator 5.052, slang, Yosys, SymbiYosys and
+yices must be on the PATH, and a missing one fails the run. Worker and job counts follow
 `nproc`, and every build compiles its generated C++ files one by one over
 the cores the run may use. The 2S testbench is built without module inlining
 and with VPI access to the testbench top and a few checker signals only, which
 halves its C++ and its simulation time (about 14 CPU-minutes to build). CI
 time is given under Measured results.
 
-Each testbench (the 2S top level, the link pair and each filter configuration)
+Each testbench (the 2S and 4S top levels, the link pair, each filter configuration
+and each common-module configuration)
 is built once, by the first pytest worker that needs it, into
 `build/sim/<name>`, and every worker runs its tests from that build, each in
 its own folder under `build/sim/<name>.runs` with its own results file and log.
@@ -105,15 +106,17 @@ and are never written into the RTL itself.
 
 Built and tested in this release:
 
-- Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits.
-- Outbound tracker: 128 entries with a same-line CAM that holds a same-line die request at the REQ input until the entry retires, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. In 4S it decides after the filter lookup: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written on every grant.
-- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream.
-- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, remote phases that wait for a passed local-home snoop of their line, back-invalidations that leave out sockets a local snoop has cleared, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
+- Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it.
+- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written on every grant.
+- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. An allocation's victim presence leaves out what an update of that line still waiting in its slot clears.
+- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, remote phases that wait for a passed local-home snoop of their line and read U again as they enter the table, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers: socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules.
+- Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
 
