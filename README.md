@@ -145,7 +145,7 @@ Built and tested in this release:
 | WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
 | Reads from one socket whose cache evicts its oldest line once it holds 8, L = 100, 40-cycle home | none stated | 0.427 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_reads_evicting`) |
 | Reads into four full filter sets (one per bank), each back-invalidating one line, L = 100 | none stated | 0.226 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_into_full_filter`) |
-| Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 12 (missed: the read now waits for the filter lookup that the 4S decision needs) | `make test` (`test_bridge_4s.py::test_idle_latency`) |
+| Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 9 (missed, 12 before the lookup at accept) | `make test` (`test_bridge_4s.py::test_idle_latency`) |
 | Sequential reads from one socket to one home, 4S, default credit split (43), L = 100, 40-cycle home | none stated for 4S | 0.258 lines a cycle | `make test` (`test_bridge_4s.py::test_seq_read_per_home`) |
 
 Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UNIT=<module>` on the 2S parameters:
@@ -161,8 +161,12 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_link_rx` | 60,788 | 40 x fakeram7_64x28 | +728.1 ps |
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
+| `mcb_filter_top` (filter with its input slots), 256 sets, before the victim-presence mask | 80,088 | 88 x fakeram7_64x28 | +956.6 ps (hold +47.7 ps) |
+| `mcb_snoop_engine_table`, with the clears of leaving snoops applied to back-invalidations | 58,336 (58,392 before) | 0 | +1098.7 ps (+1079.6 ps before) |
+| `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
+| `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
 A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
 
@@ -173,7 +177,7 @@ A whole top is synthesized with its units kept as modules of their own (every mo
 
 The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116.
 
-The 2S top does not meet 400 MHz. Its worst three paths are:
+The 2S row is for the RTL before the filter's input slots and the tracker's registered same-line check, which cut the path family below. A run of this version's 2S top was stopped unfinished after 2 hours on a loaded machine (Yosys in its 39th of about 116 ABC runs), so its timing is not known. The earlier run missed 400 MHz on these worst three paths:
 
 | Slack | Stages | Start | End |
 |---|---|---|---|
@@ -185,57 +189,65 @@ Every one of the 262 failing endpoints starts at the snoop engine's retry pick a
 
 Cells of the 2S top by unit: proxy 334,659, tracker 131,639, link 126,969, filter 106,271, snoop engine 103,277, fabric port 26,068, APB registers 11,753, routes 4,350. The largest parts of the proxy are its state (60,345), issue (59,618) and fields (53,970). The run took 1 h 11 min on a machine loaded with other jobs: Yosys ran for 1 h 04 min (59 CPU-minutes, 41 of them in 116 sequential ABC runs) with a peak of 3.8 GB, and OpenSTA and the report took 6 min.
 
-Protocol models, `make model` (rumur, two threads, 300 s limit per run). The three-socket runs were repeated for this version after the model gained the remote phase's presence clear at the grant and its wait for a passed local-home snoop, and the others were not run again:
+Protocol models, `make model` (rumur, two threads, 300 s limit per run). Both models now release every hold by the event that ends it, as the RTL does, so a missed wake-up shows as a deadlock, and a copy of each with one wake-up removed was reported as a deadlock. `protocol_3s_backinv` was cut so that its third socket only reads line 1 shared (its header says what that leaves out). This run was made with the machine loaded by other jobs (load average 24 to 31):
 
-| Run | States | Result |
-|---|---|---|
-| protocol_2s_shared | 2,830,472 | pass |
-| protocol_2s_split | 4,852,456 | pass |
-| protocol_3s | 392,248 | pass |
-| protocol_3s_backinv | about 6.1 million when stopped | time-out at 300 s, undecided (5,996,064 states and a pass before the new rules) |
-| pipeline_1r | 3,151,448 | pass |
-| pipeline_2r | 3,800,226 | pass |
+| Run | States | Result within 300 s | With a longer limit |
+|---|---|---|---|
+| protocol_2s_shared | 2,966,184 | pass, 246 s | |
+| protocol_2s_split | 3,280,000 when stopped | undecided | pass, 4,966,280 states in 453 s |
+| protocol_3s | 441,176 | pass, 50 s | |
+| protocol_3s_backinv | 1,184,760 | pass, 173 s | |
+| pipeline_1r | 1,260,000 when stopped | undecided | pass, 3,157,424 states in 830 s |
+| pipeline_2r | 1,470,000 when stopped | undecided | pass, 3,606,602 states in 892 s |
 
-What each model leaves out is stated at the top of its file in `dv/protocol`, and the findings are in `doc/design_review.rst`. The models release holds by a retry, and the RTL now releases them by events, so the models do not check the new wake-ups.
+What each model leaves out is stated at the top of its file in `dv/protocol`, and the findings are in `doc/design_review.rst`.
+
+Formal proofs, `make formal` (SymbiYosys, two jobs):
+
+| Proof | Size | Engine | Result | Time |
+|---|---|---|---|---|
+| Outbound tracker: never two entries for one line | 4 entries, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 21 s |
+| Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
+
+The link proof reaches a replayed delivery at step 20 but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, and two weaknesses below can still send stale or wrong data in rare cases that no test reaches.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, the random stress cases still find a back-invalidation that snoops a cleared socket, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 12 cycles from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. A 4S read is presented to the local home only after its filter allocation answer, which the decision table needs (it must know whether another remote socket holds the line), and the filter answers 3 cycles after the request. The 2S build presents at once and keeps 6.
-- `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: its set-up fills a set so that line V becomes the victim, and with this version's changes (free entries picked in rotating order, a snoop meeting a victim chosen in its own lookup cycle held) V is no longer the victim, so no SnpBackInv of V reaches socket 2 and the case stops before its scenario. The case needs a set-up that does not depend on the victim order.
-- `test_bridge_2s_reset.py::test_first_cycle_after_each_reset`: a Comp and a CompData that no entry expects, taken in the same cycle, add 1 to the PROTOCOL counter instead of 2 (ERR_STATUS is right). The error log counts one protocol error a cycle.
+- `test_bridge_2s_random.py::test_random_crowded_sets` (seeds 3, 14 and 27) and `test_random_crowded_sets_rsp_ready` (seeds 3 and 14): the back-invalidation checker's `a_back_inv_presence` fires, because a SnpBackInv goes to a socket whose presence was cleared after its victim was chosen. The directed cases of the known shapes pass (`test_bridge_2s_stale_presence.py`), so a further path remains. The clear behind it is not yet identified. The checker counts the proxy's WriteBack and Evict clears as well as the clears of leaving local-home snoops, and only the latter are applied to back-invalidations. On the RTL before this version's fixes, seed 14 ended in a CA-B WriteBack of stale data over a newer value at the home, so this can corrupt data.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): the reasons in its file were found before the die RSP output fix and the U re-read at remote-phase entry, and the case was not run to its end on this version.
+- `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
+- `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
 Targets and checks not met or not measured:
 
-- 400 MHz on the 2S top: `make synth SYN_TOP=mcb_bridge_2s` of the previous RTL of this version missed by 91.6 ps (-8,165 ps TNS over 262 endpoints, all on one path family from the snoop engine's retry pick through the filter's request ready into the proxy's request pick). The retry's line is now registered at its pick, which takes the 64-entry line read off that path. The figures above are for the RTL before that change, and a run of the changed RTL had mapped about half of its modules when this version was handed over, so the change is not yet timed.
-- `make synth` of the full 4S build did not finish: it was stopped after 36 minutes in ABC mapping with 28 of its about 160 modules mapped. `make pnr` and the gate-level test are not built.
-- The proxy is still the largest unit (334,659 cells in the 2S top). Its free lists are now free-bit vectors and its CompData queue keeps only the used header bits, about 4 % less logic before mapping. The line compares (about a third of its gates: the entry lines against five incoming lines and the grant lines against two), the per-entry flag vectors and the common FIFO's flop store, which writes through a shifted part-select and takes 27,000 gates for the 4-deep CompData queue, are the next reductions.
-- `make model`: `protocol_3s_backinv` no longer finishes within its 300 s limit after the new remote-phase rules (about 6.1 million states when stopped, no error found), so it is undecided. `protocol_3s` passes with the new rules.
-- `make formal` proves the link layer to a depth of 22 cycles only. No run reaches sequence-number wrap (`make formal-cover`), two of the planted faults in `make formal-faults` are caught only at depth 22 and two are not caught in the bound (one of those is caught in simulation by the receiver checker). The proof checks safety only, and the CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC.
-- The new end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the six assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault.
-- The snoop engine's wake-up for a full take queue cannot happen (data returns 3 cycles after a take and at most one take happens a cycle, so its 4-entry queue holds 3 at most), so its assertion never fires. The back-invalidation wake-up is triggered by `test_bridge_2s_backinv.py::test_snoop_meets_victim_choice`.
-- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has measured it.
-- The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
-- CI time: `.ci/run` prints the wall time and CPU-seconds of each target. The figures below were measured one target at a time on this 8-core machine while other jobs kept its load average between 15 and 30, so the wall times are long for their CPU time. `make lint` took 53 CPU-seconds (3 min 31 s) and `make elab` 113 CPU-seconds (6 min 12 s). `make mutants MUTANTS_JOBS=4` took 25.5 CPU-minutes (17 min 8 s) and killed 26 rows, with M27 surviving under its waiver. The 16 2S rows now share one guarded build (8 to 9 minutes with 4 jobs), 12 runs with selector 0 and one run per row, where each of them had its own 2S build before and the run took about 38 minutes. The 2S testbench build (`MCB_BUILD_JOBS=2`, default C++ optimization, measured with `/usr/bin/time -v`) took 18.5 CPU-minutes and 3.2 GB before `mcb_filter_marks` gathered its busy ways over a tree of one-hot words, and 11.4 CPU-minutes and 0.55 GB after. The marks module alone compiles in 35 instead of 278 CPU-seconds. `make test TEST_JOBS=4` took 110 CPU-minutes (63 min, 239 passed and 14 expected failures, beside the mutant run for its first 17 minutes). Spread evenly over two cores, the whole `.ci/run` would need about 72 minutes (lint 1, test 55, elab 2, mutants 13), within the two hours asked for, but `make lint test elab` would need about 58 minutes against the aim of about ten. The 4S build is the largest remaining single cost. It keeps VPI access to every signal, which the 2S build gave up for about half its C++, and `dv/tests/common/test_common.py` rebuilds its testbench for every case instead of sharing builds through `dv/tests/simbuild.py`.
-
-Features not yet built:
-
-- Link-down in the proxy: inbound transactions from a lost socket finish towards the local home and their answers are discarded by the DOWN transmitter, as specified, but no test covers a lost requester with transactions in its proxy.
-- Back-invalidations to a lost socket have no top-level case.
+- 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
+- The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
+- `make model`: three of the six runs do not finish within 300 s on a loaded machine and pass with a longer limit (see Measured results). They have not been timed on an idle machine.
+- `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s.
+- `make coverage` is not built, so line, branch and cover-point figures are not known.
+- The 36 handshake-stability assertions, the slot checker and the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history` have not been shown to fire on a planted fault.
+- CI time on a 2-core machine is not measured for this version. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
 
 Mutants and other weaknesses:
 
-- Mutant rows: 28 rows run in CI, each against the one case that killed it (`make mutants`). M12 (the snoop engine's combined-answer register load) is killed again by `test_bridge_2s_backinv.py::test_snoop_answer_waits_at_output`, whose combined answers wait at a stalled die RSP output, and is back in CI. M21 (the proxy entry's error flag at allocation) survives every test; `make prove-m21` proves it equivalent at every output of the proxy entry state with 4 entries, and it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, 46 minutes) and argued for the other FIFO shapes, and M30 is proved equivalent by Yosys for both builds (`make prove-m30`). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
-- A back-invalidation that waits in the proxy and takes its snoop-table entry only after a local-home snoop of its victim has left the table still carries the presence that the filter gave at victim choice. If that snoop was answered from a socket's unpresented WriteBack, the back-invalidation can still snoop that socket, which answers from its writeback buffer with old data (the case fixed for a back-invalidation already in the table). It needs the 8 reserved snoop-table entries to be full, and no test reaches it.
-- The proxy reports a line as busy to the snoop engine one cycle after its victim compare as well, so a snoop that meets a victim chosen in its own lookup cycle waits. That adds a combinational path from the filter's answer into the snoop engine's decision, which the 2S top's timing run above did not yet include.
+- Mutant rows: rows whose lines moved were moved with them, and M03 was rewritten for the FIFO's new store. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
+- 4S remote phase with a taken WriteBack: R writes L back while Q's read of L is active, a local-home SnpUnique takes R's unpresented WriteBack from the proxy and clears R, and the WriteBack's Comp waits for RSP credit. Q's remote phase can still snoop R, which answers from its writeback buffer, so Q can get R's old data in M. The remote phase re-reads U as it enters the snoop table but not the presence. No test reaches it.
+- Unit boundaries that still break the rule: the snoop engine's lookup runs from the fabric port or the proxy through the snoop engine into the filter's admission (registering it would cost a cycle of the 4-cycle filter-miss answer), `se_req_ready` depends on the fabric port's SNP valid, the snoop-table check address runs combinationally from the link's REQ header through the proxy into the snoop engine, the enable of the proxy's 4S lookup register depends on the filter's ready, and several readies depend on the opcode or ID of what they take.
+- A snoop-engine update waiting in the filter's slot is not seen by lookups until it is issued, so presence can name a socket that the update clears and a remote snoop can be sent that was not needed.
+- The snoop engine takes no proxy request in the cycle after a lookup pause, because a forwarding remote phase looks the filter up again at entry.
 - In 4S, a tracker entry whose read was completed with the error flag when its home link went DOWN is kept out of use until its forwarded CompData arrives or every link is DOWN, so up to the reads outstanding on that link (43 of 128) stay held until reset if no forward was under way. The link forms again only after a reset, which frees them.
-- The tracker's same-line check makes a combinational path from `die_req_in_addr` to `die_req_in_ready` inside the bridge. It is timed, and it relies on the fabric REQ skid being ready only while its second register is empty, which the assertion `a_req_line_untracked` checks.
-- A WriteBack at the home waits for an empty die REQ path before it is offered (`rtl/proxy/mcb_in_proxy_issue.v`), so WriteBacks are presented about 4 cycles apart, and direct reads go ahead of them. The tracker alone sends one a cycle.
+- A die snoop can wait one cycle in the fabric port's SNP input skid when the snoop engine gives the next cycle to a proxy request or retry, or when its table is full, and is then answered in 5 cycles. No test has measured it.
+- The snoop engine's wake-up for a full take queue cannot happen (data returns 3 cycles after a take and at most one take happens a cycle, so its 4-entry queue holds 3 at most), so its assertion never fires.
+- The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
+- The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
+- The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
+- A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
-- The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest). The models release holds by a retry, not by the RTL's events.
-- The reference model does not record the I state that a requester installs from an error CompData, and the 2S bench works around it. Golden-memory checks are off, during a link loss, for lines homed across the lost link and lines that the reset die held modified, because their data is not defined then; they are on again after recovery.
+- The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
-- `mcb_snoop_engine.v` has 644 lines of code outside its port list (instance wiring included) and was not split. `mcb_out_tracker.v` (528) and `mcb_in_proxy_state.v` (482) are close to the guideline.
+- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 785, `mcb_out_tracker.v` 627 and `mcb_in_proxy_state.v` 615. `mcb_in_proxy.v` (943) and `mcb_bridge.v` (1,213) are mostly port lists and instance wiring. None was split.
