@@ -1042,6 +1042,6 @@ checker asserts the cause of every DOWN instead (``a_down_cause``).
 Not built yet
 =============
 
-* Link-down completion in the inbound proxy and the snoop engine.
-* A place-and-route build. There is no reduced-size build target, and no unit
-  has been placed.
+* A place-and-route build and the gate-level check. There is no reduced-size
+  build target, and no unit has been placed.
+* Coverage collection (``make coverage``).
