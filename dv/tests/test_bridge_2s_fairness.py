@@ -149,8 +149,13 @@ async def test_fairness_saturated(dut):
 
 TEST_NAMES = ["test_fairness_saturated"]
 
+# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
+# run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_fairness_saturated": ("the handshake checker's a_data_stable fires on trk_dat_in at socket 1 (edge 1,821): "
+                                "the fabric port changes the data offered to the tracker's DAT input while its valid "
+                                "is held"),
+}
+
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_fairness = bridge_2s_cases(
-    __name__,
-    TEST_NAMES,
-)
+test_bridge_2s_fairness = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)

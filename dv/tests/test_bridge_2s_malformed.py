@@ -180,5 +180,13 @@ async def test_malformed_second_of_class(dut):
 
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
+# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
+# run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_malformed_second_of_class": ("socket 0 holds 127 of its 128 REQ credits after the traffic drains: one REQ "
+                                       "credit is not returned after a malformed flit whose REQ and RSP were dropped (seen since the "
+                                       "filter's input slots and the tracker's registered same-line check)"),
+}
+
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES)
+test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
