@@ -139,7 +139,7 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
-| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,093 cycles (ReadUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
+| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,093 cycles (ReadUnique) on the previous version; this version's run stops at the handshake checker (see known issues) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
 | WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
@@ -219,7 +219,7 @@ Failing tests:
 
 - `test_bridge_2s_random.py::test_random_crowded_sets` (seeds 3, 14 and 27) and `test_random_crowded_sets_rsp_ready` (seeds 3 and 14): the back-invalidation checker's `a_back_inv_presence` fires, because a SnpBackInv goes to a socket whose presence was cleared after its victim was chosen. The directed cases of the known shapes pass (`test_bridge_2s_stale_presence.py`), so a further path remains. The clear behind it is not yet identified. The checker counts the proxy's WriteBack and Evict clears as well as the clears of leaving local-home snoops, and only the latter are applied to back-invalidations. On the RTL before this version's fixes, seed 14 ended in a CA-B WriteBack of stale data over a newer value at the home, so this can corrupt data.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes (the filter's input slots and the tracker's registered same-line check) and fails with them. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
-- `test_bridge_2s_fairness.py::test_fairness_saturated`: the new handshake checker fires on `trk_dat_in` at socket 1, because the fabric port changes the data it offers to the tracker's DAT input (a held SnpRespData replaced by released WriteData) while the valid stays raised. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
+- `test_bridge_2s_fairness.py::test_fairness_saturated`: the new handshake checker fires on `trk_dat_in` at socket 1, because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): the reasons in its file were found before the die RSP output fix and the U re-read at remote-phase entry, and the case was not run to its end on this version.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
