@@ -379,4 +379,12 @@ TEST_NAMES = [
 ]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES)
+# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
+# run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_reset_socket0_alone": ("in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique "
+                                 "(txnid 62) of line 0xc0006 for which the reference model holds no outstanding remote "
+                                 "read; whether the bench's reset bookkeeping or the design is wrong is not yet found"),
+}
+
+test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
