@@ -118,9 +118,19 @@ RANDOM_SEEDS = (5, 19, 42, 77)
 TESTS = ["test_same_line_random", "test_same_line_requests"]
 
 
+# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
+# run until its entry is removed.
+KNOWN_FAILURES = {
+    "test_same_line_requests": ("the case requires the die handshake of the second same-line request to wait for the "
+                                "first entry's retirement, while the specification now lets the REQ input skid take "
+                                "it and hold it there until the tracker takes it; the case is not yet changed to check "
+                                "the tracker's take"),
+}
+
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_conflicts = bridge_2s_cases(
     __name__,
     TESTS,
     seeds={"test_same_line_random": RANDOM_SEEDS},
+    known_failures=KNOWN_FAILURES,
 )
