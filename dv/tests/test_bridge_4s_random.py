@@ -75,10 +75,9 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
 KNOWN_FAILURES = {
-    "test_random_three_hop": ("seed 5: the die RSP output skid's checker a_in_stable fires at socket 3 (the 2S case "
-                              "test_miss_answer_meets_held_rsp); seed 21: single-writer violation at edge 664, socket 1's "
-                              "ReadUnique of line 0x1c00ba is granted E by a forward from socket 2 after the home core of "
-                              "socket 3 took the line shared through a local-home SnpShared, with no home phase"),
+    "test_random_three_hop": ("seed 5: single-writer violation at edge 5,717, socket 1 granted E on line 0x1c200a while "
+                              "the home core holds it shared; seed 21: the handshake checker's a_data_stable fires on "
+                              "trk_dat_in at socket 3 (edge 1,661)"),
 }
 
 # One pytest case per cocotb test and seed, each run from the shared 4S build

@@ -223,7 +223,7 @@ Failing tests:
 - `test_bridge_4s_linkdown_proxy.py::test_lost_requester_in_proxy`: the back-invalidation checker's `a_back_inv_presence` fires at socket 0 during the link loss, the same symptom as the 2S stress cases.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 21 now stops at the handshake checker on `trk_dat_in` (socket 3), the symptom of the fairness case. The reason in its file for seed 5 was found before the die RSP output fix and the U re-read at remote-phase entry.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 ends in a single-writer violation (socket 1 granted E on a line the home core holds shared), so a 4S coherence fault remains after the U re-read at remote-phase entry, and seed 21 stops at the handshake checker on `trk_dat_in` (socket 3), the symptom of the fairness case.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
