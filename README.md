@@ -213,7 +213,7 @@ The link proof reaches a replayed delivery at step 20 but no sequence wrap withi
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, the random stress cases still find a back-invalidation that snoops a cleared socket, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, the random stress cases still find a back-invalidation that snoops a cleared socket (2S and 4S) and a single-writer violation (4S), one malformed-flit case loses a REQ credit, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
