@@ -185,7 +185,7 @@ TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 KNOWN_FAILURES = {
     "test_malformed_second_of_class": ("socket 0 holds 127 of its 128 REQ credits after the traffic drains: one REQ "
                                        "credit is not returned after a malformed flit whose REQ and RSP were dropped (seen since the "
-                                       "filter's input slots and the tracker's registered same-line check)"),
+                                       "filter's input slots were added)"),
 }
 
 # One pytest case per cocotb test, each run from the shared 2S build

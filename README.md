@@ -218,7 +218,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 Failing tests:
 
 - `test_bridge_2s_random.py::test_random_crowded_sets` (seeds 3, 14 and 27) and `test_random_crowded_sets_rsp_ready` (seeds 3 and 14): the back-invalidation checker's `a_back_inv_presence` fires, because a SnpBackInv goes to a socket whose presence was cleared after its victim was chosen. The directed cases of the known shapes pass (`test_bridge_2s_stale_presence.py`), so a further path remains. The clear behind it is not yet identified. The checker counts the proxy's WriteBack and Evict clears as well as the clears of leaving local-home snoops, and only the latter are applied to back-invalidations. On the RTL before this version's fixes, seed 14 ended in a CA-B WriteBack of stale data over a newer value at the home, so this can corrupt data.
-- `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes (the filter's input slots and the tracker's registered same-line check) and fails with them. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
+- `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_fairness.py::test_fairness_saturated`: the new handshake checker fires on `trk_dat_in` at socket 1, because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
 - `test_bridge_4s_linkdown_proxy.py::test_lost_requester_in_proxy`: the back-invalidation checker's `a_back_inv_presence` fires at socket 0 during the link loss, the same symptom as the 2S stress cases.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
