@@ -429,7 +429,10 @@ on the die inputs and REQ decode errors take turns at the error report through
 an ``mcb_rr_arb``.
 
 The CSR block holds the registers of the interface specification and the error
-log. Each unit reports its errors through report slots, one for every error it
+log. Its ``apb_pready`` is the synchronized reset itself, which comes from a
+flop, so no transfer completes while the block is in reset. IRQ_ENABLE,
+IRQ_STATUS and ERR_STATUS keep only bits 1 to 10, the defined error kinds.
+Each unit reports its errors through report slots, one for every error it
 can find in one cycle: the fabric port has one, the tracker seven (four of its
 own and three of its remote-snoop table), the proxy six and the snoop engine
 three, and each link seven, one per kind. Every valid slot sets its kind's
@@ -791,10 +794,10 @@ Reset
 =====
 
 ``rst_n`` passes through ``mcb_reset_sync`` and resets every control flop
-asynchronously. The die skids hold ready low until the synchronized reset is
-released, and every link starts DISABLED and sends idle flits from the first
-cycle after it. RAMs have no reset, so every bit that says which entries hold
-data is a reset flop.
+asynchronously. The die skids hold ready low, and ``apb_pready`` is low, until
+the synchronized reset is released. Every link starts DISABLED and sends idle
+flits from the first cycle after it. RAMs have no reset, so every bit that says
+which entries hold data is a reset flop.
 
 Formal proofs
 =============

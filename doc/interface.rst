@@ -187,7 +187,8 @@ its inputs and drives them as zero on its outputs.
    * - ``apb_pready``, ``apb_pslverr``
      - out
      - 1, 1
-     - ``apb_pready`` is always 1
+     - ``apb_pready`` is low while the bridge is in reset (see `Reset`_) and
+       1 otherwise
    * - ``irq``
      - out
      - 1
@@ -1445,11 +1446,13 @@ The error's address is the request's address and its ID is the request's
 APB registers
 =============
 
-The APB port is an APB3 slave on ``clk`` with the bridge's reset. Every
-transfer takes a setup cycle and one access cycle, because ``apb_pready`` is
-always 1. A write takes effect at the end of its access cycle. ``apb_pslverr``
-is valid in the access cycle and is set for these transfers, which change
-nothing.
+The APB port is an APB3 slave on ``clk`` with the bridge's reset. Out of reset
+every transfer takes a setup cycle and one access cycle, because
+``apb_pready`` is 1. While the bridge is in reset ``apb_pready`` is low, so an
+access cycle there is extended until the reset ends and no transfer completes
+in reset. A write takes effect at the end of the access cycle in which
+``apb_pready`` is high. ``apb_pslverr`` is valid in that cycle and is set for
+these transfers, which change nothing.
 
 * An offset that no register has.
 * An address with ``apb_paddr[1:0]`` not zero.
@@ -1655,12 +1658,13 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
 ``clk`` after ``rst_n`` rises.
 
 * While ``rst_n`` is low, and up to and including the second rising edge after
-  it rises, every die ready output is low and ``phy_tx_valid`` is low. APB
-  writes in that time are lost.
-* From the third rising edge on, APB transfers work. Die ready outputs rise no
-  later than the fourth rising edge, unless the bridge is applying
-  backpressure. A die request offered in the first cycle in which ready is
-  high is accepted, and it completes once its link is UP.
+  it rises, every die ready output, ``apb_pready`` and ``phy_tx_valid`` are
+  low.
+* ``apb_pready`` is high from the third rising edge on, so an APB transfer
+  whose access cycle started in reset completes at that edge and takes effect.
+  Die ready outputs rise no later than the fourth rising edge, unless the
+  bridge is applying backpressure. A die request offered in the first cycle in
+  which ready is high is accepted, and it completes once its link is UP.
 * After reset the filter clears its sets, four at a time, which takes
   FILTER_SETS / 4 cycles (1,024 in the full builds). During that time local
   snoops are answered as filter misses, and remote requests at the home wait

@@ -121,6 +121,39 @@ async def test_range_table_registers(dut):
     bench.check("test_range_table_registers")
 
 
+# Bits that each register defines, from the register table: (offset, name, value written, read back).
+# REQ_CREDIT_SPLIT is written while the link is disabled, with its three fields adding up to 128.
+DEFINED_BITS = ((0x024, "IRQ_ENABLE", 0xFFFF_FFFF, 0x0000_07FE),
+                (0x004, "SOCKET", 0xFFFF_FFFF, 0x0000_0003),
+                (0x010, "REPLAY_TIMER", 0xFFFF_FFFF, 0x0000_FFFF),
+                (0x014, "REPLAY_LIMIT", 0xFFFF_FFFF, 0x0000_00FF),
+                (0x018, "REQ_CREDIT_SPLIT", 0xFF00_0080, 0x0000_0080),
+                (0x020, "IRQ_STATUS", 0xFFFF_FFFF, 0x0000_0000),
+                (0x040, "ERR_STATUS", 0xFFFF_FFFF, 0x0000_0000),
+                (0x008, "LINK_CTRL", 0xFFFF_FFFF, 0x0000_0001))
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_register_defined_bits(dut):
+    bench = Bench(dut, 4)
+    await bench.start()
+    await bench.system_reset(seed=5)
+    await bench.cycles(2)
+    for socket in SOCKETS:
+        apb = bench.apb[socket]
+        for offset, name, value, expected in DEFINED_BITS:
+            before = await apb.read(offset)
+            await apb.write(offset, value)
+            seen = await apb.read(offset)
+            bench.info(f"socket {socket} {name}: wrote {value:#010x} over {before:#010x}, reads {seen:#010x}")
+            if seen != expected:
+                bench.fail(f"socket {socket} {name} ({offset:#05x}): wrote {value:#010x}, reads {seen:#010x}, "
+                           f"expected {expected:#010x} (bits the register does not define read 0)")
+            if name not in ("IRQ_STATUS", "ERR_STATUS", "LINK_CTRL"):
+                await apb.write(offset, before)
+    bench.check("test_register_defined_bits")
+
+
 # Error log for link errors
 async def error_log(bench, socket):
     apb = bench.apb[socket]
@@ -338,7 +371,7 @@ async def test_completion_error_flag(dut):
     bench.check("test_completion_error_flag")
 
 
-TEST_NAMES = ["test_range_table_registers", "test_link_error_log", "test_completion_error_flag"]
+TEST_NAMES = ["test_range_table_registers", "test_register_defined_bits", "test_link_error_log", "test_completion_error_flag"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_registers = bridge_2s_cases(__name__, TEST_NAMES)

@@ -111,15 +111,24 @@ class Apb:
         ports.apb_pwdata.value = data
         await RisingEdge(self.bench.clk)
         ports.apb_penable.value = 1
-        await ReadOnly()
-        ready = int(ports.apb_pready.value)
+
+        # Extend the access cycle while the bridge is in reset, which ends two edges after rst_n rises
+        released = 0
+        while True:
+            await ReadOnly()
+            ready = int(ports.apb_pready.value)
+            if ready or released > APB_RESET_EDGES:
+                break
+            released = released + 1 if int(ports.rst_n.value) else 0
+            await RisingEdge(self.bench.clk)
         rdata = int(ports.apb_prdata.value)
         slverr = int(ports.apb_pslverr.value)
         await RisingEdge(self.bench.clk)
         self.idle()
         self.busy = False
         if not ready:
-            self.bench.fail(f"socket {self.socket} APB {'write' if write else 'read'} {address:#05x}: apb_pready low in the access cycle")
+            self.bench.fail(f"socket {self.socket} APB {'write' if write else 'read'} {address:#05x}: apb_pready still low "
+                            f"{released} edges after rst_n rose")
         return rdata, slverr
 
     async def write(self, address, data, expect_error=False):
@@ -949,10 +958,12 @@ COUNTER_PROTOCOL = CSR["CSR_CNT_BASE"] + 4 * (4 * CSR["CNT_PROTOCOL"] + 0)
 ALL_ERRORS = 0x7FE
 REPLAY_LIMIT_RESET = 8
 
-# Register writes of the reset window: (register, value, edge of the access cycle after release)
-APB_LOST_IN_RESET = ("CSR_REPLAY_LIMIT", 0x33, -1)
-APB_LOST_AT_SYNC = ("CSR_IRQ_ENABLE", 0x7FE, 1)
-APB_FIRST = ("CSR_REPLAY_TIMER", 0x777, 3)
+# Back-to-back register writes from the reset window on: (register, value written, value read back).
+# The first has its access cycle in reset and must complete at the first edge out of reset.
+APB_WRITES = (("CSR_REPLAY_LIMIT", 0x33, 0x33), ("CSR_IRQ_ENABLE", 0xFFFF_FFFF, ALL_ERRORS),
+              ("CSR_REPLAY_TIMER", 0x777, 0x777))
+APB_SETUP_EDGE = -2
+APB_FIRST_EDGE = 3
 
 
 class ResetProbe:
@@ -961,7 +972,7 @@ class ResetProbe:
     Each die input offers one beat from inside reset, so the transfer happens in the first cycle
     in which ready is high: a ReadShared (a DECODE_MISS, as the range table is at its reset value),
     a SnpShared from the local home, and a Comp and a CompData that no entry expects. Three APB
-    writes have their access cycles in reset, at the first edge after release and at the third.
+    writes follow each other from inside reset, each access cycle held until apb_pready is high.
     """
 
     def __init__(self, bench, socket, read_line, snoop_line, stray=True):
@@ -981,6 +992,9 @@ class ResetProbe:
         self.ready_first = {}
         self.beats = []
         self.release = None
+        self.apb_queue = list(APB_WRITES)
+        self.apb_access = False
+        self.apb_done = []
 
     def field(self, channel, name):
         return getattr(self.ports, f"die_{channel}_{name}")
@@ -1002,26 +1016,35 @@ class ResetProbe:
             self.field(channel, "ready").value = 1
 
     def apb_drive(self, offset):
-        """APB inputs for the edge `offset` edges after release: back-to-back writes A, B and C."""
+        """APB inputs for the edge `offset` edges after release: the queued writes back to back."""
         ports = self.ports
-        plan = {}
-        for register, value, access in (APB_LOST_IN_RESET, APB_LOST_AT_SYNC, APB_FIRST):
-            plan[access - 1] = (CSR[register], value, 0)
-            plan[access] = (CSR[register], value, 1)
-        if offset in plan:
-            address, value, enable = plan[offset]
-            ports.apb_psel.value = 1
-            ports.apb_penable.value = enable
-            ports.apb_pwrite.value = 1
-            ports.apb_paddr.value = address
-            ports.apb_pwdata.value = value
-        else:
+        if offset is None or offset < APB_SETUP_EDGE or not self.apb_queue:
             self.bench.apb[self.socket].idle()
+            return
+        register, value, _ = self.apb_queue[0]
+        ports.apb_psel.value = 1
+        ports.apb_penable.value = int(self.apb_access)
+        ports.apb_pwrite.value = 1
+        ports.apb_paddr.value = CSR[register]
+        ports.apb_pwdata.value = value
+
+    def apb_sample(self, offset, in_reset):
+        """Follow the APB phases at one edge and check that nothing completes in reset."""
+        ready = int(self.ports.apb_pready.value)
+        if ready and in_reset:
+            when = "before release" if offset is None else f"{offset} edges after release"
+            self.bench.fail(f"socket {self.socket} apb_pready high {when}, while in reset")
+        if not self.apb_access:
+            self.apb_access = bool(int(self.ports.apb_psel.value))
+        elif ready:
+            self.apb_done.append((offset, self.apb_queue.pop(0)))
+            self.apb_access = False
 
     def sample(self, stamp):
         """Look at one edge: transfers on the inputs, beats on the outputs, and the reset-window rule."""
         offset = stamp - self.release if self.release is not None else None
         in_reset = offset is None or offset <= 2
+        self.apb_sample(offset, in_reset)
         fired = []
         for channel in self.offers:
             ready = int(self.field(channel, "ready").value)
@@ -1100,15 +1123,23 @@ class ResetProbe:
             bench.fail(f"{name}: the CompAck with txnid {ERR_DBID} was not taken")
 
     async def check_registers(self):
-        """The writes in reset are lost and the first one after it took effect; the beats were logged."""
+        """The writes held in reset completed after it and took effect; the beats were logged."""
         bench = self.bench
         apb = bench.apb[self.socket]
         name = f"socket {self.socket} after reset"
-        expected = {"CSR_REPLAY_LIMIT": REPLAY_LIMIT_RESET, "CSR_IRQ_ENABLE": 0, "CSR_REPLAY_TIMER": APB_FIRST[1]}
-        for register, value in expected.items():
+        first = self.apb_done[0][0] if self.apb_done else None
+        bench.info(f"{name}: APB writes completed at edges {[offset for offset, _ in self.apb_done]} after release")
+        if len(self.apb_done) != len(APB_WRITES):
+            bench.fail(f"{name}: {len(self.apb_done)} of {len(APB_WRITES)} APB writes completed")
+        if first != APB_FIRST_EDGE:
+            bench.fail(f"{name}: APB write held from reset completed {first} edges after release, "
+                       f"expected {APB_FIRST_EDGE}")
+        for register, _, value in APB_WRITES:
             seen = await apb.read(CSR[register])
             if seen != value:
                 bench.fail(f"{name}: {register[4:]} reads {seen:#x}, expected {value:#x}")
+        await apb.write(CSR["CSR_IRQ_ENABLE"], 0)
+        await apb.write(CSR["CSR_REPLAY_LIMIT"], REPLAY_LIMIT_RESET)
         status = await apb.read(CSR["CSR_ERR_STATUS"])
         wanted = (1 << CSR["ERR_DECODE_MISS"]) | (int(self.stray) << CSR["ERR_PROTOCOL"])
         if status != wanted:

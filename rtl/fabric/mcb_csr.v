@@ -79,6 +79,8 @@ module mcb_csr #(
   localparam integer CNT_KINDS = MCB_CNT_DECODE + 1;
   localparam integer TALLY_W = $clog2(ERR_SOURCES + 2);
   localparam [2:0] CNT_NONE = 3'd7;
+  localparam [KINDS-1:0] KIND_ONE = {{(KINDS - 1) {1'b0}}, 1'b1};
+  localparam [KINDS-1:0] KIND_BITS = (KIND_ONE << (MCB_ERR_REPLAY_LIMIT + 4'd1)) - (KIND_ONE << 1);
 
   // Register state
   reg [SOCKET_W-1:0] socket_id_q;
@@ -138,7 +140,9 @@ module mcb_csr #(
   wire apb_write = apb_access && apb_pwrite && !apb_error;
   wire apb_read = apb_access && !apb_pwrite && !apb_error;
 
-  assign apb_pready  = 1'b1;
+  // Hold every transfer while the block is in reset. The reset comes from a synchronizer flop, so
+  // the ready is registered and rises at the edge that releases the registers.
+  assign apb_pready  = rst_n;
   assign apb_pslverr = apb_error;
 
   wire [3:0] range_index = apb_paddr[7:4];
@@ -177,6 +181,7 @@ module mcb_csr #(
   // Update the error log
   wire [KINDS-1:0] w1c_err = (apb_write && hit_err_status) ? apb_pwdata[KINDS-1:0] : {KINDS{1'b0}};
   wire [KINDS-1:0] w1c_irq = (apb_write && hit_irq_status) ? apb_pwdata[KINDS-1:0] : {KINDS{1'b0}};
+  wire [KINDS-1:0] report_bits = report_set & KIND_BITS;
   wire err_held = |err_status_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -188,8 +193,8 @@ module mcb_csr #(
       err_addr_q <= {ADDR_W{1'b0}};
       err_id_q <= {TXNID_W{1'b0}};
     end else begin
-      err_status_q <= (err_status_q & ~w1c_err) | report_set;
-      irq_status_q <= (irq_status_q & ~w1c_irq) | report_set;
+      err_status_q <= (err_status_q & ~w1c_err) | report_bits;
+      irq_status_q <= (irq_status_q & ~w1c_irq) | report_bits;
       if (report_any && !err_held) begin
         err_kind_q <= first_kind;
         err_link_q <= first_link;
@@ -332,7 +337,7 @@ module mcb_csr #(
         replay_limit_q <= apb_pwdata[MCB_REPLAY_LIMIT_W-1:0];
       end
       if (hit_irq_enable) begin
-        irq_enable_q <= apb_pwdata[KINDS-1:0];
+        irq_enable_q <= apb_pwdata[KINDS-1:0] & KIND_BITS;
       end
       if (hit_credit) begin
         credit_q <= apb_pwdata[NUM_LINKS*CREDIT_W-1:0];
