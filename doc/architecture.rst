@@ -327,7 +327,9 @@ so the units behind a dead link never stall. The replay buffer is one
 ``mcb_ram_sp`` of 128 × 556 bits. New flits write it and replays read it, one
 access per cycle. No new flit is built while a replay runs, and the one flit
 caught in ``_s1`` when a replay starts waits in a holding register until the
-replay reaches it. Acks outside the outstanding window are ignored. The
+replay reaches it. Acks outside the outstanding window are ignored. Each
+change of the peer's epoch seen with the request flag starts a replay, and one
+that arrives while a replay runs starts it again from the peer's ack. The
 consecutive-replay count drives ``tx_replay_limit_hit``, which takes the link
 DOWN.
 
@@ -355,11 +357,20 @@ are registered.
        into ``_s2``.
    * - ``_s2``
      - Link state, kind decode, sequence check and slot unpacker, on the
-       registered CRC result. The replay request goes to the own transmitter
-       in the cycle the error is found.
+       registered CRC result. The replay request and epoch go to the own
+       transmitter in the cycle the error is found.
    * - Output
      - Messages are written to their class FIFO or buffer at the next edge, so
        the consumer sees them three edges after the PHY.
+
+While the receiver waits, ``mcb_link_rx_state`` decides when to ask for another
+replay. ``reach_q`` holds the distance ahead of the expected number of the last
+good sequenced flit since the last epoch toggle, and ``blind_used_q`` records
+that a bad CRC has already asked again in this wait. A good flit no further
+ahead than ``reach_q``, or the first such bad CRC while ``reach_q`` is 0,
+toggles the epoch in the ``_s2`` cycle. The distance comes from the subtractor that the
+sequence check already has, so the toggle adds one 8-bit comparison to the
+request path into the transmitter's ``_s3``.
 
 The unpacker keeps the state of the last accepted flit only (the remaining data
 slots of a line and the part already received), so a dropped flit never

@@ -761,9 +761,28 @@ In the waiting state the receiver drops every sequenced flit until the expected
 sequence number arrives with a good CRC. Flits dropped while waiting are not
 counted as further sequence errors, but bad CRCs are still counted. While it
 waits, its own transmitter sets the replay request flag in every idle and
-sequenced flit. The receiver toggles its epoch bit when it enters the waiting
-state, and a further error while it waits does not toggle it again. The epoch
-is 0 after reset, so the first error sets it to 1.
+sequenced flit.
+
+The epoch bit asks the peer for one replay each time it changes. It is 0 after
+reset, and the receiver toggles it when it enters the waiting state, so the
+first error sets it to 1. While it waits, the receiver keeps the reach, which
+is how far ahead of the expected number (seq minus expected) the last good
+sequenced flit since its last toggle was, or 0 when there has been none. It
+toggles the epoch again when either of these arrives:
+
+* A good sequenced flit that lies ahead of the expected number by no more than
+  the reach. The peer has gone back to the expected flit, and that copy was
+  lost.
+* A flit with a bad CRC while the reach is 0, once in each waiting period. It
+  may be the replayed copy of the expected flit. Later bad CRCs of the same
+  waiting period do not toggle the epoch, so a run of corrupted idle flits
+  cannot drive the peer to its replay limit.
+
+Every other flit that arrives while the receiver waits leaves the epoch alone,
+because the replay already asked for resends it. This includes a corrupted
+flit that the peer sent before it went back. Entering the waiting state on a
+bad CRC sets the reach to 0, and every good sequenced flit ahead of the
+expected number sets it to that flit's distance.
 
 Replay
 ------
@@ -774,7 +793,8 @@ the last served epoch to that flit's epoch. A good flit with the flag 1 and an
 epoch different from the last served epoch restarts transmission at the flit
 after that flit's ack (go-back-N) and sets the last served epoch to its epoch.
 A flit with the flag 1 and the last served epoch is ignored, so a request
-repeated in many flits causes one replay.
+repeated in many flits causes exactly one replay, and each later toggle of the
+peer's epoch causes one more.
 
 Flits without the request keep the two sides in step. When every request flit
 of an error episode is lost and the timer recovers, the receiver's later flits
@@ -1732,8 +1752,9 @@ build unless stated.
      - as the filter-miss target
    * - Replay completion at one corrupted flit in 10,000
      - L + 12
-     - corrupted sequenced flit sampled at the receiving ``phy_rx_flit``
-     - the good replayed copy with the same seq sampled there
+     - each corrupted copy of a sequenced flit that the receiver has not yet
+       accepted, sampled at the receiving ``phy_rx_flit``
+     - the next copy with the same seq sampled there, good or corrupted
    * - Throughput at one corrupted flit in 10,000
      - ≥ 0.68
      - lines per cycle
@@ -1758,10 +1779,14 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   every SNP and RSP message while its class has a credit. The link-pair
   testbench measures the wait at the ports of the link transmitter.
 * The replay targets use the sequential-read load with L = 100 and flits
-  corrupted at random with probability 1/10,000 in each direction. The bound
-  holds when a sequenced flit follows the corrupted one, as it does under this
-  load. A loss at the end of a burst is recovered by the replay timer instead.
-  The throughput figure is measured as for sequential reads.
+  corrupted at random with probability 1/10,000 in each direction. A corrupted
+  replayed copy starts a measurement of its own, and so does every flit
+  corrupted while the receiver waits. The bound holds for each of them as long
+  as a flit carrying each request reaches the peer and no more than two flits
+  in a row are corrupted. When no sequenced flit follows the expected one
+  (the end of a burst), it holds for one corrupted replayed copy in a waiting
+  period, and the replay timer recovers a second. The throughput figure is
+  measured as for sequential reads.
 
 * The die request bound holds under any load with every die ready input high,
   where H is the local home's answer time to a CA-B request that meets no

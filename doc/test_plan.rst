@@ -640,8 +640,9 @@ ports with a cycle counter on the 2S build unless stated.
      - first ``phy_tx_flit`` carrying it
    * - ``test_perf.py::test_replay_time`` (planned)
      - L + 12
-     - corrupted sequenced flit at the receiving ``phy_rx_flit``
-     - its good replayed copy there
+     - each corrupted copy of a sequenced flit at the receiving
+       ``phy_rx_flit``
+     - the next copy of that flit there
    * - ``test_perf.py::test_throughput_with_errors`` (planned)
      - ≥ 0.68 lines per cycle
      - as for sequential reads, one flit in 10,000 corrupted each way
@@ -864,9 +865,11 @@ every delivered message and the credit count on each side.
      - Under full REQ and DAT load, SNP and RSP wait at most 16 cycles for
        their flit, and DAT alone reaches 0.8 lines per flit.
    * - ``test_link_pair.py::test_corruption``
-     - Single, mid-line, burst and random corruption, a lost replay request
-       and a lost replayed copy, past the sequence wrap. The replay time is
-       reported against L + 12.
+     - Single, mid-line, burst and random corruption, a lost replay request,
+       past the sequence wrap. A corrupted replayed copy, also of the last
+       flit of a burst, is followed by its next copy within L + 12 cycles
+       and starts one more replay. A flit corrupted while the receiver waits
+       starts none. The replay time is reported against L + 12.
    * - ``test_link_pair.py::test_idle_ack_lost``
      - The only acknowledge is lost while the sender has no REQ credits. The
        replay timer recovers with no duplicate delivered.

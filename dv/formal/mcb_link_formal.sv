@@ -462,6 +462,8 @@ module mcb_link_formal #(
       (u_b.u_state.seq_s2 == SEQ_W'(u_b.u_state.expected_q - 1'b1)));
   c_replayed :
   cover property (@(posedge clk) lost_q && delivered);
+  c_asked_again :
+  cover property (@(posedge clk) u_b.u_state.waiting_q && u_b.u_state.ask_s2);
   c_wrapped :
   cover property (@(posedge clk) (wraps_q != 2'd0) && lost_q && delivered);
   c_wrapped_twice :

@@ -90,7 +90,10 @@ module mcb_link_rx_sva #(
     input logic [2:0] drop_snp_s3,
     input logic [2:0] drop_rsp_s3,
     input logic [2:0] drop_dat_s3,
-    input logic valid_s1
+    input logic valid_s1,
+    input logic valid_s2,
+    input logic crc_good_s2,
+    input logic [31:0] ctrl_s2
 );
 
   localparam integer RspCountW = $clog2(RSP_DEPTH) + 1;
@@ -189,13 +192,46 @@ module mcb_link_rx_sva #(
   a_wait_requests :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> replay_req);
 
-  // Toggle the epoch exactly when a replay request starts from the idle state
+  // Follow how far ahead the last good sequenced flit since the last request was
+  localparam [1:0] KindSeq = 2'd1;
+
+  logic [SEQ_W-1:0] reach_q;
+  logic blind_used_q;
+  wire [SEQ_W-1:0] distance = ctrl_s2[SEQ_W-1:0] - expected_q;
+  wire seq_ahead = (link_up || start_s2) && valid_s2 && crc_good_s2 && (ctrl_s2[29:28] == KindSeq) &&
+      (distance != '0) && !distance[SEQ_W-1];
+  wire crc_bad = link_up && valid_s2 && !crc_good_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_q <= '0;
+      blind_used_q <= 1'b0;
+    end else begin
+      if (seq_ahead) begin
+        reach_q <= distance;
+      end else if (crc_bad && !waiting_q) begin
+        reach_q <= '0;
+      end
+      if (!waiting_q) begin
+        blind_used_q <= 1'b0;
+      end else if (crc_bad && (reach_q == '0)) begin
+        blind_used_q <= 1'b1;
+      end
+    end
+  end
+
+  // Toggle the epoch when a request starts, and while waiting when the sender went back past the
+  // expected flit, or at the first bad CRC of the wait that comes before any sequenced flit ahead
   wire replay_start = replay_req && !waiting_q;
+  wire ask_again = waiting_q && ((seq_ahead && (reach_q != '0) && (distance <= reach_q)) ||
+      (crc_bad && (reach_q == '0) && !blind_used_q));
 
   a_epoch_toggle :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> $changed(replay_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_start || ask_again |-> $changed(replay_epoch));
   a_epoch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !replay_start |-> $stable(replay_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !replay_start && !ask_again |-> $stable(replay_epoch));
 
   // Keep pending credit returns between zero and the advertised amount
   a_req_pending_max :

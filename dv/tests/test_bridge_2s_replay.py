@@ -61,15 +61,15 @@ async def check_replays(bench, meters, what):
                        f"seq {fault['seq']} (receiver expecting {fault['expected']}, waiting {fault['waiting']}, next "
                        f"flit on the wire {fl.KIND_NAMES.get(fault['next_kind'])})")
         for replay in meter.replays:
-            bench.info(f"{what}: link {name}: seq {replay['seq']} corrupted at edge {replay['start']}, good copy at edge "
-                       f"{replay['end']}, {replay['took']} cycles (bound L + 12 = {bound})"
-                       f"{'' if replay['isolated'] else ', overlapping another fault'}")
+            bench.info(f"{what}: link {name}: seq {replay['seq']} corrupted at edge {replay['start']}, next copy at edge "
+                       f"{replay['end']}{' (corrupted again)' if replay['again'] else ''}, {replay['took']} cycles (bound "
+                       f"L + 12 = {bound}){'' if replay['isolated'] else ', outside the conditions of the bound'}")
             if replay["took"] > bound and replay["isolated"]:
                 bench.fail(f"{what}: link {name}: replay of seq {replay['seq']} took {replay['took']} cycles from edge "
                            f"{replay['start']}, bound L + 12 = {bound}")
             measured.append(replay["took"])
         for seq, (start, _) in meter.pending.items():
-            bench.fail(f"{what}: link {name}: seq {seq} corrupted at edge {start} never arrived good")
+            bench.fail(f"{what}: link {name}: seq {seq} corrupted at edge {start} never arrived again")
     isolated = [replay["took"] for meter in meters for replay in meter.replays if replay["isolated"]]
     bench.info(f"{what}: replay cycles {summary(measured)}, isolated {summary(isolated)}, worst "
                f"{max(measured) if measured else None} (bound L + 12 = {bound})")
@@ -94,9 +94,9 @@ async def check_replays(bench, meters, what):
         if timeouts and not meter.compound:
             bench.fail(f"{what}: socket {sender} replayed {timeouts} times by timer although every error episode had "
                        f"one fault, whose replay request is served at once")
-        if replays - timeouts != meter.episodes:
-            bench.fail(f"{what}: socket {sender} started {replays - timeouts} replays by request, {meter.episodes} error "
-                       f"episodes at socket {receiver}")
+        if replays - timeouts != meter.requests:
+            bench.fail(f"{what}: socket {sender} started {replays - timeouts} replays by request, socket {receiver} "
+                       f"asked {meter.requests} times in {meter.episodes} error episodes")
     for socket in SOCKETS:
         status = await bench.error_status(socket)
         kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
@@ -225,7 +225,69 @@ async def test_replay_seq_read(dut):
     bench.check("test_replay_seq_read targets")
 
 
-TEST_NAMES = ["test_replay_mixed", "test_replay_seq_read"]
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_replay_copy_corrupted(dut):
+    """Sequential reads with one flit of socket 0 corrupted, and then its first replayed copy as well."""
+    seed = SEED
+    count = 4000
+    lines = {0: [home_line(0, k) for k in range(count)], 1: []}
+    bench = await new_bench(dut, half_delay=HALF_DELAY, seed=seed, stall=0.0, gap=0.0, home_latency=40, lines=lines)
+    world = bench.world
+    agent = world.agent(1, lines[0][0])
+    driver = world.env.drivers[(1, "req_in")]
+    meters = [ReplayMeter(watch, seed * 1000 + 17 * watch.sender + 1, 0.0) for watch in bench.watches]
+    bound = 2 * HALF_DELAY + REPLAY_MARGIN
+    target = {}
+
+    def both_copies(flit, index, cycle):
+        """Corrupt the first sequenced flit with slots that is offered, then its next copy."""
+        if flit.kind != fl.KIND_SEQ or not any(flit.slots):
+            return False
+        if "seq" not in target:
+            target.update(seq=flit.seq, cycle=cycle)
+            return True
+        return flit.seq == target["seq"]
+
+    bench.info(f"socket 1 streams ReadShared over lines homed on socket 0, L = {2 * HALF_DELAY}; one flit of socket 0 "
+               f"is corrupted after 1,000 edges and then its first replayed copy")
+    issued = 0
+    start = bench.edge_now()
+    while bench.edge_now() < start + 3000:
+        while issued < count - 3 and len(driver.queue) < 2:
+            agent.request(READ_SHARED, lines[0][issued])
+            issued += 1
+        if bench.edge_now() == start + 1000:
+            bench.watches[0].channel.add_rule(both_copies, count=2)
+        await RisingEdge(bench.clk)
+        bench.check("sequential reads with a corrupted replay")
+    await finish(bench, "test_replay_copy_corrupted", error_log_clean=False)
+
+    isolate(meters)
+    meter = meters[0]
+    bench.info(f"seq {target.get('seq')} corrupted twice; {len(meter.corrupted)} corrupted flits, {meter.episodes} "
+               f"episodes, {meter.requests} requests by the receiver's rules")
+    for replay in meter.replays:
+        bench.info(f"seq {replay['seq']} corrupted at edge {replay['start']}, next copy at edge {replay['end']}"
+                   f"{' (corrupted again)' if replay['again'] else ''}, {replay['took']} cycles (bound L + 12 = {bound})")
+        if replay["took"] > bound:
+            bench.fail(f"seq {replay['seq']} corrupted at edge {replay['start']}: next copy after {replay['took']} "
+                       f"cycles, bound L + 12 = {bound}")
+    for seq, (edge, _) in meter.pending.items():
+        bench.fail(f"seq {seq} corrupted at edge {edge} never arrived again")
+    if [replay["again"] for replay in meter.replays] != [True, False]:
+        bench.fail(f"expected a corrupted first copy, a corrupted replayed copy and a good copy, saw "
+                   f"{[(replay['start'], replay['again']) for replay in meter.replays]}")
+    replays = await bench.apb[0].read(counter("CNT_REPLAY"))
+    timeouts = await bench.apb[0].read(counter("CNT_REPLAY_TIMEOUT"))
+    bench.info(f"socket 0 REPLAY {replays}, REPLAY_TIMEOUT {timeouts}")
+    if timeouts:
+        bench.fail(f"socket 0 replayed {timeouts} times by timer; both copies must be recovered by request")
+    if (meter.requests, replays) != (2, 2):
+        bench.fail(f"socket 1 asked {meter.requests} times and socket 0 replayed {replays} times, 2 and 2 expected")
+    bench.check("test_replay_copy_corrupted")
+
+
+TEST_NAMES = ["test_replay_mixed", "test_replay_seq_read", "test_replay_copy_corrupted"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_replay = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS)

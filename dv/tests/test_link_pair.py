@@ -226,6 +226,9 @@ class ReceiverModel:
         self.last_accepted = 0xFF
         self.waiting = False
         self.epoch = 0
+        self.reach = 0
+        self.blind_used = False
+        self.requests = 0
         self.up_cycle = None
         self.down_cycle = None
         self.down_reason = None
@@ -245,11 +248,32 @@ class ReceiverModel:
         self.init_seen_history.append(int(self.had_init))
         self.peer_ack_history.append(self.peer_ack)
 
+    def request(self):
+        self.requests += 1
+        self.epoch ^= 1
+
     def error(self):
+        """A bad CRC: ask for a replay, and while waiting ask again once if no flit ahead came since the last request."""
         self.errors += 1
         if not self.waiting:
             self.waiting = True
-            self.epoch ^= 1
+            self.reach = 0
+            self.blind_used = False
+            self.request()
+        elif self.reach == 0 and not self.blind_used:
+            self.blind_used = True
+            self.request()
+
+    def ahead(self, distance):
+        """A good sequenced flit ahead of the expected one: ask again when the sender went back that far."""
+        self.errors += 1
+        if not self.waiting:
+            self.waiting = True
+            self.blind_used = False
+            self.request()
+        elif self.reach and distance <= self.reach:
+            self.request()
+        self.reach = distance
 
 
 class Direction:
@@ -701,7 +725,7 @@ class Env:
         else:
             if not rx.waiting:
                 direction.seq_error_count += 1
-            rx.error()
+            rx.ahead(fl.seq_distance(flit.seq, rx.expected))
 
     def link_formed(self, direction, cycle):
         rx = direction.rx
@@ -912,6 +936,26 @@ class Env:
             results.append((record.cycle_out, flit.seq, later[0] - record.cycle_out if later else None))
         return results
 
+    def copy_times(self, direction):
+        """Cycles from each corrupted copy of a sequenced flit that the receiver still needed to the next copy
+        of that flit on the wire, good or corrupted again."""
+        rx = direction.rx
+        log = [record for record in direction.channel.log if not record.dropped]
+        results = []
+        for position, record in enumerate(log):
+            if not record.corrupted or record.cycle_out not in rx.bad_arrivals:
+                continue
+            flit = fl.Flit.decode(record.flit)
+            if flit.kind != fl.KIND_SEQ or fl.seq_distance(flit.seq, rx.bad_arrivals[record.cycle_out]) >= WINDOW:
+                continue
+            following = (later for later in log[position + 1:] if later.cycle_out < record.cycle_out + 5000)
+            copy = next((later for later in following
+                         if fl.Flit.decode(later.flit).kind == fl.KIND_SEQ and fl.Flit.decode(later.flit).seq == flit.seq),
+                        None)
+            took = copy.cycle_out - record.cycle_out if copy is not None else None
+            results.append((record.cycle_out, flit.seq, took, copy is not None and copy.corrupted))
+        return results
+
     def faults_between(self, start, end):
         return [
             record
@@ -1046,6 +1090,22 @@ def replay_report(env, direction, since, bound, what, enforce=True):
             env.info(f"{what}: seq {seq} recovery overlapped further faults, bound not applied")
         elif enforce and took > bound:
             env.error(f"{what}: seq {seq} replay took {took} cycles, bound {bound}")
+    return [row[2] for row in rows if row[2] is not None]
+
+
+def copy_report(env, direction, since, bound, what):
+    """Check every corrupted copy since `since` against the bound, measured to the next copy of its flit."""
+    rows = [row for row in env.copy_times(direction) if row[0] >= since]
+    if not rows:
+        env.error(f"{what}: no corrupted copy of a needed sequenced flit was seen")
+    for cycle_out, seq, took, again in rows:
+        env.info(f"{what}: seq {seq} corrupted at {direction.receiver.upper} cycle {cycle_out}, next copy after {took} "
+                 f"cycles{' (corrupted again)' if again else ''}")
+        if took is None:
+            env.error(f"{what}: seq {seq} corrupted at cycle {cycle_out} was never sent again")
+        elif took > bound:
+            explain_replay(env, direction, cycle_out, cycle_out + took)
+            env.error(f"{what}: seq {seq} next copy after {took} cycles, bound {bound}")
     return [row[2] for row in rows if row[2] is not None]
 
 
@@ -1302,23 +1362,59 @@ async def test_corruption(dut):
     await env.cycles(loop + 200)
     times["request lost"] = replay_report(env, env.ab, since, bound + 2, "replay request lost")
 
-    env.info("corrupted replayed flit; only the replay timer recovers")
-    since = env.cycle
+    async def replay_case(what, rules, expected_requests, prepare=None):
+        """Corrupt the copies the rules pick, then check every next copy against the bound and count the replays."""
+        since = env.cycle
+        replays, timeouts, requests = env.a.stats["replay"], env.a.stats["replay_timeout"], env.ab.rx.requests
+        if prepare:
+            prepare()
+        for rule in rules:
+            env.ab.channel.add_rule(rule)
+        await wait_rule_used(env, env.ab.channel, 3000, f"{what}: the flits to corrupt")
+        await env.cycles(loop + 200)
+        values = copy_report(env, env.ab, since, bound, what)
+        started = env.a.stats["replay"] - replays
+        asked = env.ab.rx.requests - requests
+        env.info(f"{what}: B asked {asked} times, A started {started} replays")
+        if env.a.stats["replay_timeout"] != timeouts:
+            env.error(f"{what}: A replayed by timer, every replay must come from a request")
+        if asked != expected_requests or started != expected_requests:
+            env.error(f"{what}: B asked {asked} times and A started {started} replays, {expected_requests} expected")
+        return values
+
+    def first_copy(target, key):
+        def rule(flit, index, cycle):
+            if flit.kind == fl.KIND_SEQ and flit.seq == env.ab.next_new and any(flit.slots) and key not in target:
+                target[key] = flit.seq
+                return True
+            return False
+        return rule
+
+    def replayed_copy(target, key):
+        return lambda f, i, c: (f.kind == fl.KIND_SEQ and key in target and f.seq == target[key]
+                                and f.seq != env.ab.next_new)
+
+    env.info("corrupted replayed copy; the receiver asks again")
     target = {}
+    times["replayed copy"] = await replay_case(
+        "replayed copy", [first_copy(target, "seq"), replayed_copy(target, "seq")], 2)
 
-    def first_copy(flit, index, cycle):
-        if flit.kind == fl.KIND_SEQ and flit.seq == env.ab.next_new and any(flit.slots):
-            target["seq"] = flit.seq
-            return True
-        return False
+    env.info("flit corrupted while the receiver waits; the replay already asked for resends it")
+    target = {}
+    later = lambda f, i, c: (f.kind == fl.KIND_SEQ and "seq" in target and f.seq == env.ab.next_new
+                             and f.seq == (target["seq"] + 6) & 0xFF)
+    times["while waiting"] = await replay_case("while waiting", [first_copy(target, "seq"), later], 1)
 
-    env.ab.channel.add_rule(first_copy)
-    env.ab.channel.add_rule(lambda f, i, c: f.kind == fl.KIND_SEQ and f.seq == target.get("seq") and f.seq != env.ab.next_new)
-    await wait_rule_used(env, env.ab.channel, 3000, "the replayed copy")
-    await env.cycles(env.replay_timer + loop + 200)
-    times["replayed copy"] = replay_report(
-        env, env.ab, since, env.replay_timer + bound, "replayed copy lost"
-    )
+    env.info("corrupted replayed copy of the last flit of a burst")
+    env.stop_traffic()
+    await env.quiesce()
+    target = {}
+    source = env.a.sources[fl.REQ]
+    times["burst end"] = await replay_case(
+        "burst end", [first_copy(target, "seq"), replayed_copy(target, "seq")], 2,
+        prepare=lambda: source.queue.append(source.make()))
+    set_traffic(env, {fl.REQ: 0.3, fl.SNP: 0.1, fl.RSP: 0.2, fl.DAT: 0.25})
+    await env.cycles(300)
 
     env.info("bursts of corrupted flits in both directions")
     since = env.cycle

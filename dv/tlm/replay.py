@@ -7,13 +7,15 @@ from . import flit as fl
 
 
 class ReplayMeter:
-    """Random corruption of one bench link direction, with the replay time of every corrupted flit.
+    """Random corruption of one bench link direction, with the replay time of every corrupted copy.
 
     The flit is corrupted in the PHY model, after the sender has kept its copy, so the sender's
-    replay buffer holds the good flit. A replay is timed from the edge the corrupted sequenced flit
-    is sampled at the receiver's phy_rx_flit to the edge its good copy with the same seq is sampled
-    there. Episodes follow the receiver's waiting state: one starts at a bad CRC while not waiting
-    and ends when the expected seq arrives good.
+    replay buffer holds the good flit. A replay is timed from the edge a corrupted copy of a
+    sequenced flit that the receiver still needs is sampled at the receiver's phy_rx_flit to the
+    edge the next copy with the same seq is sampled there, good or corrupted again. Episodes follow
+    the receiver's waiting state: one starts at a bad CRC while not waiting and ends when the
+    expected seq arrives good. Requests follow the receiver's epoch, which toggles when an episode
+    starts and again while waiting by the rules of the interface specification.
     """
 
     def __init__(self, watch, seed, probability):
@@ -27,7 +29,10 @@ class ReplayMeter:
         self.replays = []
         self.corrupted = []
         self.episodes = 0
+        self.requests = 0
         self.waiting = False
+        self.reach = 0
+        self.blind_used = False
         self.episode_faults = 0
         self.compound = 0
         self.last_fault = None
@@ -45,6 +50,38 @@ class ReplayMeter:
         if record is not None:
             self.flight.append(record)
         return record
+
+    def copy_seen(self, seq, stamp, corrupted):
+        """Close the measurement of the last corrupted copy of seq, if one is open."""
+        if seq in self.pending:
+            start, fault = self.pending.pop(seq)
+            self.replays.append({"seq": seq, "start": start, "end": stamp, "took": stamp - start, "fault": fault,
+                                 "again": corrupted, "isolated": None})
+
+    def bad_crc(self):
+        if not self.waiting:
+            self.waiting = True
+            self.episodes += 1
+            self.episode_faults = 1
+            self.reach = 0
+            self.blind_used = False
+            self.requests += 1
+            return
+        self.episode_faults += 1
+        if self.reach == 0 and not self.blind_used:
+            self.blind_used = True
+            self.requests += 1
+
+    def ahead(self, distance):
+        if not self.waiting:
+            self.waiting = True
+            self.episodes += 1
+            self.episode_faults = 1
+            self.blind_used = False
+            self.requests += 1
+        elif self.reach and distance <= self.reach:
+            self.requests += 1
+        self.reach = distance
 
     def receive(self, stamp, valid, value):
         record = None
@@ -65,35 +102,41 @@ class ReplayMeter:
             self.corrupted.append(fault)
             self.last_fault = fault
             if watch.rx_armed:
-                if self.waiting:
-                    self.episode_faults += 1
-                else:
-                    self.waiting = True
-                    self.episodes += 1
-                    self.episode_faults = 1
-                if original.kind == fl.KIND_SEQ and (original.seq - expected) & fl.SEQ_MASK < 128:
-                    self.pending.setdefault(original.seq, (stamp, fault))
+                self.bad_crc()
+                if original.kind == fl.KIND_SEQ:
+                    self.copy_seen(original.seq, stamp, True)
+                    if (original.seq - expected) & fl.SEQ_MASK < 128:
+                        self.pending[original.seq] = (stamp, fault)
         elif valid and fl.crc_ok(value):
             flit = fl.Flit.decode(value)
-            if flit.kind == fl.KIND_SEQ and watch.rx_armed and flit.seq == expected:
-                if self.waiting:
+            if flit.kind == fl.KIND_SEQ and watch.rx_armed:
+                self.copy_seen(flit.seq, stamp, False)
+                distance = (flit.seq - expected) & fl.SEQ_MASK
+                if distance == 0 and self.waiting:
                     if self.episode_faults > 1:
                         self.compound += 1
                     self.waiting = False
-                if flit.seq in self.pending:
-                    start, fault = self.pending.pop(flit.seq)
-                    self.replays.append({"seq": flit.seq, "start": start, "end": stamp, "took": stamp - start,
-                                         "fault": fault, "isolated": None})
+                elif 0 < distance < 128:
+                    self.ahead(distance)
         self._receive(stamp, valid, value)
 
 
 def isolate(meters):
-    """Mark each replay isolated when no other fault, in either direction, falls inside its recovery."""
-    faults = [fault["edge"] for meter in meters for fault in meter.corrupted]
+    """Mark each replay isolated when the bound of the specification applies to it: no fault in another
+    direction falls inside its recovery, where it could take the request, and its corrupted copy is not part
+    of a run of more than two corrupted flits in a row."""
     for meter in meters:
+        edges = {fault["edge"] for fault in meter.corrupted}
+        others = [fault["edge"] for other in meters if other is not meter for fault in other.corrupted]
         for replay in meter.replays:
-            inside = [edge for edge in faults if replay["start"] <= edge <= replay["end"]]
-            replay["isolated"] = len(inside) == 1
+            first = last = replay["start"]
+            while first - 1 in edges:
+                first -= 1
+            while last + 1 in edges:
+                last += 1
+            run = last - first + 1
+            crossed = any(replay["start"] <= edge <= replay["end"] for edge in others)
+            replay["isolated"] = not crossed and run <= 2
 
 
 def summary(values):

@@ -126,9 +126,9 @@ class Corruption:
                            f"were corrupted")
             if sequence:
                 bench.fail(f"link {watch.name}: socket {receiver} counts {sequence} sequence errors under corruption alone")
-            if replays - timeouts != meter.episodes:
+            if replays - timeouts != meter.requests:
                 bench.fail(f"link {watch.name}: socket {sender} started {replays - timeouts} replays by request, "
-                           f"{meter.episodes} error episodes at socket {receiver}")
+                           f"socket {receiver} asked {meter.requests} times in {meter.episodes} error episodes")
         bench.check("replay counters")
 
 

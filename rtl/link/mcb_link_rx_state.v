@@ -48,6 +48,8 @@ module mcb_link_rx_state #(
   reg peer_started_q;
   reg waiting_q;
   reg epoch_q;
+  reg [SEQ_W-1:0] reach_q;
+  reg blind_used_q;
   reg [SEQ_W-1:0] ack_q;
   reg [SEQ_W-1:0] expected_q;
 
@@ -79,7 +81,16 @@ module mcb_link_rx_state #(
   wire crc_fault_s2 = (state_q == StateUp) && bad_s2;
   wire fault_s2 = seq_gap_s2 || crc_fault_s2;
   wire waiting_next = fault_s2 || (waiting_q && !accept_s2);
-  wire epoch_next = epoch_q ^ (fault_s2 && !waiting_q);
+
+  // Ask again while waiting when a replay has gone past the expected flit
+  // reach_q holds how far ahead the last good sequenced flit since the last request was, 0 for
+  // none. A flit no further ahead shows that the sender went back and its copy of the expected flit
+  // was lost. Without such a flit a bad CRC may be that copy, and it asks again once per wait, so
+  // that a run of corrupted idle flits cannot drive the sender to its replay limit.
+  wire went_back_s2 = seq_gap_s2 && (reach_q != {SEQ_W{1'b0}}) && (seq_diff_s2 <= reach_q);
+  wire blind_crc_s2 = crc_fault_s2 && (reach_q == {SEQ_W{1'b0}}) && !blind_used_q;
+  wire ask_s2 = waiting_q ? (went_back_s2 || blind_crc_s2) : fault_s2;
+  wire epoch_next = epoch_q ^ ask_s2;
 
   assign accept_s2 = up_s2 && seq_kind_s2 && in_order_s2;
   assign start_s2 = start_init_s2 || start_flit_s2;
@@ -133,11 +144,19 @@ module mcb_link_rx_state #(
     if (!rst_n) begin
       waiting_q <= 1'b0;
       epoch_q <= 1'b0;
+      reach_q <= {SEQ_W{1'b0}};
+      blind_used_q <= 1'b0;
       ack_q <= {SEQ_W{1'b1}};
       expected_q <= {SEQ_W{1'b0}};
     end else begin
       waiting_q <= waiting_next && (state_next != StateDown);
       epoch_q   <= epoch_next;
+      if (seq_gap_s2) begin
+        reach_q <= seq_diff_s2;
+      end else if (crc_fault_s2 && !waiting_q) begin
+        reach_q <= {SEQ_W{1'b0}};
+      end
+      blind_used_q <= waiting_q && (blind_used_q || blind_crc_s2);
       if (accept_s2) begin
         ack_q <= seq_s2;
         expected_q <= expected_q + 1'b1;
