@@ -316,6 +316,17 @@ named state of the outbound tracker entry.
    * - ``test_bridge_2s_rsnoop.py::test_snoop_vs_evict``
      - The snoop is answered SnpResp I and the die is not snooped.
      - rsnp_evict
+   * - ``test_bridge_2s_wb_given.py::test_snoop_after_die_gave_data``
+     - The die answers a SnpUnique with its WriteBack's data (mesh rule 6),
+       and a SnpShared of the line added at the PHY arrives before the
+       WriteBack's Comp. It is answered SnpResp I without data. The die's
+       answer delay is swept.
+     - (none)
+   * - ``test_bridge_2s_wb_given.py::test_snoop_before_die_comp``
+     - A SnpShared added at the PHY arrives while the home's Comp for the
+       die's WriteBack waits on ``die_rsp_out``. It is answered SnpResp I,
+       and the die is snooped only after it has taken the Comp.
+     - (none)
 
 Back-invalidation
 ^^^^^^^^^^^^^^^^^
@@ -365,6 +376,16 @@ quickly on the full-size filter.
      - As above, with the victim's back-invalidation waiting in its proxy
        entry behind another one, so the proxy's own record loses the owner.
      - ``cleared_offers_q`` of the back-invalidation checker
+   * - ``test_bridge_2s_victim_active.py::test_victim_writeback_data``
+     - A read of a 17th line races the WriteBacks of the 16 lines that fill
+       its set, with the offset swept. Every WriteBack's data reaches the
+       local home.
+     - (none)
+   * - ``test_bridge_2s_victim_active.py::test_victim_evict_presence``
+     - As above with Evicts of clean lines. No SnpBackInv goes to the socket
+       after the home has answered its Evict of the victim, and
+       ``a_back_inv_presence`` holds.
+     - (none)
 
 Corner cases of the requirements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -517,6 +538,10 @@ CSR and errors
    * - ``test_csr.py::test_protocol_error`` (planned)
      - A CompAck for a free tracker entry is dropped and logged.
      - err_protocol
+   * - ``test_bridge_2s_apb_reset.py::test_undefined_bits``
+     - Every writable register is written with all ones and all zeros and
+       read back. Bits that the register table does not define read 0.
+     - (none)
 
 Replay and link-down
 ^^^^^^^^^^^^^^^^^^^^
@@ -558,6 +583,13 @@ Replay and link-down
      - One bridge is reset alone in mid-traffic. Every die transaction of the
        other completes, then the other is reset and the link forms again.
      - link_down_peer_reset
+   * - ``test_bridge_2s_replay_repeat.py::test_first_replay_corrupted``,
+       ``test_bridge_2s_replay_repeat.py::test_two_replays_corrupted``
+     - Under sequential reads at L = 100, a flit and its first replayed copy
+       (or first two) are corrupted. Each corrupted copy is followed by the
+       next copy within L + 12 cycles, and every CompData reaches the die
+       once and in link order.
+     - replay_request
 
 Resets
 ^^^^^^
@@ -589,6 +621,12 @@ Resets
    * - ``test_reset.py::test_random_initial_state`` (planned)
      - Verilator random initial state with several seeds, then reset and
        random traffic.
+     - (none)
+   * - ``test_bridge_2s_apb_reset.py::test_transfer_in_reset``
+     - An APB write is held across the reset release, its setup edge swept
+       from four edges before the release to the third edge after it. It completes
+       only after the internal reset has ended and then takes effect, and a
+       LINK_CTRL write held this way brings the link up.
      - (none)
 
 Performance targets
