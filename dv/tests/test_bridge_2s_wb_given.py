@@ -156,7 +156,6 @@ def give_then_write_back(bench, line, delay, log):
             return plain(msg)
         value = agent.data[line]
         log["value"] = value
-        log["snooped"] = bench.edge_now()
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
         agent.snooping.add(line)
         agent.env.after(delay, lambda: agent.env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line)))
@@ -185,7 +184,8 @@ async def answered_then_snooped(bench, kicker, line, delay):
     held = comp_hold.watch.removed[-1].encode()
 
     # Send the extra SnpShared ahead of the Comp
-    bench.info(f"{label}: die answered with its WriteBack's data and the home core wrote the line; extra SnpShared")
+    bench.info(f"{label}: die answered with its WriteBack's data and the home core wrote the line, so an "
+               f"extra SnpShared goes out")
     extra = ExtraSnoop(bench, line)
     extra.send()
     await kicker.until_done(extra.towards, f"{label}: extra snoop")
