@@ -242,13 +242,5 @@ async def test_transfer_in_reset(dut):
 
 TEST_NAMES = ["test_undefined_bits", "test_transfer_in_reset"]
 
-# Cases that fail on the design today, each a strict expected failure
-KNOWN_FAILURES = {
-    "test_undefined_bits": "IRQ_ENABLE keeps bits 0 and 11 to 15, so a write of all ones reads back 0x0000ffff "
-                           "instead of 0x000007fe",
-    "test_transfer_in_reset": "apb_pready is high while the block is in reset, so a write whose access cycle falls "
-                              "then completes and is lost",
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_apb_reset = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_apb_reset = bridge_2s_cases(__name__, TEST_NAMES)

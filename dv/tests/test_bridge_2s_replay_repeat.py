@@ -160,14 +160,5 @@ async def test_two_replays_corrupted(dut):
 
 TEST_NAMES = ["test_first_replay_corrupted", "test_two_replays_corrupted"]
 
-# Cases that fail on the design today, each a strict expected failure
-KNOWN_FAILURES = {
-    "test_first_replay_corrupted": "a corrupted first replayed copy leaves the receiver waiting with its epoch "
-                                   "unchanged, so the sender ignores the repeated request and only the replay timer "
-                                   "replays again, long past L + 12",
-    "test_two_replays_corrupted": "each corrupted replayed copy is recovered only by the replay timer, long past "
-                                  "L + 12",
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_replay_repeat = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_replay_repeat = bridge_2s_cases(__name__, TEST_NAMES)
