@@ -365,6 +365,12 @@ quickly on the full-size filter.
      - As above, with the victim's back-invalidation waiting in its proxy
        entry behind another one, so the proxy's own record loses the owner.
      - ``cleared_offers_q`` of the back-invalidation checker
+   * - ``test_bridge_4s_victim_active.py::test_read_of_dirty_victim``
+     - Socket 1 holds V in M, the oldest line of a full set. Socket 3 reads
+       V unique while socket 2 reads a 17th line of the set, from 10 cycles
+       before to 40 cycles after. Socket 3 gets V's dirty value, and no CA-B
+       read of V reaches the local home before V's CA-B WriteBack.
+     - backinv_dirty
 
 Corner cases of the requirements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -476,6 +482,23 @@ Corner cases of the requirements
      - A read that no other socket holds, whose allocation needs a
        back-invalidation, reaches the local home exactly once.
      - none
+   * - ``test_bridge_4s_u_bit.py::test_evict_leaves_unique_bit``
+     - A sharer's Evict completes after another socket's ReadUnique was
+       granted E. A later ReadShared sends the owner a forwarding SnpUnique
+       and is granted E or M. The Evict is swept over 0 to 24 cycles.
+     - u_cleared
+   * - ``test_bridge_4s_u_bit.py::test_downgrade_before_release``
+     - A local SnpShared follows a ReadUnique's CA-B CompAck by 0 to 39
+       cycles while a ReadShared of the line waits. Once the snoop has been
+       answered, the ReadShared gets a forwarding SnpShared and S.
+     - u_cleared
+   * - ``test_bridge_4s_wb_emptied.py::test_local_snoop_after_writeback_taken``
+     - A forwarding SnpUnique is answered from the owner's writeback buffer
+       while its WriteBack waits at the home. A local SnpUnique, swept over
+       0 to 63 cycles after the forward, snoops the new holder, is never
+       answered from the stale WriteBack's buffer, and no CA-B WriteBack
+       follows.
+     - wb_stale
 
 CSR and errors
 ^^^^^^^^^^^^^^
@@ -554,6 +577,18 @@ Replay and link-down
        SnpResp I without ``err``, and the new read goes on (in 4S it completes
        at the surviving requester without ``err``).
      - link_down_limit, backinv_clean
+   * - ``test_bridge_4s_link_wait.py::test_requests_beside_disabled_link``
+     - Socket 0 reads a line of socket 3 with its link 2 disabled, then four
+       lines of sockets 1 and 2. The four are sent at once and complete
+       within twice the idle round trip plus 100 cycles while the first
+       waits, and the first completes once link 2 is UP.
+     - none
+   * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
+     - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
+       ReadShared at full rate, in one cycle and staggered. Every read
+       completes with the golden data, the home presents every line once,
+       and no PROTOCOL error is logged.
+     - none
    * - ``test_link_down.py::test_peer_reset`` (planned)
      - One bridge is reset alone in mid-traffic. Every die transaction of the
        other completes, then the other is reset and the link forms again.
