@@ -487,10 +487,13 @@ Corner cases of the requirements
        granted E. A later ReadShared sends the owner a forwarding SnpUnique
        and is granted E or M. The Evict is swept over 0 to 24 cycles.
      - u_cleared
-   * - ``test_bridge_4s_u_bit.py::test_downgrade_before_release``
+   * - ``test_bridge_4s_u_bit.py::test_downgrade_before_release``,
+       ``test_bridge_4s_u_bit.py::test_downgrade_at_compack``
      - A local SnpShared follows a ReadUnique's CA-B CompAck by 0 to 39
-       cycles while a ReadShared of the line waits. Once the snoop has been
-       answered, the ReadShared gets a forwarding SnpShared and S.
+       cycles (10-cycle local home), or by one or two cycles and later
+       (1-cycle local home), while a ReadShared of the line waits. Once the
+       snoop has been answered, the ReadShared gets a forwarding SnpShared
+       and S.
      - u_cleared
    * - ``test_bridge_4s_wb_emptied.py::test_local_snoop_after_writeback_taken``
      - A forwarding SnpUnique is answered from the owner's writeback buffer
