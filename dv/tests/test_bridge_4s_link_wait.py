@@ -30,7 +30,7 @@ IDLE_ROUND_TRIP = 6 + 8 + 6 + 6 + 2 * HALF_DELAY + HOME_LATENCY
 COMPLETION_BOUND = 2 * IDLE_ROUND_TRIP + 100
 # Four times the 6-edge REQ budget, as the four requests are taken one a cycle
 SEND_BOUND = 4 * 6
-# Wait seen on the design before the case was reported
+# Edges to wait for the four reads before the late link is enabled
 OBSERVE = 2000
 
 
