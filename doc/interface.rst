@@ -1660,7 +1660,9 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
 * From the third rising edge on, APB transfers work. Die ready outputs rise no
   later than the fourth rising edge, unless the bridge is applying
   backpressure. A die request offered in the first cycle in which ready is
-  high is accepted, and it completes once its link is UP.
+  high is accepted. Every range entry is invalid after reset, so it completes
+  as a DECODE_MISS unless a valid entry has been written before it reaches the
+  decode stage.
 * After reset the filter clears its sets, four at a time, which takes
   FILTER_SETS / 4 cycles (1,024 in the full builds). During that time local
   snoops are answered as filter misses, and remote requests at the home wait
