@@ -36,7 +36,7 @@ Two builds are delivered. They have the same ports apart from the PHY width.
      - three presence bits (bit *k* for the socket behind link *k*) and a
        domain-unique bit U
    * - REQ credits advertised per link
-     - 128
+     - the link's REQ_CREDIT_SPLIT field (128 after reset)
      - from REQ_CREDIT_SPLIT, 43, 43 and 42 after reset
    * - Three-hop forwarding
      - no
@@ -687,7 +687,7 @@ have a credit, so no class waits for another's credits.
    * - REQ
      - ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
      - one inbound proxy entry and its line buffer
-     - 128 in 2S, the link's REQ_CREDIT_SPLIT field in 4S
+     - the link's REQ_CREDIT_SPLIT field (128 after reset in 2S)
    * - SNP
      - SnpShared, SnpUnique, SnpBackInv
      - one remote-snoop table entry
