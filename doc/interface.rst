@@ -1313,8 +1313,9 @@ Meetings on one line or one resource
    * - Remote-snoop table of a link full
      - Cannot happen, because SNP credits equal its 64 entries.
    * - The 56 unreserved snoop-table entries busy
-     - Local-home snoops wait at the SNP input (``die_snp_in_ready`` low).
-       Remote phases and back-invalidations take the 8 reserved entries.
+     - Local-home snoops wait at the SNP input. The SNP input skid takes two
+       more snoops before ``die_snp_in_ready`` falls. Remote phases and
+       back-invalidations take the 8 reserved entries.
    * - All 64 snoop-table entries busy
      - Remote phases and back-invalidations wait in their proxy entries.
    * - Grant table full
