@@ -407,7 +407,7 @@ PHY interface and flit
 ======================
 
 Each link drives one flit per cycle on ``phy_tx_flit`` with ``phy_tx_valid``
-high, from the first cycle after reset. It takes a flit in every cycle in
+high, from the edge given under `Reset`_. It takes a flit in every cycle in
 which ``phy_rx_valid`` is high and ignores ``phy_rx_flit`` otherwise. The PHY
 carries flits in order and may corrupt them. It has no backpressure.
 
@@ -1658,12 +1658,13 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
 * While ``rst_n`` is low, and up to and including the second rising edge after
   it rises, every die ready output is low and ``phy_tx_valid`` is low. APB
   writes in that time are lost.
-* From the third rising edge on, APB transfers work. Die ready outputs rise no
-  later than the fourth rising edge, unless the bridge is applying
-  backpressure. A die request offered in the first cycle in which ready is
-  high is accepted. Every range entry is invalid after reset, so it completes
-  as a DECODE_MISS unless a valid entry has been written before it reaches the
-  decode stage.
+* From the third rising edge on, APB transfers work. ``phy_tx_valid`` rises
+  after the third rising edge, so it is first sampled high at the fourth, and
+  it stays high until the next reset. Die ready outputs rise no later than
+  the fourth rising edge, unless the bridge is applying backpressure. A die
+  request offered in the first cycle in which ready is high is accepted. Every
+  range entry is invalid after reset, so it completes as a DECODE_MISS unless
+  a valid entry has been written before it reaches the decode stage.
 * After reset the filter clears its sets, four at a time, which takes
   FILTER_SETS / 4 cycles (1,024 in the full builds). During that time local
   snoops are answered as filter misses, and remote requests at the home wait
