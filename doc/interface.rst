@@ -613,7 +613,8 @@ slot 3 of each flit in turn. Idle and init flits are not part of it.
   [128j+127:128j]. The data slots may run on into slot 0 and later slots of
   the next sequenced flit, and nothing else is placed until the line is
   finished.
-* Every other message is one header slot.
+* Every other message is one header slot, and so is a header whose opcode no
+  message has, whatever its class.
 * A header position whose opcode is NOP ends the flit, and the rest of that
   flit is zero. An all-zero data slot is data, not NOP.
 * At most one message of each class (REQ, SNP, RSP, DAT) starts in one flit.
