@@ -1441,8 +1441,8 @@ tracker entry.
 * WriteBack has its WriteData beat taken and then gets Comp, state I,
   ``err`` = 1, ``dbid`` = 1023.
 
-The error's address is the request's address and its ID is the request's
-``txnid``.
+The error's address is the request's line address, so ERR_ADDR_LO[5:0] read
+0, and its ID is the request's ``txnid``.
 
 APB registers
 =============
