@@ -793,7 +793,9 @@ request does not restart it. The timer recovers a flit lost at the end of a
 burst, which no later sequenced flit reveals.
 
 Every replay start, by request or by timer, is counted and increments a
-consecutive-replay count. Any advance of the peer's ack clears that count.
+consecutive-replay count. A request with a new epoch is a replay start even
+when no flit is unacknowledged.
+Any advance of the peer's ack clears that count.
 When the count reaches REPLAY_LIMIT + 1, the link goes DOWN and
 MCB_ERR_REPLAY_LIMIT is logged.
 
