@@ -25,6 +25,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 1.0 [all_outputs]
 
 # Asynchronous reset
-# rst_n reaches only asynchronous set and clear pins, and in the bridge it is
-# released through mcb_reset_sync, so no path from the port is timed.
-set_false_path -from [get_ports rst_n]
+# In a top, rst_n reaches only the clear pins of mcb_reset_sync and is not
+# timed. The synchronizer's output is timed by recovery and removal. In a unit,
+# rst_n stands for that output and keeps the input delays above.
+if {[llength [get_cells -hierarchical -quiet *u_reset_sync*]]} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -17,6 +17,9 @@ FIELDS = (
     "setup_violations",
     "internal_wns",
     "hold_wns",
+    "reset_pins",
+    "recovery_wns",
+    "removal_wns",
 )
 
 PATH_COUNT = 3
@@ -88,6 +91,13 @@ def parse_stat(path):
     if sum(count for count, _ in types.values()) != total:
         fail(f"{path} cell types do not add up to {total}")
     return total, types
+
+
+def reset_slack(slack):
+    # The reset is unbuffered before placement, so its slack is only indicative
+    if not math.isfinite(slack):
+        return "none, no asynchronous register pin"
+    return f"{slack:.1f} ps, before placement with the reset unbuffered, indicative only"
 
 
 def instance_scope(name):
@@ -248,12 +258,17 @@ def main():
         violations = int(values["setup_violations"])
         internal_wns = float(values["internal_wns"])
         hold_wns = float(values["hold_wns"])
+        reset_pins = int(values["reset_pins"])
+        recovery_wns = float(values["recovery_wns"])
+        removal_wns = float(values["removal_wns"])
     except ValueError as error:
         fail(f"cannot parse {summary_path} ({error})")
     if problems:
         fail(f"check_setup found {problems} constraint problems, see sta.log")
     if len(paths) != PATH_COUNT or not math.isfinite(setup_wns) or abs(setup_wns) > 1e6:
         fail(f"{len(paths)} constrained setup paths instead of {PATH_COUNT}, check the SDC and the clock port")
+    if reset_pins and not (math.isfinite(recovery_wns) and math.isfinite(removal_wns)):
+        fail(f"{reset_pins} asynchronous register pins but no recovery or removal path timed, check the reset in the SDC")
     if sum(macro_types.values()) != macros:
         fail(f"macro types add up to {sum(macro_types.values())}, not {macros}")
 
@@ -282,6 +297,8 @@ def main():
     print(f"setup TNS (WC)    {setup_tns:.1f} ps over {violations} endpoints")
     print(f"reg to reg WNS    {internal_wns:.1f} ps")
     print(f"hold WNS (WC)     {hold_wns:.1f} ps, ideal clock")
+    print(f"recovery WNS (WC) {reset_slack(recovery_wns)}")
+    print(f"removal WNS (WC)  {reset_slack(removal_wns)}")
     print("worst setup paths (slack ps, cell stages, start, end)")
     for slack, depth, start, end in paths:
         print(f"  {slack:8.1f} {depth:4d}  {start} -> {end}")

@@ -11,8 +11,9 @@ read_verilog $env(STA_NETLIST)
 link_design $design
 read_sdc $env(STA_SDC)
 
-# The reset net is a single unbuffered net until placement, so only data pins
-# are checked here and recovery and removal wait for the placed design.
+# Time the data pins first
+# Recovery and removal are left out until the end, so the setup and hold
+# figures cover the data pins alone.
 set sta_recovery_removal_checks_enabled 0
 
 # Catch unclocked registers, unconstrained ports and loops
@@ -84,9 +85,23 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 3 \
   set end [get_full_name [get_property $path_end endpoint]]
   puts $out "path [get_property $path_end slack] [path_depth $path_end] $start $end"
 }
-close $out
 
 # Write the detailed paths
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $env(STA_PATHS)
+
+# Time the reset release
+# Before placement the synchronized reset is one unbuffered net to every flop,
+# so these slacks are only indicative.
+set sta_recovery_removal_checks_enabled 1
+set recovery [find_timing_paths -path_delay max -path_group asynchronous]
+set recovery_wns [expr {[llength $recovery] ? [get_property $recovery slack] : "INF"}]
+set removal [find_timing_paths -path_delay min -path_group asynchronous]
+set removal_wns [expr {[llength $removal] ? [get_property $removal slack] : "INF"}]
+puts $out "reset_pins [llength [all_registers -async_pins]]"
+puts $out "recovery_wns $recovery_wns"
+puts $out "removal_wns $removal_wns"
+close $out
+report_checks -path_delay min_max -path_group asynchronous \
+  -fields {fanout cap slew} -digits 1 >> $env(STA_PATHS)
 puts "sta: done"
