@@ -391,7 +391,8 @@ The local home node must obey these rules towards CA-B.
    record of CA-B may be a superset of what the remote sockets hold, because
    CA-B drops clean lines without telling it.
 #. It answers a ReadShared or ReadUnique from CA-B with CompData and a
-   WriteBack with Comp.
+   WriteBack with Comp. The Comp of a WriteBack may come before or after the
+   home takes its WriteData beat.
 #. It answers a ReadShared from CA-B with clean data only. A CompData for a
    CA-B ReadShared with ``dirty`` = 1 or state M is logged as
    MCB_ERR_DIRTY_SHARED. The bridge still grants the requester S with that
