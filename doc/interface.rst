@@ -884,7 +884,8 @@ Roles and states
 Remote caches hold lines in I, S, E or M. For a line homed on socket H, the
 bridge of socket H is the home of the remote domain. The local home node of H
 knows only CA-B, and the bridge's filter records which remote sockets may hold
-the line.
+the line. The filter has FILTER_SETS sets of 16 ways, and a line's set is its
+line address modulo FILTER_SETS (byte address bits [17:6] with 4,096 sets).
 
 Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
