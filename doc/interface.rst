@@ -361,7 +361,9 @@ caching agents and home node must obey them too.
 #. RSP and DAT beats offered to the die are always accepted in the end,
    whatever REQ and SNP do. The bridge gives the same guarantee on its RSP and
    DAT inputs.
-#. A requester has at most one outstanding request per line.
+#. A requester has at most one outstanding request per line. Requests for
+   one line may come from different requesters, and the bridge serves them
+   one at a time.
 #. Remote-homed lines are cached through one caching agent per line (the
    die's LLC slice), so a remote snoop is sent to the die once and gets one
    answer.
