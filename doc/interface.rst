@@ -1617,7 +1617,9 @@ A line address A (byte address bits [47:6]) matches entry *i* when the entry is
 valid and base ≤ A ≤ limit, both compared as line addresses, so the limit line
 is included. The lowest matching entry wins. A request with no match is a
 DECODE_MISS, and one whose entry's home socket equals SOCKET[1:0] is a
-DECODE_LOCAL. You should change SOCKET and the range table only while no
+DECODE_LOCAL. A request whose entry's home socket no link faces (2 or 3 in 2S)
+is also a DECODE_MISS.
+You should change SOCKET and the range table only while no
 request is outstanding. A request is decoded with the values in force when it
 reaches the decode stage.
 
