@@ -889,6 +889,9 @@ knows only CA-B, and the bridge's filter records which remote sockets may hold
 the line. The filter has FILTER_SETS sets of 16 ways, and a line's set is its
 line address modulo FILTER_SETS (byte address bits [17:6] with 4,096 sets).
 
+A peer must not send a request for a line that this socket does not home, nor a
+snoop for a line that this socket homes. The bridge does not check either.
+
 Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
 same filter write that allocates the way. Snoop answers clear the presence of
