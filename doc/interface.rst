@@ -1034,9 +1034,11 @@ completes when it has both the forwarded CompData and the home's Comp, in
 either order.
 
 The home's Comp after a forward carries fwd = 1 and names the forwarding
-socket in fwd socket. Q accepts forwarded data that follows the Comp only from
-that socket, and a Comp to a read that has no data yet is a protocol error if
-it names Q, the home or a socket without a link. A read that has the Comp but
+socket in fwd socket. Q takes any Comp to a read that has no data yet as the
+Comp of a forward, whatever its fwd bit, and accepts forwarded data that
+follows it only from the socket that its fwd socket names. Such a Comp is a
+protocol error only if it names Q, the home or a socket without a link.
+A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
 and waits for the data while that link is up, whatever the state of the other
 links.
