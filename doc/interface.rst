@@ -806,7 +806,9 @@ Link states
 -----------
 
 Each link has four states: DISABLED, INIT, UP and DOWN. Reset puts it in
-DISABLED, and setting its LINK_CTRL bit moves it to INIT.
+DISABLED, and setting its LINK_CTRL bit moves it to INIT. When the access cycle
+of that LINK_CTRL write ends at rising edge *n*, the receiver checks every flit
+sampled on ``phy_rx_flit`` from edge *n* + 2 on.
 
 .. list-table::
    :header-rows: 1
