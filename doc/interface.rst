@@ -732,6 +732,9 @@ buffer until an ack covers it. An ack outside the outstanding window is
 ignored. At most 128 sequenced flits can be unacknowledged. When the window is
 full the transmitter sends idle flits.
 
+A new ack is carried from the ``phy_tx_flit`` sampled 4 rising edges after the
+``phy_rx_flit`` whose acceptance advanced it.
+
 Receiver
 --------
 
@@ -764,7 +767,9 @@ In the waiting state the receiver drops every sequenced flit until the expected
 sequence number arrives with a good CRC. Flits dropped while waiting are not
 counted as further sequence errors, but bad CRCs are still counted. While it
 waits, its own transmitter sets the replay request flag in every idle and
-sequenced flit. The receiver toggles its epoch bit when it enters the waiting
+sequenced flit, from the ``phy_tx_flit`` sampled 3 rising edges after the
+``phy_rx_flit`` with the error.
+The receiver toggles its epoch bit when it enters the waiting
 state, and a further error while it waits does not toggle it again. The epoch
 is 0 after reset, so the first error sets it to 1.
 
@@ -846,6 +851,10 @@ The transitions are these.
   non-init flit are ignored, because the peer may still have some in flight.
 * UP to DOWN: the replay limit.
 * DOWN lasts until this bridge is reset.
+
+After a peer reset the link sends idle flits with ack 0 and no flags from the
+``phy_tx_flit`` sampled 4 rising edges after the ``phy_rx_flit`` of the init
+flit that takes it DOWN.
 
 A bridge reset alone therefore takes its peer's link DOWN. The peer then sends
 idle flits, which the reset bridge ignores, so the reset bridge waits in INIT.
