@@ -864,7 +864,11 @@ What the die sees on link-down
 ------------------------------
 
 When a link goes DOWN, every outstanding transaction that needs that link, and
-every new one, completes on the die at once with ``err`` = 1. A read gets
+every new one, completes on the die with ``err`` = 1. With every die ready input
+high, the first outstanding transaction completes no later than 3 rising edges
+after the first idle flit of the DOWN link is sampled at ``phy_tx_flit``, and
+the others follow one a cycle. A new request completes 5 rising edges after its
+``die_req_in`` transfer. A read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
 Evict gets Comp (state I). In 4S a read that has the home's Comp but not its
@@ -1068,8 +1072,10 @@ WriteBack and Evict
 
 A WriteBack from Q clears Q's presence and is presented to the local home as a
 CA-B WriteBack with Q's line. The presence clear is written when the WriteBack
-is presented. An Evict clears Q's presence and is answered Comp at once, with no
-home phase. The local home is not told, and its later snoop of that line finds
+is presented. An Evict clears Q's presence and is answered Comp with no home
+phase. On an idle link the Comp is carried by a ``phy_tx_flit`` sampled no more
+than 16 rising edges after the ``phy_rx_flit`` that carries the Evict.
+The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
 A WriteBack counts as presented from the first cycle its request is offered on
