@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -165,11 +166,58 @@ def build(name, toplevel, sources, includes=INCLUDES, parameters=None, top_ports
     return _builds[name]
 
 
-def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS, seed=None):
+class KnownFailure:
+    """A case that fails on the design today: its reason, as listed in the README's known issues, and a
+    regular expression that its failure must match.
+
+    The pattern is searched, with ^ and $ matching at each line, in the failure report of the run (see
+    failure_report). It must name both the checker or assertion that ends the run and the point it
+    names, such as the instance, line, simulation time or edge. A case that ends in any other way, or
+    that passes, fails the run.
+    """
+
+    def __init__(self, reason, pattern):
+        if not isinstance(reason, str) or not reason.strip():
+            raise TypeError("a known failure needs a reason")
+        if not isinstance(pattern, str) or not pattern.strip():
+            raise TypeError(f"known failure '{reason}' has no pattern to match its failure")
+        self.reason = reason
+        self.pattern = re.compile(pattern, re.MULTILINE)
+        if self.pattern.search(""):
+            raise ValueError(f"known failure '{reason}' has a pattern that matches any failure: {pattern!r}")
+
+    def __repr__(self):
+        return f"KnownFailure({self.reason!r}, {self.pattern.pattern!r})"
+
+
+# A line of sim.log that reports an error: a Verilator message or a cocotb record at ERROR or above
+ERROR_LINE = re.compile(r"%Error|%Fatal|^\s*\S+\s+(ERROR|CRITICAL)\s")
+
+
+def failure_report(cases, log):
+    """What a failed run reports, one item a line: the first error line of its sim.log, then the kind and
+    message of every failure and error in its results.xml."""
+    lines = []
+    if log.exists():
+        with open(log, errors="replace") as text:
+            first = next((line.strip() for line in text if ERROR_LINE.search(line)), None)
+        if first:
+            lines.append(first)
+    for case in cases:
+        for element in case.findall("failure") + case.findall("error"):
+            lines.append(f"{element.get('type') or element.tag}: {element.get('message') or ''}".strip())
+    return "\n".join(lines)
+
+
+def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSARGS, seed=None, known_failure=None):
     """Run one cocotb test from a shared build, in its own folder with its own results and log.
 
-    A testcase of None runs every test of the module, and then label names the folder.
+    A testcase of None runs every test of the module, and then label names the folder. known_failure,
+    a KnownFailure, makes the case an expected failure: it is reported as xfailed only when its failure
+    report matches the pattern, and it fails when it passes or fails in another way.
     """
+    if known_failure is not None and not isinstance(known_failure, KnownFailure):
+        raise TypeError(f"{testcase}: a known failure must be a KnownFailure with a pattern, not {known_failure!r}")
     label = label or testcase
 
     # Select one guarded mutant of a mutants copy; selector 0 runs the unchanged design
@@ -203,8 +251,22 @@ def run(build, test_module, testcase, label=None, extra_env=None, plusargs=PLUSA
     cases = ElementTree.parse(results).findall(".//testcase")
     assert cases, f"{label} ran no test case; see {log}"
     failed = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert not failed, f"{label} failed; see {log}"
-    print(f"{build.name}: {label} passed")
+    if known_failure is None:
+        assert not failed, f"{label} failed; see {log}"
+        print(f"{build.name}: {label} passed")
+        return
+
+    # Match a known failure on what the run reports
+    if not failed:
+        pytest.fail(f"{label} passed but is listed as a known failure ({known_failure.reason}); remove its entry",
+                    pytrace=False)
+    report = failure_report(failed, log)
+    print(f"{build.name}: {label} failed with\n{report}")
+    if not known_failure.pattern.search(report):
+        pytest.fail(f"{label} failed in a way its known failure does not match; the pattern "
+                    f"{known_failure.pattern.pattern!r} is not found in\n{report}\nsee {log}", pytrace=False)
+    print(f"{build.name}: {label} failed as known")
+    pytest.xfail(known_failure.reason)
 
 
 def file_list(path):
@@ -258,24 +320,29 @@ BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
 FILTER_SETS = 4096
 
 
-def known_failure_marks(name, known_failures):
-    """Pytest marks for a case: a strict expected failure when known_failures names it.
+def known_failure_of(name, seed, known_failures, seeds=None):
+    """The KnownFailure of one case, or None.
 
-    A strict expected failure still runs, and a case that starts to pass fails the run until its
-    entry is removed.
+    known_failures maps a test name to a KnownFailure, which holds for every seed it runs with, or to
+    a mapping from seed to KnownFailure, so that the passing seeds of a test run as ordinary cases.
+    Any other entry, such as a reason without a pattern, is refused.
     """
-    if name not in known_failures:
-        return []
-    return [pytest.mark.xfail(reason=known_failures[name], strict=True)]
+    entry = known_failures.get(name)
+    if isinstance(entry, dict):
+        unknown = sorted(set(entry) - set((seeds or {}).get(name, (1,))))
+        assert not unknown, f"{name}: known failures name seeds it does not run: {unknown}"
+        entry = entry.get(seed)
+    if entry is not None and not isinstance(entry, KnownFailure):
+        raise TypeError(f"{name}: a known failure must be a KnownFailure with a pattern, not {entry!r}")
+    return entry
 
 
 def top_level_cases(make_build, test_module, names, seeds=None, known_failures=None):
     """A pytest function with one case per cocotb test of a top-level test file, run on make_build().
 
     seeds maps a test name to the MCB_SEED values it runs with, one case each; other tests run once
-    with seed 1. known_failures maps a test name to the reason it fails on the design today, as
-    listed in the README's known issues; such a case is a strict expected failure, so it still runs
-    and a case that starts to pass fails the run until its entry is removed.
+    with seed 1. known_failures maps a test name to its KnownFailure, or to a mapping from seed to
+    KnownFailure (see known_failure_of).
     """
     seeds = seeds or {}
     known_failures = known_failures or {}
@@ -285,13 +352,12 @@ def top_level_cases(make_build, test_module, names, seeds=None, known_failures=N
     for name in names:
         for seed in seeds.get(name, (1,)):
             label = f"{name}-seed{seed}" if name in seeds else name
-            marks = known_failure_marks(name, known_failures)
-            cases.append(pytest.param(name, seed, id=label, marks=marks))
+            cases.append(pytest.param(name, seed, known_failure_of(name, seed, known_failures, seeds), id=label))
 
-    @pytest.mark.parametrize("name,seed", cases)
-    def cases_of_file(name, seed):
+    @pytest.mark.parametrize("name,seed,known_failure", cases)
+    def cases_of_file(name, seed, known_failure):
         label = f"{name}_seed{seed}" if name in seeds else name
-        run(make_build(), test_module, name, label, extra_env={"MCB_SEED": str(seed)})
+        run(make_build(), test_module, name, label, extra_env={"MCB_SEED": str(seed)}, known_failure=known_failure)
 
     return cases_of_file
 

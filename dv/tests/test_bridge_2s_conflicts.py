@@ -13,7 +13,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import SOCKETS  # noqa: E402
@@ -118,13 +118,14 @@ RANDOM_SEEDS = (5, 19, 42, 77)
 TESTS = ["test_same_line_random", "test_same_line_requests"]
 
 
-# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
-# run until its entry is removed.
+# Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_same_line_requests": ("the case requires the die handshake of the second same-line request to wait for the "
-                                "first entry's retirement, while the specification now lets the REQ input skid take "
-                                "it and hold it there until the tracker takes it; the case is not yet changed to check "
-                                "the tracker's take"),
+    "test_same_line_requests": KnownFailure(
+        "the case requires the die handshake of the second same-line request to wait for the first entry's "
+        "retirement, while the specification now lets the REQ input skid take it and hold it there until the "
+        "tracker takes it; the case is not yet changed to check the tracker's take",
+        r"ERROR .* socket 0, line 0xc0000: the second request for the line was taken at edge 1064, before the "
+        r"first request's entry retired on its CompAck at edge 1126$"),
 }
 
 # One pytest case per cocotb test, each run from the shared 2S build

@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, bridge_2s_cases  # noqa: E402
+from simbuild import FILTER_SETS, KnownFailure, bridge_2s_cases  # noqa: E402
 from tlm.bench2s import SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import SNP_SHARED  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, pulse_ready, random_traffic  # noqa: E402
@@ -149,13 +149,21 @@ async def test_backinv_writebacks_at_stalled_dat(dut):
 TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", "test_miss_answer_meets_held_rsp",
               "test_backinv_writebacks_at_stalled_dat"]
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
-# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
-# run until its entry is removed.
+# Seeds that fail on the design today, each with the failure it must end in
 STALE_TARGET = ("the back-invalidation checker's a_back_inv_presence fires: a SnpBackInv goes to a socket whose "
                 "presence was cleared after its victim was chosen")
+STALE_AT = (r"^\[{time}\] %Error: mcb_bridge_backinv_sva\.sv:\d+: Assertion failed in "
+            r"mcb_bridge_2s_tb\.u_socket{socket}\.u_bridge\.u_backinv_sva\.a_back_inv_presence:")
 KNOWN_FAILURES = {
-    "test_random_crowded_sets": f"{STALE_TARGET} (seeds 3, 14 and 27, between edges 3,588 and 5,878)",
-    "test_random_crowded_sets_rsp_ready": f"{STALE_TARGET} (seeds 3 and 14, at edges 6,858 and 6,496)",
+    "test_random_crowded_sets": {
+        3: KnownFailure(STALE_TARGET, STALE_AT.format(time=5878000, socket=1)),
+        14: KnownFailure(STALE_TARGET, STALE_AT.format(time=3588000, socket=0)),
+        27: KnownFailure(STALE_TARGET, STALE_AT.format(time=4998000, socket=0)),
+    },
+    "test_random_crowded_sets_rsp_ready": {
+        3: KnownFailure(STALE_TARGET, STALE_AT.format(time=6858000, socket=1)),
+        14: KnownFailure(STALE_TARGET, STALE_AT.format(time=6496000, socket=0)),
+    },
 }
 
 # One pytest case per cocotb test and seed, each run from the shared 2S build

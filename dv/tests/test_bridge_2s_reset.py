@@ -12,7 +12,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from tlm.agents import FIELDS  # noqa: E402
 from tlm.bench2s import (COUNTER_PROTOCOL, CSR, SOCKETS, Bench, LossOutcome, World, home_line,  # noqa: E402
                          reset_and_probe)
@@ -378,13 +378,15 @@ TEST_NAMES = [
     "test_replay_limit_remote_lines",
 ]
 
-# One pytest case per cocotb test, each run from the shared 2S build
-# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
-# run until its entry is removed.
+# Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_reset_socket0_alone": ("in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique "
-                                 "(txnid 62) of line 0xc0006 for which the reference model holds no outstanding remote "
-                                 "read; whether the bench's reset bookkeeping or the design is wrong is not yet found"),
+    "test_reset_socket0_alone": KnownFailure(
+        "in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique (txnid 62) of line "
+        "0xc0006 for which the reference model holds no outstanding remote read; whether the bench's reset "
+        "bookkeeping or the design is wrong is not yet found",
+        r"ERROR .* socket 1 req_out opcode 1 txnid 62 at edge 2543: \[cab\] cab: bridge 1 reads line 0xc0006 "
+        r"with no remote read outstanding$"),
 }
 
+# One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)

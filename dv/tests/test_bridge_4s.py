@@ -11,7 +11,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from simbuild import bridge_4s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench4s import CSR, DEFAULT_SPLIT, SOCKETS, Bench4, home_line, link_of, split_word  # noqa: E402
 from tlm.refmodel import COMP_ACK, COMP_DATA, LINE_SHIFT, READ_SHARED, WRITE_BACK, E, I, S  # noqa: E402
@@ -385,8 +385,11 @@ test_bridge_4s = bridge_4s_cases(
     __name__,
     TEST_NAMES,
     known_failures={
-        "test_idle_latency": "a 4S read is presented from the decision on a filter lookup loaded into the proxy's "
-        "filter request register at accept, and the filter answers two edges after its handshake, so the home side "
-        "takes 9 edges against the bound of 8",
+        "test_idle_latency": KnownFailure(
+            "a 4S read is presented from the decision on a filter lookup loaded into the proxy's filter request "
+            "register at accept, and the filter answers two edges after its handshake, so the home side takes 9 "
+            "edges against the bound of 8",
+            r"ERROR .* home side, ReadShared of line 0xc0002 from socket 0 at home 1 link 0: flit edge 1046, die REQ "
+            r"valid edge 1055, 9 edges, bound 8$"),
     },
 )

@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
+from simbuild import FILTER_SETS, KnownFailure, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import SOCKETS, Bench4, home_line, link_of  # noqa: E402
 from tlm.refmodel import (READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK,  # noqa: E402
                           I)
@@ -246,13 +246,14 @@ async def test_backinv_victim_of_lost_socket(dut):
 
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
-# One pytest case per cocotb test, each run from the shared 4S build
-# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
-# run until its entry is removed.
+# Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_lost_requester_in_proxy": ("the back-invalidation checker's a_back_inv_presence fires at socket 0 (edge "
-                                     "5,172): a SnpBackInv goes to a socket whose presence was cleared after its "
-                                     "victim was chosen"),
+    "test_lost_requester_in_proxy": KnownFailure(
+        "the back-invalidation checker's a_back_inv_presence fires at socket 0 (edge 5,172): a SnpBackInv goes to "
+        "a socket whose presence was cleared after its victim was chosen",
+        r"^\[12931000\] %Error: mcb_bridge_backinv_sva\.sv:\d+: Assertion failed in "
+        r"mcb_bridge_4s_tb\.u_socket0\.u_bridge\.u_backinv_sva\.a_back_inv_presence:"),
 }
 
+# One pytest case per cocotb test, each run from the shared 4S build
 test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)

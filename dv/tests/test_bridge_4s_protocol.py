@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_4s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, start_probe  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS  # noqa: E402
@@ -978,9 +978,12 @@ test_bridge_4s_protocol = bridge_4s_cases(
     __name__,
     TEST_NAMES,
     known_failures={
-        "test_model_backinv_after_snoop_of_writeback": "with the other 15 ways of V's set busy (their local-home "
-        "CompData held), N's allocation does not take V while socket 2's CompAck for V is held and the local home's "
-        "SnpUnique of V waits: N reaches the local home only after the fills are released and that snoop has been "
-        "answered, and no SnpBackInv is sent at all",
+        "test_model_backinv_after_snoop_of_writeback": KnownFailure(
+            "with the other 15 ways of V's set busy (their local-home CompData held), N's allocation does not take V "
+            "while socket 2's CompAck for V is held and the local home's SnpUnique of V waits: N reaches the local "
+            "home only after the fills are released and that snoop has been answered, and no SnpBackInv is sent at "
+            "all",
+            r"ERROR .* victim 0x402c3 in set 0x2c3: no SnpBackInv of V reached socket 2; the victim was not V "
+            r"\(setup failed\)$"),
     },
 )

@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
+from simbuild import FILTER_SETS, KnownFailure, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, random_traffic  # noqa: E402
 
@@ -72,12 +72,17 @@ async def test_random_three_hop(dut):
 
 TEST_NAMES = ["test_random_three_hop"]
 SEEDS = {"test_random_three_hop": (5, 21)}
-# Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
-# run until its entry is removed.
+# Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_random_three_hop": ("seed 5: single-writer violation at edge 5,717, socket 1 granted E on line 0x1c200a while "
-                              "the home core holds it shared; seed 21: the handshake checker's a_data_stable fires on "
-                              "trk_dat_in at socket 3 (edge 1,661)"),
+    "test_random_three_hop": {
+        5: KnownFailure("single-writer violation at edge 5,717, socket 1 granted E on line 0x1c200a while the home "
+                        "core holds it shared",
+                        r"ERROR .* socket 1 dat_out opcode 0 txnid 337 at edge 5717: \[single_writer\] single_writer: "
+                        r"line 0x1c200a granted E to socket 1 while held by home core=S$"),
+        21: KnownFailure("the handshake checker's a_data_stable fires on trk_dat_in at socket 3 (edge 1,661)",
+                         r"^\[4153000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
+                         r"mcb_bridge_4s_tb\.u_socket3\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
+    },
 }
 
 # One pytest case per cocotb test and seed, each run from the shared 4S build

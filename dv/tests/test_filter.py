@@ -2048,11 +2048,11 @@ CONFIGS = {
          "test_free_victim", "test_throughput_with_frees", "test_lookup_pause"],
     ),
 }
-# Cases that fail on the design today, as listed in the README's known issues. Each is a strict
-# expected failure, so a fixed case fails the run until its entry is removed.
+# Cases that fail on the design today, as listed in the README's known issues, each a
+# simbuild.KnownFailure that names the failure it must end in
 KNOWN_FAILURES = {}
 CASES = [
-    pytest.param(config, name, id=f"{config}-{name}", marks=simbuild.known_failure_marks(name, KNOWN_FAILURES))
+    pytest.param(config, name, simbuild.known_failure_of(name, 1, KNOWN_FAILURES), id=f"{config}-{name}")
     for config, (_, names) in CONFIGS.items() for name in names
 ]
 PYTEST_ONLY = {"test_filter", "test_names_complete", "test_model_victim_rules", "test_model_busy_marks"}
@@ -2160,6 +2160,7 @@ def test_names_complete():
 
 
 # Run each test in its own simulator so that an assertion stop fails only that test
-@pytest.mark.parametrize("config,name", CASES)
-def test_filter(config, name):
-    simbuild.run(build(config), "test_filter", name, extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])})
+@pytest.mark.parametrize("config,name,known_failure", CASES)
+def test_filter(config, name, known_failure):
+    simbuild.run(build(config), "test_filter", name, extra_env={"FILTER_SETS": str(CONFIGS[config][0]["SETS"])},
+                 known_failure=known_failure)
