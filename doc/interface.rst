@@ -1757,6 +1757,11 @@ build unless stated.
      - 16
      - message accepted by the link transmitter of the sending bridge
      - first ``phy_tx_flit`` that carries it
+   * - The same, from the die
+     - 25 (SNP), 21 (CompAck, SnpResp)
+     - ``die_snp_in`` transfer of the local-home snoop, or ``die_rsp_in``
+       transfer of the CompAck or SnpResp, that makes the message
+     - first ``phy_tx_flit`` that carries it
    * - Filter-miss snoop under full link rate
      - 4
      - as the filter-miss target
