@@ -754,8 +754,11 @@ Synthesis
 
 ``make synth-unit UNIT=<module>`` synthesizes one unit with the ASAP7 flow and
 times it with OpenSTA at the slow corner, before placement and with an ideal
-clock at 2.5 ns. The constraint puts 500 ps of input and output delay on every
-port.
+clock at 2.5 ns. The constraint puts a maximum of 500 ps of input and output
+delay on every port, and a minimum of 50 ps on inputs and 0 on outputs. In a
+unit, ``rst_n`` is timed as the synchronized reset with the same input delays.
+Recovery and removal are reported apart from setup and hold. Before placement
+the reset is one unbuffered net, so those two figures are only indicative.
 
 .. list-table::
    :header-rows: 1
@@ -766,9 +769,9 @@ port.
      - Macros
      - Worst slack
    * - ``mcb_csr``
-     - 10,690
+     - 10,517
      - none
-     - +915.7 ps
+     - +896.1 ps
    * - ``mcb_fabric_port``
      - 25,192
      - none
