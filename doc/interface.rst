@@ -36,7 +36,7 @@ Two builds are delivered. They have the same ports apart from the PHY width.
      - three presence bits (bit *k* for the socket behind link *k*) and a
        domain-unique bit U
    * - REQ credits advertised per link
-     - 128
+     - the link's REQ_CREDIT_SPLIT field (128 after reset)
      - from REQ_CREDIT_SPLIT, 43, 43 and 42 after reset
    * - Three-hop forwarding
      - no
@@ -362,7 +362,9 @@ caching agents and home node must obey them too.
 #. RSP and DAT beats offered to the die are always accepted in the end,
    whatever REQ and SNP do. The bridge gives the same guarantee on its RSP and
    DAT inputs.
-#. A requester has at most one outstanding request per line.
+#. A requester has at most one outstanding request per line. Requests for
+   one line may come from different requesters, and the bridge serves them
+   one at a time.
 #. Remote-homed lines are cached through one caching agent per line (the
    die's LLC slice), so a remote snoop is sent to the die once and gets one
    answer.
@@ -392,7 +394,8 @@ The local home node must obey these rules towards CA-B.
    record of CA-B may be a superset of what the remote sockets hold, because
    CA-B drops clean lines without telling it.
 #. It answers a ReadShared or ReadUnique from CA-B with CompData and a
-   WriteBack with Comp.
+   WriteBack with Comp. The Comp of a WriteBack may come before or after the
+   home takes its WriteData beat.
 #. It answers a ReadShared from CA-B with clean data only. A CompData for a
    CA-B ReadShared with ``dirty`` = 1 or state M is logged as
    MCB_ERR_DIRTY_SHARED. The bridge still grants the requester S with that
@@ -408,7 +411,7 @@ PHY interface and flit
 ======================
 
 Each link drives one flit per cycle on ``phy_tx_flit`` with ``phy_tx_valid``
-high, from the first cycle after reset. It takes a flit in every cycle in
+high, from the edge given under `Reset`_. It takes a flit in every cycle in
 which ``phy_rx_valid`` is high and ignores ``phy_rx_flit`` otherwise. The PHY
 carries flits in order and may corrupt them. It has no backpressure.
 
@@ -614,7 +617,8 @@ slot 3 of each flit in turn. Idle and init flits are not part of it.
   [128j+127:128j]. The data slots may run on into slot 0 and later slots of
   the next sequenced flit, and nothing else is placed until the line is
   finished.
-* Every other message is one header slot.
+* Every other message is one header slot, and so is a header whose opcode no
+  message has, whatever its class.
 * A header position whose opcode is NOP ends the flit, and the rest of that
   flit is zero. An all-zero data slot is data, not NOP.
 * At most one message of each class (REQ, SNP, RSP, DAT) starts in one flit.
@@ -688,7 +692,7 @@ have a credit, so no class waits for another's credits.
    * - REQ
      - ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
      - one inbound proxy entry and its line buffer
-     - 128 in 2S, the link's REQ_CREDIT_SPLIT field in 4S
+     - the link's REQ_CREDIT_SPLIT field (128 after reset in 2S)
    * - SNP
      - SnpShared, SnpUnique, SnpBackInv
      - one remote-snoop table entry
@@ -729,6 +733,9 @@ buffer until an ack covers it. An ack outside the outstanding window is
 ignored. At most 128 sequenced flits can be unacknowledged. When the window is
 full the transmitter sends idle flits.
 
+A new ack is carried from the ``phy_tx_flit`` sampled 4 rising edges after the
+``phy_rx_flit`` whose acceptance advanced it.
+
 Receiver
 --------
 
@@ -761,7 +768,8 @@ In the waiting state the receiver drops every sequenced flit until the expected
 sequence number arrives with a good CRC. Flits dropped while waiting are not
 counted as further sequence errors, but bad CRCs are still counted. While it
 waits, its own transmitter sets the replay request flag in every idle and
-sequenced flit.
+sequenced flit, from the ``phy_tx_flit`` sampled 3 rising edges after the
+``phy_rx_flit`` with the error.
 
 The epoch bit asks the peer for one replay each time it changes. It is 0 after
 reset, and the receiver toggles it when it enters the waiting state, so the
@@ -813,7 +821,9 @@ request does not restart it. The timer recovers a flit lost at the end of a
 burst, which no later sequenced flit reveals.
 
 Every replay start, by request or by timer, is counted and increments a
-consecutive-replay count. Any advance of the peer's ack clears that count.
+consecutive-replay count. A request with a new epoch is a replay start even
+when no flit is unacknowledged.
+Any advance of the peer's ack clears that count.
 When the count reaches REPLAY_LIMIT + 1, the link goes DOWN and
 MCB_ERR_REPLAY_LIMIT is logged.
 
@@ -821,7 +831,9 @@ Link states
 -----------
 
 Each link has four states: DISABLED, INIT, UP and DOWN. Reset puts it in
-DISABLED, and setting its LINK_CTRL bit moves it to INIT.
+DISABLED, and setting its LINK_CTRL bit moves it to INIT. When the access cycle
+of that LINK_CTRL write ends at rising edge *n*, the receiver checks every flit
+sampled on ``phy_rx_flit`` from edge *n* + 2 on.
 
 .. list-table::
    :header-rows: 1
@@ -860,6 +872,10 @@ The transitions are these.
 * UP to DOWN: the replay limit.
 * DOWN lasts until this bridge is reset.
 
+After a peer reset the link sends idle flits with ack 0 and no flags from the
+``phy_tx_flit`` sampled 4 rising edges after the ``phy_rx_flit`` of the init
+flit that takes it DOWN.
+
 A bridge reset alone therefore takes its peer's link DOWN. The peer then sends
 idle flits, which the reset bridge ignores, so the reset bridge waits in INIT.
 When the peer is reset too, both send init flits and the link forms again.
@@ -868,7 +884,11 @@ What the die sees on link-down
 ------------------------------
 
 When a link goes DOWN, every outstanding transaction that needs that link, and
-every new one, completes on the die at once with ``err`` = 1. A read gets
+every new one, completes on the die with ``err`` = 1. With every die ready input
+high, the first outstanding transaction completes no later than 3 rising edges
+after the first idle flit of the DOWN link is sampled at ``phy_tx_flit``, and
+the others follow one a cycle. A new request completes 5 rising edges after its
+``die_req_in`` transfer. A read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
 Evict gets Comp (state I). In 4S a read that has the home's Comp but not its
@@ -901,7 +921,11 @@ Roles and states
 Remote caches hold lines in I, S, E or M. For a line homed on socket H, the
 bridge of socket H is the home of the remote domain. The local home node of H
 knows only CA-B, and the bridge's filter records which remote sockets may hold
-the line.
+the line. The filter has FILTER_SETS sets of 16 ways, and a line's set is its
+line address modulo FILTER_SETS (byte address bits [17:6] with 4,096 sets).
+
+A peer must not send a request for a line that this socket does not home, nor a
+snoop for a line that this socket homes. The bridge does not check either.
 
 Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
@@ -1045,9 +1069,11 @@ completes when it has both the forwarded CompData and the home's Comp, in
 either order.
 
 The home's Comp after a forward carries fwd = 1 and names the forwarding
-socket in fwd socket. Q accepts forwarded data that follows the Comp only from
-that socket, and a Comp to a read that has no data yet is a protocol error if
-it names Q, the home or a socket without a link. A read that has the Comp but
+socket in fwd socket. Q takes any Comp to a read that has no data yet as the
+Comp of a forward, whatever its fwd bit, and accepts forwarded data that
+follows it only from the socket that its fwd socket names. Such a Comp is a
+protocol error only if it names Q, the home or a socket without a link.
+A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
 and waits for the data while that link is up, whatever the state of the other
 links.
@@ -1066,8 +1092,10 @@ WriteBack and Evict
 
 A WriteBack from Q clears Q's presence and is presented to the local home as a
 CA-B WriteBack with Q's line. The presence clear is written when the WriteBack
-is presented. An Evict clears Q's presence and is answered Comp at once, with no
-home phase. The local home is not told, and its later snoop of that line finds
+is presented. An Evict clears Q's presence and is answered Comp with no home
+phase. On an idle link the Comp is carried by a ``phy_tx_flit`` sampled no more
+than 16 rising edges after the ``phy_rx_flit`` that carries the Evict.
+The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
 A WriteBack counts as presented from the first cycle its request is offered on
@@ -1334,8 +1362,9 @@ Meetings on one line or one resource
    * - Remote-snoop table of a link full
      - Cannot happen, because SNP credits equal its 64 entries.
    * - The 56 unreserved snoop-table entries busy
-     - Local-home snoops wait at the SNP input (``die_snp_in_ready`` low).
-       Remote phases and back-invalidations take the 8 reserved entries.
+     - Local-home snoops wait at the SNP input. The SNP input skid takes two
+       more snoops before ``die_snp_in_ready`` falls. Remote phases and
+       back-invalidations take the 8 reserved entries.
    * - All 64 snoop-table entries busy
      - Remote phases and back-invalidations wait in their proxy entries.
    * - Grant table full
@@ -1460,8 +1489,8 @@ tracker entry.
 * WriteBack has its WriteData beat taken and then gets Comp, state I,
   ``err`` = 1, ``dbid`` = 1023.
 
-The error's address is the request's address and its ID is the request's
-``txnid``.
+The error's address is the request's line address, so ERR_ADDR_LO[5:0] read
+0, and its ID is the request's ``txnid``.
 
 APB registers
 =============
@@ -1632,7 +1661,9 @@ A line address A (byte address bits [47:6]) matches entry *i* when the entry is
 valid and base ≤ A ≤ limit, both compared as line addresses, so the limit line
 is included. The lowest matching entry wins. A request with no match is a
 DECODE_MISS, and one whose entry's home socket equals SOCKET[1:0] is a
-DECODE_LOCAL. You should change SOCKET and the range table only while no
+DECODE_LOCAL. A request whose entry's home socket no link faces (2 or 3 in 2S)
+is also a DECODE_MISS.
+You should change SOCKET and the range table only while no
 request is outstanding. A request is decoded with the values in force when it
 reaches the decode stage.
 
@@ -1682,9 +1713,13 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
   low.
 * ``apb_pready`` is high from the third rising edge on, so an APB transfer
   whose access cycle started in reset completes at that edge and takes effect.
-  Die ready outputs rise no later than the fourth rising edge, unless the
-  bridge is applying backpressure. A die request offered in the first cycle in
-  which ready is high is accepted, and it completes once its link is UP.
+  ``phy_tx_valid`` rises after the third rising edge, so it is first sampled
+  high at the fourth, and it stays high until the next reset. Die ready outputs
+  rise no later than the fourth rising edge, unless the bridge is applying
+  backpressure. A die request offered in the first cycle in which ready is high
+  is accepted. Every range entry is invalid after reset, so it completes as a
+  DECODE_MISS unless a valid entry has been written before it reaches the
+  decode stage.
 * After reset the filter clears its sets, four at a time, which takes
   FILTER_SETS / 4 cycles (1,024 in the full builds). During that time local
   snoops are answered as filter misses, and remote requests at the home wait
@@ -1745,6 +1780,11 @@ build unless stated.
    * - SNP and RSP wait at full link rate
      - 16
      - message accepted by the link transmitter of the sending bridge
+     - first ``phy_tx_flit`` that carries it
+   * - The same, from the die
+     - 25 (SNP), 21 (CompAck, SnpResp)
+     - ``die_snp_in`` transfer of the local-home snoop, or ``die_rsp_in``
+       transfer of the CompAck or SnpResp, that makes the message
      - first ``phy_tx_flit`` that carries it
    * - Filter-miss snoop under full link rate
      - 4
