@@ -82,8 +82,14 @@ A build is keyed on its source list and contents, include folders, parameters
 and options, so a changed source rebuilds it. A new top-level test file plugs
 in with `test_bridge_2s_<topic> = bridge_2s_cases(__name__, TEST_NAMES)` from
 `dv/tests/simbuild.py`. A test that fails on the design today is passed to it
-as a known failure with its reason: it still runs, as a strict expected failure,
-so a fixed case fails the run until its entry is removed.
+as a known failure, `KnownFailure(reason, pattern)`. The pattern is a regular
+expression that names the checker or assertion that ends the case and the point
+it names (instance, line, time or edge), and it is searched in the first error
+line of the case's `sim.log` and the failure messages of its `results.xml`. The
+case is reported as an expected failure only when it ends that way, and it
+fails the run when it ends in any other way or passes. A reason without a
+pattern is refused. A seeded test lists its known failures per seed, so that
+passing seeds run beside them as ordinary cases.
 
 `make mutants` runs the rows marked ci against the test case named in each
 row's test column (`file::case`). The rows of one testbench (the 2S top level,
@@ -113,7 +119,7 @@ Built and tested in this release:
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, remote phases that wait for a passed local-home snoop of their line and read U again as they enter the table, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
-- APB registers: socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
+- APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
 - Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
@@ -129,8 +135,9 @@ Built and tested in this release:
 | Filter-miss answer at full rate, 2S top level | 4 cycles | 4 cycles at worst, 733 misses into sets under allocation | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
 | Filter-miss answer into a set under read-modify-write, idle | 4 cycles | 4 cycles, 96 misses | `make test` (`test_bridge_2s_fullrate.py::test_snoop_miss_during_update`) |
 | DAT lines per flit, lines alone | 0.8 ceiling | 0.800 | `make test` (`test_link_pair.py::test_full_rate`) |
-| Replay, corrupted flit to its good copy, L = 100, link pair | L + 12 = 112 | 109 cycles at worst over 24 replays | `make test` (`test_link_pair.py::test_corruption`) |
-| Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (13 faults, 10,151 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
+| Replay, each corrupted copy of a flit to its next copy, L = 100, link pair | L + 12 = 112 | 110 cycles at worst over 29 copies (corrupted replayed copies included), 109 over the 22 single corrupted flits | `make test` (`test_link_pair.py::test_corruption`) |
+| Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (13 faults, 10,258 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
+| Corrupted replayed copies at the 2S top level, sequential reads, L = 100 | L + 12 = 112 per copy | 109 and 110 cycles with one corrupted replay, 109, 110 and 110 with two, no timer replay | `make test` (`test_bridge_2s_replay.py::test_replay_copy_corrupted`, `test_bridge_2s_replay_repeat.py`) |
 | Sequential remote reads under that corruption, L = 100, 40-cycle home | 0.68 lines a cycle | 0.7525 (8 replays in a 30,000-cycle window) | `make test` (`test_bridge_2s_replay.py::test_replay_seq_read`) |
 | Filter proxy operations to different sets | 1 a cycle | 64 in 64 cycles | `make test` (`test_filter.py::test_throughput_with_frees`) |
 | REQ accepted to its slot at the PHY, idle link, 2S | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
@@ -141,7 +148,7 @@ Built and tested in this release:
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,093 cycles (ReadUnique) on the previous version; this version's run stops at the handshake checker (see known issues) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
-| WriteBack stream from one socket, L = 100 | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
+| WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
 | WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
 | Reads from one socket whose cache evicts its oldest line once it holds 8, L = 100, 40-cycle home | none stated | 0.427 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_reads_evicting`) |
 | Reads into four full filter sets (one per bank), each back-invalidating one line, L = 100 | none stated | 0.226 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_into_full_filter`) |
@@ -155,7 +162,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_rr_pick`, 128 entries (`MCB_TOP_PARAMS="N 128"`) | 1,318 (3,036 before the log-depth search) | 0 | +911.8 ps (+621.6 ps before) |
 | `mcb_out_tracker`, before the new picker | 130,398 | 8 x fakeram7_128x64 | +398.9 ps |
 | `mcb_snoop_engine`, previous version | 102,117 | 19 x fakeram7_64x28 | +146.6 ps |
-| `mcb_csr` | 10,690 | 0 | +915.7 ps |
+| `mcb_csr` | 10,517 | 0 | +896.1 ps (hold +35.3 ps, recovery -3,304.8 ps and removal +2,731.2 ps before placement, with its 1,750 flops on one unbuffered reset net) |
 | `mcb_fabric_port` | 25,118 | 0 | +745.1 ps |
 | `mcb_link_tx` | 57,395 | 9 x fakeram7_128x64 | +1118.2 ps |
 | `mcb_link_rx` | 60,788 | 40 x fakeram7_64x28 | +728.1 ps |
@@ -166,7 +173,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_csr`, `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_fabric_port`, the link and the filter were measured on earlier versions and not run again. Every row but `mcb_csr` was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
 A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
 
@@ -175,7 +182,7 @@ A whole top is synthesized with its units kept as modules of their own (every mo
 | 2S | 844,997 (95,968 registers and macros) | 219,539 um2 | 256 x fakeram7_256x34, 59 x fakeram7_64x28, 33 x fakeram7_128x64 | -91.6 ps, -8,165 ps over 262 endpoints | +54.9 ps | `make synth SYN_TOP=mcb_bridge_2s` |
 | 4S | not finished | | | | | `make synth` |
 
-The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116.
+The 2S row was timed with a minimum output delay of 50 ps and without recovery and removal. The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116.
 
 The 2S row is for the RTL before the filter's input slots and the tracker's registered same-line check, which cut the path family below. A run of this version's 2S top was stopped unfinished after 2 hours on a loaded machine (Yosys in its 39th of about 116 ABC runs), so its timing is not known. The earlier run missed 400 MHz on these worst three paths:
 
@@ -209,7 +216,7 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 | Outbound tracker: never two entries for one line | 4 entries, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 21 s |
 | Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
 
-The link proof reaches a replayed delivery at step 20 but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
+The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 8, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
 
 ## Known issues
 
@@ -228,6 +235,8 @@ Failing tests:
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
 Targets and checks not met or not measured:
+
+- Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
