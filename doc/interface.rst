@@ -1095,7 +1095,23 @@ Remote snoops at the requesting bridge
 
 A snoop from a home takes an entry of the link's remote-snoop table, which
 always has room because of SNP credits, and is handled by what the outbound
-tracker holds for its line.
+tracker holds for its line. The outcome is decided on the tracker state two
+cycles after the snoop is taken, and the state changes of that cycle count.
+
+The tracker holds a WriteBack or Evict from the cycle it takes the request
+to the end of the cycle after the die takes its Comp on ``die_rsp_out``. The
+entry is not released when the home's Comp arrives, because until the die has
+its Comp it still answers a snoop of the line with the WriteBack's data (mesh
+rule 6).
+
+A WriteBack's data is given away when the writeback buffer answers a snoop
+with it, when the home's Comp for the WriteBack arrives, or when the die
+answers a remote snoop of the line with SnpRespData while the tracker holds
+the WriteBack. In the last case, the WriteBack must have been taken by the
+tracker no later than the cycle in which the die's answer is taken, and the
+data counts as given away for snoops decided from the second cycle after that
+answer is taken. A second snoop of the line cannot be decided sooner, because
+the home sends it only after it has the first answer.
 
 .. list-table::
    :header-rows: 1
@@ -1105,16 +1121,16 @@ tracker holds for its line.
      - Outcome
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
-   * - WriteBack, WriteData beat received, no snoop answered from it yet
+   * - WriteBack, WriteData beat received, data not given away
      - Answered from the writeback buffer with SnpRespData (I, ``dirty`` = 1).
        The die is not snooped.
-   * - WriteBack whose buffer has already answered a snoop
-     - Answered SnpResp I without data. The buffer gives its data away once,
+   * - WriteBack whose data has been given away
+     - Answered SnpResp I without data. The data goes to the home once,
        because the home that received it is now responsible for it. A second
        copy could overwrite a newer value at the local home.
    * - WriteBack, WriteData beat not yet received
      - The snoop waits for the beat, then is answered as above.
-   * - Evict in flight
+   * - Evict, until the die takes its Comp
      - Answered SnpResp I without data. The die is not snooped, because a die
        that issued Evict no longer holds the line.
    * - Read with no response yet
@@ -1336,10 +1352,19 @@ Meetings on one line or one resource
    * - Forwarded CompData after the home's Comp (4S)
      - The die gets CompData when it arrives. The entry retires on the die's
        CompAck.
-   * - Remote snoop and our WriteBack of the line
+   * - Remote snoop and our WriteBack of the line, before the home's Comp
      - Before the WriteData beat, the snoop waits for it. After it, the snoop
-       is answered from the writeback buffer. Either way the WriteBack later
-       reaches the home as stale and gets Comp.
+       is answered from the writeback buffer, or SnpResp I if the data has
+       been given away. The WriteBack later reaches the home as stale and gets
+       Comp.
+   * - Remote snoop after the home's Comp for our WriteBack or Evict, before
+       the die takes its Comp
+     - Answered SnpResp I at once. The die is not snooped.
+   * - Remote snoop answered by the die with SnpRespData while the tracker
+       holds our WriteBack of the line, or takes it by the cycle of that answer
+     - The answer goes to the home, and the WriteBack's data counts as given
+       away. A later snoop of the line is answered SnpResp I until the die
+       takes the WriteBack's Comp.
    * - Remote snoop and our Evict of the line
      - Answered SnpResp I at once. The Evict later gets Comp.
    * - WriteBack from socket A crossing a local-home snoop, snoop first at
