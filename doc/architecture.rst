@@ -465,7 +465,11 @@ message.
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.
 CompData and Comp from the link go to the die through output registers, and
-the die's CompAck retires the entry and queues a CompAck for the home.
+the die's CompAck retires a read entry and queues a CompAck for the home. A
+WriteBack or Evict entry records the home's Comp and stays live until the die
+takes its Comp. The top registers each Comp taken on ``die_rsp_out`` into the
+tracker (``trk_die_comp_valid`` and ``trk_die_comp_dbid``, whose DBID is the
+entry index), and the entry retires in the next cycle.
 
 Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
 
@@ -482,13 +486,20 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
    * - ``s2``
      - Decision from the live entry. A WriteBack with its data is answered from
        the line buffer, one without data waits for it, and a WriteBack whose
-       buffer has already answered a snoop is answered I. An Evict is answered
+       data has been given away is answered I. An Evict is answered
        I. A read that has received its data or Comp but not yet retired
        holds the snoop until it retires. Any other snoop goes to the die,
        including one that meets a read still waiting for its data.
 
 An entry frees, and its SNP credit returns, when its
-answer leaves. If a link goes DOWN, the tracker completes every entry that
+answer leaves.
+
+A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
+home's Comp, and by a die SnpRespData for the line. The die answer's line is
+registered with the answer, compared with every live WriteBack in the next
+cycle, and the registered hits (``ent_given``) set the flag one cycle later.
+``s2`` also reads the hits and the home's Comp of its own cycle, so the extra
+compare stays off the WriteData match path. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
 Inbound proxy

@@ -840,6 +840,12 @@ module mcb_bridge #(
   wire                  drop_valid;
   wire [           1:0] drop_link;
 
+  // Comps taken by the die
+  wire                  die_comp_taken;
+
+  assign die_comp_taken = die_rsp_out_valid && die_rsp_out_ready &&
+      (die_rsp_out_opcode == MCB_DRSP_COMP);
+
   // Outbound tracker
   mcb_out_tracker #(
       .NUM_LINKS   (NUM_LINKS),
@@ -880,6 +886,8 @@ module mcb_bridge #(
       .trk_rsp_out_dbid  (trk_rsp_out_dbid),
       .trk_rsp_out_state (trk_rsp_out_state),
       .trk_rsp_out_err   (trk_rsp_out_err),
+      .trk_die_comp_valid(die_comp_taken),
+      .trk_die_comp_dbid (die_rsp_out_dbid),
       .trk_dat_out_valid (trk_dat_out_valid),
       .trk_dat_out_ready (trk_dat_out_ready),
       .trk_dat_out_opcode(trk_dat_out_opcode),

@@ -63,6 +63,10 @@ module mcb_out_tracker_sva #(
     input logic [$clog2(ENTRIES)-1:0] lb_rd_idx,
     input logic                       lb_pick_waiting,
     input logic [        ENTRIES-1:0] ent_answered,
+    input logic                       comp_wbev,
+    input logic [        ENTRIES-1:0] ent_given,
+    input logic                       die_comp_valid,
+    input logic [                9:0] die_comp_dbid,
 
     // Link answers and link-down completion
     input logic [        ENTRIES-1:0] ent_read,
@@ -118,6 +122,36 @@ module mcb_out_tracker_sva #(
       for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_fire && (int'(free_idx) == e)) answered_seen[e] <= 1'b0;
         else if (lb_rd_grant && (int'(lb_rd_idx) == e)) answered_seen[e] <= 1'b1;
+      end
+    end
+  end
+
+  // Data given away since each entry's allocation, by the buffer, the home's Comp or the die
+  logic [ENTRIES-1:0] given_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_seen <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_fire && (int'(free_idx) == e)) given_seen[e] <= 1'b0;
+        else if ((lb_rd_grant && (int'(lb_rd_idx) == e)) || (comp_wbev && (int'(lrsp_idx) == e)) ||
+                 ent_given[e])
+          given_seen[e] <= 1'b1;
+      end
+    end
+  end
+
+  // Comps the die has taken since each entry's allocation
+  logic [ENTRIES-1:0] die_comp_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_comp_seen <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_fire && (int'(free_idx) == e)) die_comp_seen[e] <= 1'b0;
+        else if (die_comp_valid && (int'(die_comp_dbid) == e)) die_comp_seen[e] <= 1'b1;
       end
     end
   end
@@ -289,7 +323,12 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_grant |-> lb_pick_waiting);
   a_answered_flag_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((ent_answered ^ answered_seen) & ent_valid) == '0);
+      ((ent_answered ^ given_seen) & ent_valid) == '0);
+
+  // Keep a WriteBack or Evict live until the die has taken its Comp
+  a_wbev_live_until_die_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(ent_valid) & ~$past(ent_read) & ~ent_valid & ~die_comp_seen) == '0);
 
   // Always take a remote snoop with a valid opcode, as credits promise
   a_snoop_taken :
@@ -365,6 +404,10 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .lb_rd_idx(lb_rd_idx),
     .lb_pick_waiting(u_rsnp.u_state.rs_ans_lb[u_rsnp.lb_pick_idx]),
     .ent_answered(ent_answered_q),
+    .comp_wbev(comp_wbev),
+    .ent_given(ent_given),
+    .die_comp_valid(trk_die_comp_valid),
+    .die_comp_dbid(trk_die_comp_dbid),
     .ent_read(ent_read),
     .issue_sent(issue_sent),
     .issue_idx(issue_idx),

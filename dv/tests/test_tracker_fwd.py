@@ -70,7 +70,7 @@ class Tracker:
                 "trk_rsp_in_state", "trk_dat_in_opcode", "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
                 "lrx_dat_hdr", "lrx_dat_data", "lrx_dat_link", "lrx_snp_hdr", "lrx_snp_link", "link_down",
-                "cfg_socket_id"]
+                "cfg_socket_id", "trk_die_comp_valid", "trk_die_comp_dbid"]
         for name in idle:
             getattr(dut, name).value = 0
         for name in ("ltx_req_ready", "ltx_rsp_ready", "ltx_dat_ready", "trk_rsp_out_ready", "trk_dat_out_ready",

@@ -62,6 +62,10 @@ module mcb_out_tracker #(
     output wire [1:0] trk_rsp_out_state,
     output wire       trk_rsp_out_err,
 
+    // Comps the die has taken from die_rsp_out
+    input wire       trk_die_comp_valid,
+    input wire [9:0] trk_die_comp_dbid,
+
     // CompData to requesters
     output wire         trk_dat_out_valid,
     input  wire         trk_dat_out_ready,
@@ -139,7 +143,7 @@ module mcb_out_tracker #(
   localparam integer HDR_W = MCB_SLOT_W;
   localparam integer TXNID_W = MCB_TXNID_W;
   localparam integer EW = $clog2(ENTRIES);
-  localparam integer RETIRES = 3;
+  localparam integer RETIRES = 4;
   localparam integer ISSUE_W = 3 + LINE_W + EW + 2;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
 
@@ -404,8 +408,8 @@ module mcb_out_tracker #(
           (!ent_data_q[e] || ent_fwd_q[e]);
       down_need[e] = down_need[e] || (ent_valid_q[e] && ent_read[e] && ent_comp_q[e] &&
           !ent_data_q[e] && ent_fwd_down[e]);
-      down_need[e] = down_need[e] || (ent_valid_q[e] && !ent_read[e] && ent_down[e] &&
-          (ent_evict[e] || ent_wd_q[e]));
+      down_need[e] = down_need[e] || (ent_valid_q[e] && !ent_read[e] && !ent_comp_q[e] &&
+          ent_down[e] && (ent_evict[e] || ent_wd_q[e]));
       stray_risk[e] = ent_read[e] && ent_sent_q[e] && !ent_data_q[e] && !ent_comp_q[e] &&
           !ent_rest_down[e];
     end
@@ -430,12 +434,15 @@ module mcb_out_tracker #(
   wire                  ldat_fwd;
   wire                  ldat_stray;
   wire                  comp_read;
+  wire                  comp_wbev;
   wire [           1:0] comp_fwd_link;
   wire [        EW-1:0] lrsp_idx;
   wire                  ack_fire;
   wire [        EW-1:0] ack_idx;
   wire                  down_data;
   wire [        EW-1:0] down_idx;
+  wire                  down_comp;
+  wire [   ENTRIES-1:0] ent_given;
   wire [   RETIRES-1:0] retire_valid;
   wire [RETIRES*EW-1:0] retire_idx;
   wire                  ldat_bad;
@@ -476,6 +483,8 @@ module mcb_out_tracker #(
       .ack_valid         (trk_rsp_in_valid && in_ack),
       .ack_ready         (ack_ready),
       .ack_txnid         (trk_rsp_in_txnid),
+      .die_comp_valid    (trk_die_comp_valid),
+      .die_comp_dbid     (trk_die_comp_dbid),
       .trk_rsp_out_valid (trk_rsp_out_valid),
       .trk_rsp_out_ready (trk_rsp_out_ready),
       .trk_rsp_out_opcode(trk_rsp_out_opcode),
@@ -504,11 +513,13 @@ module mcb_out_tracker #(
       .ldat_stray        (ldat_stray),
       .comp_read         (comp_read),
       .comp_fwd_link     (comp_fwd_link),
+      .comp_wbev         (comp_wbev),
       .lrsp_idx          (lrsp_idx),
       .ack_fire          (ack_fire),
       .ack_idx           (ack_idx),
       .down_data         (down_data),
       .down_idx          (down_idx),
+      .down_comp         (down_comp),
       .retire_valid      (retire_valid),
       .retire_idx        (retire_idx),
       .ldat_bad          (ldat_bad),
@@ -551,13 +562,17 @@ module mcb_out_tracker #(
             ent_data_q[e] <= 1'b1;
             ent_fwd_q[e]  <= ldat_fwd;
           end
-          if (comp_read && (lrsp_idx == e[EW-1:0])) begin
+          if ((comp_read || comp_wbev) && (lrsp_idx == e[EW-1:0])) begin
+            ent_comp_q[e] <= 1'b1;
+          end
+          if (down_comp && (down_idx == e[EW-1:0])) begin
             ent_comp_q[e] <= 1'b1;
           end
           if (ack_fire && (ack_idx == e[EW-1:0])) begin
             ent_ack_q[e] <= 1'b1;
           end
-          if (lb_rd_grant && (lb_rd_idx == e[EW-1:0])) begin
+          if ((lb_rd_grant && (lb_rd_idx == e[EW-1:0])) || (comp_wbev && (lrsp_idx == e[EW-1:0])) ||
+              ent_given[e]) begin
             ent_answered_q[e] <= 1'b1;
           end
           if (down_data && (down_idx == e[EW-1:0])) begin
@@ -573,7 +588,8 @@ module mcb_out_tracker #(
           end
           if ((retire_valid[0] && (ack_idx == e[EW-1:0])) ||
               (retire_valid[1] && (lrsp_idx == e[EW-1:0])) ||
-              (retire_valid[2] && (down_idx == e[EW-1:0]))) begin
+              (retire_valid[2] && (down_idx == e[EW-1:0])) ||
+              (retire_valid[3] && (retire_idx[3*EW+:EW] == e[EW-1:0]))) begin
             ent_valid_q[e] <= 1'b0;
           end
         end
@@ -629,6 +645,9 @@ module mcb_out_tracker #(
       .ent_wd            (ent_wd_q),
       .ent_partial       (ent_partial),
       .ent_answered      (ent_answered_q),
+      .ent_given         (ent_given),
+      .home_comp_valid   (comp_wbev),
+      .home_comp_idx     (lrsp_idx),
       .wd_event_valid    (wd_fire),
       .wd_event_idx      (wd_idx),
       .retire_valid      (retire_valid),

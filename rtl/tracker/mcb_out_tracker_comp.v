@@ -4,7 +4,7 @@ module mcb_out_tracker_comp #(
     parameter integer NUM_LINKS = 1,
     parameter integer ENTRIES   = 128,
     parameter integer EW        = $clog2(ENTRIES),
-    parameter integer RETIRES   = 3
+    parameter integer RETIRES   = 4
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -43,6 +43,10 @@ module mcb_out_tracker_comp #(
     output wire       ack_ready,
     input  wire [9:0] ack_txnid,
 
+    // Comps the die has taken from die_rsp_out
+    input wire       die_comp_valid,
+    input wire [9:0] die_comp_dbid,
+
     // Comp to requesters
     output wire       trk_rsp_out_valid,
     input  wire       trk_rsp_out_ready,
@@ -78,11 +82,13 @@ module mcb_out_tracker_comp #(
     output wire                  ldat_stray,
     output wire                  comp_read,
     output wire [           1:0] comp_fwd_link,
+    output wire                  comp_wbev,
     output wire [        EW-1:0] lrsp_idx,
     output wire                  ack_fire,
     output wire [        EW-1:0] ack_idx,
     output wire                  down_data,
     output wire [        EW-1:0] down_idx,
+    output wire                  down_comp,
     output wire [   RETIRES-1:0] retire_valid,
     output wire [RETIRES*EW-1:0] retire_idx,
 
@@ -265,15 +271,16 @@ module mcb_out_tracker_comp #(
       (lrsp_fwd_link != lrx_rsp_link);
   wire lrsp_read_ok = (|(ent_read & lrsp_sel)) && !(|(ent_comp & lrsp_sel)) &&
       ((|(ent_data & lrsp_sel)) ? (|(ent_fwd & lrsp_sel)) : lrsp_names_fwd);
-  wire lrsp_wbev_ok = ((|(ent_wb & lrsp_sel)) && (|(ent_sent & lrsp_sel))) ||
-      (!(|(ent_read & lrsp_sel)) && !(|(ent_wb & lrsp_sel)));
+  wire lrsp_wbev_ok = !(|(ent_comp & lrsp_sel)) &&
+      (((|(ent_wb & lrsp_sel)) && (|(ent_sent & lrsp_sel))) ||
+      (!(|(ent_read & lrsp_sel)) && !(|(ent_wb & lrsp_sel))));
   wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) &&
       (|(ent_valid & lrsp_sel)) && (lrsp_read_ok || lrsp_wbev_ok);
   wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok && cmp_in_ready && ackb_in_ready;
   assign lrsp_bad = lrx_rsp_valid && !lrsp_drop && !lrsp_ok;
   assign lrx_rsp_ready = lrsp_drop || !lrsp_ok || (cmp_in_ready && ackb_in_ready);
   assign comp_read = lrsp_fire && (|(ent_read & lrsp_sel));
-  wire comp_wbev = lrsp_fire && !(|(ent_read & lrsp_sel));
+  assign comp_wbev = lrsp_fire && !(|(ent_read & lrsp_sel));
 
   // The die CompAck path retires an entry whose Comp arrives in the same cycle
   wire comp_retire = comp_read && (|(ent_ack & lrsp_sel));
@@ -383,8 +390,8 @@ module mcb_out_tracker_comp #(
       !(ack_fire && (ack_idx == down_idx));
   wire down_read_data = down_take && (|(ent_read & down_sel)) && !(|(ent_data & down_sel));
   wire down_read_fwd = down_take && (|(ent_read & down_sel)) && (|(ent_data & down_sel));
-  wire down_comp = down_take && !(|(ent_read & down_sel));
-  wire down_retire = down_comp || (down_read_fwd && (|(ent_ack & down_sel)));
+  assign down_comp = down_take && !(|(ent_read & down_sel));
+  wire down_retire = down_read_fwd && (|(ent_ack & down_sel));
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The load outputs are for callers that act in the pick cycle
@@ -454,9 +461,37 @@ module mcb_out_tracker_comp #(
     comp_wbev ? lrx_rsp_hdr[MCB_HDR_ERR_BIT] : 1'b1
   };
 
+  // Register the die's take of a WriteBack or Evict Comp
+  reg          done_valid_q;
+  reg [EW-1:0] done_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_idx_q   <= {EW{1'b0}};
+    end else begin
+      done_valid_q <= die_comp_valid && ({1'b0, die_comp_dbid} < ENTRIES_ID);
+      done_idx_q   <= die_comp_dbid[EW-1:0];
+    end
+  end
+
+  wire [ENTRIES-1:0] done_sel;
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_done_decode (
+      .index (done_idx_q),
+      .onehot(done_sel)
+  );
+
+  // A WriteBack or Evict stays live until the die has its Comp, so remote snoops of the line
+  // keep meeting it while the die would still answer them from its writeback buffer.
+  wire done_retire = done_valid_q && (|(ent_valid & ~ent_read & ent_comp & done_sel));
+
   // Retire events
-  assign retire_valid = {down_retire, comp_retire || comp_wbev, ack_retire};
-  assign retire_idx = {down_idx, lrsp_idx, ack_idx};
+  assign retire_valid = {done_retire, down_retire, comp_retire, ack_retire};
+  assign retire_idx   = {done_idx_q, down_idx, lrsp_idx, ack_idx};
 
   // Keep each read's DBID for its CompAck
   always @(posedge clk) begin : dbids

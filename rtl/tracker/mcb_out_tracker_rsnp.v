@@ -4,7 +4,7 @@ module mcb_out_tracker_rsnp #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer RETIRES      = 3
+    parameter integer RETIRES      = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -24,10 +24,15 @@ module mcb_out_tracker_rsnp #(
     input wire [                ENTRIES-1:0] ent_wd,
     input wire [                ENTRIES-1:0] ent_partial,
     input wire [                ENTRIES-1:0] ent_answered,
+    input wire                               home_comp_valid,
+    input wire [        $clog2(ENTRIES)-1:0] home_comp_idx,
     input wire                               wd_event_valid,
     input wire [        $clog2(ENTRIES)-1:0] wd_event_idx,
     input wire [                RETIRES-1:0] retire_valid,
     input wire [RETIRES*$clog2(ENTRIES)-1:0] retire_idx,
+
+    // WriteBacks whose data the die has given away
+    output reg [ENTRIES-1:0] ent_given,
 
     // Remote snoops to the die
     output reg         trk_snp_out_valid,
@@ -251,6 +256,9 @@ module mcb_out_tracker_rsnp #(
       .ent_wd          (ent_wd),
       .ent_partial     (ent_partial),
       .ent_answered    (ent_answered),
+      .ent_given       (ent_given),
+      .home_comp_valid (home_comp_valid),
+      .home_comp_idx   (home_comp_idx),
       .wd_event_valid  (wd_event_valid),
       .wd_event_idx    (wd_event_idx),
       .retire_valid    (retire_valid),
@@ -418,6 +426,18 @@ module mcb_out_tracker_rsnp #(
       .in_data (rs_ans_q),
       .out_data({dat_op, dat_txnid, dat_fwd, dat_fwd_socket, dat_fwd_dbid})
   );
+
+  wire [LINE_W-1:0] dat_line;
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(LINE_W)
+  ) u_dat_line_mux (
+      .select  (dat_sel),
+      .in_data (rs_line_q),
+      .out_data(dat_line)
+  );
+
   reg [HDR_W-1:0] dat_fwd_hdr;
 
   always @* begin
@@ -478,6 +498,38 @@ module mcb_out_tracker_rsnp #(
             {LINE_W{1'b0}}
         );
         die_dat_link_q <= link_of(dat_flat);
+      end
+    end
+  end
+
+  // Mark a WriteBack of the line given away when the die answers with data. The die sends the
+  // WriteBack's own data while its Comp is outstanding, so the buffer must not send it again.
+  reg              give_valid_q;
+  reg [LINE_W-1:0] give_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_valid_q <= 1'b0;
+    end else begin
+      give_valid_q <= dat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_take) begin
+      give_line_q <= dat_line;
+    end
+  end
+
+  // Match the line against the live WriteBacks, and register the hit
+  always @(posedge clk or negedge rst_n) begin : give_cam
+    integer e;
+    if (!rst_n) begin
+      ent_given <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        ent_given[e] <= give_valid_q && ent_valid[e] && ent_wb[e] &&
+            (ent_line[e*LINE_W+:LINE_W] == give_line_q);
       end
     end
   end

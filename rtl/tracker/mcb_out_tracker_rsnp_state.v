@@ -4,7 +4,7 @@ module mcb_out_tracker_rsnp_state #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer RETIRES      = 3,
+    parameter integer RETIRES      = 4,
     parameter integer TOTAL        = NUM_LINKS * RSNP_ENTRIES,
     parameter integer FW           = $clog2(TOTAL),
     parameter integer RW           = $clog2(RSNP_ENTRIES),
@@ -30,6 +30,9 @@ module mcb_out_tracker_rsnp_state #(
     input wire [       ENTRIES-1:0] ent_wd,
     input wire [       ENTRIES-1:0] ent_partial,
     input wire [       ENTRIES-1:0] ent_answered,
+    input wire [       ENTRIES-1:0] ent_given,
+    input wire                      home_comp_valid,
+    input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
     input wire [            EW-1:0] wd_event_idx,
     input wire [       RETIRES-1:0] retire_valid,
@@ -150,6 +153,7 @@ module mcb_out_tracker_rsnp_state #(
   wire               s2_evict = |(s2_live & ent_evict);
   wire               s2_partial = |(s2_live & ent_partial);
   wire               s2_answered = |(s2_live & ent_answered);
+  wire               s2_given = |(s2_live & ent_given);
   reg  [     EW-1:0] s2_idx;
   reg                s2_retire_now;
 
@@ -168,12 +172,13 @@ module mcb_out_tracker_rsnp_state #(
 
   wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
   wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
+  wire       s2_home_comp_now = home_comp_valid && (home_comp_idx == s2_idx);
   reg  [2:0] s2_state;
 
   always @* begin
     if (!s2_any) begin
       s2_state = ST_DIE;
-    end else if (s2_wb && (s2_answered || s2_answered_now)) begin
+    end else if (s2_wb && (s2_answered || s2_given || s2_answered_now || s2_home_comp_now)) begin
       s2_state = ST_ANS_I;
     end else if (s2_wb) begin
       s2_state = (s2_wd || s2_wd_now) ? ST_ANS_LB : ST_WAIT_WD;
