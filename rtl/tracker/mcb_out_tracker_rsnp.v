@@ -32,7 +32,7 @@ module mcb_out_tracker_rsnp #(
     input wire [RETIRES*$clog2(ENTRIES)-1:0] retire_idx,
 
     // WriteBacks whose data the die has given away
-    output reg [ENTRIES-1:0] ent_given,
+    output wire [ENTRIES-1:0] ent_given,
 
     // Remote snoops to the die
     output reg         trk_snp_out_valid,
@@ -226,6 +226,7 @@ module mcb_out_tracker_rsnp #(
   wire [       FW-1:0] rsp_flat;
   wire                 dat_take;
   wire [       FW-1:0] dat_flat;
+  wire [    TOTAL-1:0] dat_sel;
 
   always @* begin : take_of_link
     integer l;
@@ -277,7 +278,9 @@ module mcb_out_tracker_rsnp #(
       .rsp_push        (rsp_push),
       .rsp_flat        (rsp_flat),
       .dat_take        (dat_take),
-      .dat_flat        (dat_flat)
+      .dat_flat        (dat_flat),
+      .dat_sel         (dat_sel),
+      .rs_line         (rs_line_q)
   );
 
   // Send snoops to the die
@@ -403,7 +406,6 @@ module mcb_out_tracker_rsnp #(
   wire dat_bad = ans_dat_valid && !dat_ok;
   assign ans_dat_ready = !dat_ok || die_free;
 
-  wire [TOTAL-1:0] dat_sel;
   wire [1:0] dat_op;
   wire [9:0] dat_txnid;
   wire dat_fwd;
@@ -425,17 +427,6 @@ module mcb_out_tracker_rsnp #(
       .select  (dat_sel),
       .in_data (rs_ans_q),
       .out_data({dat_op, dat_txnid, dat_fwd, dat_fwd_socket, dat_fwd_dbid})
-  );
-
-  wire [LINE_W-1:0] dat_line;
-
-  mcb_onehot_mux #(
-      .N    (TOTAL),
-      .WIDTH(LINE_W)
-  ) u_dat_line_mux (
-      .select  (dat_sel),
-      .in_data (rs_line_q),
-      .out_data(dat_line)
   );
 
   reg [HDR_W-1:0] dat_fwd_hdr;
@@ -498,38 +489,6 @@ module mcb_out_tracker_rsnp #(
             {LINE_W{1'b0}}
         );
         die_dat_link_q <= link_of(dat_flat);
-      end
-    end
-  end
-
-  // Mark a WriteBack of the line given away when the die answers with data. The die sends the
-  // WriteBack's own data while its Comp is outstanding, so the buffer must not send it again.
-  reg              give_valid_q;
-  reg [LINE_W-1:0] give_line_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      give_valid_q <= 1'b0;
-    end else begin
-      give_valid_q <= dat_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dat_take) begin
-      give_line_q <= dat_line;
-    end
-  end
-
-  // Match the line against the live WriteBacks, and register the hit
-  always @(posedge clk or negedge rst_n) begin : give_cam
-    integer e;
-    if (!rst_n) begin
-      ent_given <= {ENTRIES{1'b0}};
-    end else begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        ent_given[e] <= give_valid_q && ent_valid[e] && ent_wb[e] &&
-            (ent_line[e*LINE_W+:LINE_W] == give_line_q);
       end
     end
   end

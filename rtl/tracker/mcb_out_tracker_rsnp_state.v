@@ -30,7 +30,6 @@ module mcb_out_tracker_rsnp_state #(
     input wire [       ENTRIES-1:0] ent_wd,
     input wire [       ENTRIES-1:0] ent_partial,
     input wire [       ENTRIES-1:0] ent_answered,
-    input wire [       ENTRIES-1:0] ent_given,
     input wire                      home_comp_valid,
     input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
@@ -55,7 +54,12 @@ module mcb_out_tracker_rsnp_state #(
     input  wire             rsp_push,
     input  wire [   FW-1:0] rsp_flat,
     input  wire             dat_take,
-    input  wire [   FW-1:0] dat_flat
+    input  wire [   FW-1:0] dat_flat,
+
+    // Die answers with data, and the WriteBacks they give away
+    input  wire [       TOTAL-1:0] dat_sel,
+    input  wire [TOTAL*LINE_W-1:0] rs_line,
+    output reg  [     ENTRIES-1:0] ent_given
 );
 
   // Entry states
@@ -110,6 +114,48 @@ module mcb_out_tracker_rsnp_state #(
       /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
+
+  // Mark a WriteBack of the line given away when the die answers with data. The die sends the
+  // WriteBack's own data while its Comp is outstanding, so the buffer must not send it again.
+  reg               give_valid_q;
+  reg  [LINE_W-1:0] give_line_q;
+  wire [LINE_W-1:0] dat_line;
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(LINE_W)
+  ) u_dat_line_mux (
+      .select  (dat_sel),
+      .in_data (rs_line),
+      .out_data(dat_line)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_valid_q <= 1'b0;
+    end else begin
+      give_valid_q <= dat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_take) begin
+      give_line_q <= dat_line;
+    end
+  end
+
+  // Match the line against the live WriteBacks, and register the hit
+  always @(posedge clk or negedge rst_n) begin : give_cam
+    integer e;
+    if (!rst_n) begin
+      ent_given <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        ent_given[e] <= give_valid_q && ent_valid[e] && ent_wb[e] &&
+            (ent_line[e*LINE_W+:LINE_W] == give_line_q);
+      end
+    end
+  end
 
   // Stage 1, tracker CAM
   reg               s1_valid_q;
