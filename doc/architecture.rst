@@ -492,15 +492,15 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
        including one that meets a read still waiting for its data.
 
 An entry frees, and its SNP credit returns, when its
-answer leaves.
+answer leaves. If a link goes DOWN, the tracker completes every entry that
+needs it with ``err`` = 1.
 
 A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
 home's Comp, and by a die SnpRespData for the line. The die answer's line is
-registered with the answer, compared with every live WriteBack in the next
+registered with the answer and compared with every live WriteBack in the next
 cycle, and the registered hits (``ent_given``) set the flag one cycle later.
-``s2`` also reads the hits and the home's Comp of its own cycle, so the extra
-compare stays off the WriteData match path. If a link goes DOWN, the tracker completes every entry that
-needs it with ``err`` = 1.
+``s2`` also reads the hits and the home's Comp of its own cycle. The compare
+has its own register stage, so it stays off the WriteData match path.
 
 Inbound proxy
 =============
