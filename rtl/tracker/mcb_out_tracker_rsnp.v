@@ -4,7 +4,7 @@ module mcb_out_tracker_rsnp #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer RETIRES      = 3
+    parameter integer RETIRES      = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -24,10 +24,15 @@ module mcb_out_tracker_rsnp #(
     input wire [                ENTRIES-1:0] ent_wd,
     input wire [                ENTRIES-1:0] ent_partial,
     input wire [                ENTRIES-1:0] ent_answered,
+    input wire                               home_comp_valid,
+    input wire [        $clog2(ENTRIES)-1:0] home_comp_idx,
     input wire                               wd_event_valid,
     input wire [        $clog2(ENTRIES)-1:0] wd_event_idx,
     input wire [                RETIRES-1:0] retire_valid,
     input wire [RETIRES*$clog2(ENTRIES)-1:0] retire_idx,
+
+    // WriteBacks whose data the die has given away
+    output wire [ENTRIES-1:0] ent_given,
 
     // Remote snoops to the die
     output reg         trk_snp_out_valid,
@@ -221,6 +226,7 @@ module mcb_out_tracker_rsnp #(
   wire [       FW-1:0] rsp_flat;
   wire                 dat_take;
   wire [       FW-1:0] dat_flat;
+  wire [    TOTAL-1:0] dat_sel;
 
   always @* begin : take_of_link
     integer l;
@@ -251,6 +257,9 @@ module mcb_out_tracker_rsnp #(
       .ent_wd          (ent_wd),
       .ent_partial     (ent_partial),
       .ent_answered    (ent_answered),
+      .ent_given       (ent_given),
+      .home_comp_valid (home_comp_valid),
+      .home_comp_idx   (home_comp_idx),
       .wd_event_valid  (wd_event_valid),
       .wd_event_idx    (wd_event_idx),
       .retire_valid    (retire_valid),
@@ -269,7 +278,9 @@ module mcb_out_tracker_rsnp #(
       .rsp_push        (rsp_push),
       .rsp_flat        (rsp_flat),
       .dat_take        (dat_take),
-      .dat_flat        (dat_flat)
+      .dat_flat        (dat_flat),
+      .dat_sel         (dat_sel),
+      .rs_line         (rs_line_q)
   );
 
   // Send snoops to the die
@@ -395,7 +406,6 @@ module mcb_out_tracker_rsnp #(
   wire dat_bad = ans_dat_valid && !dat_ok;
   assign ans_dat_ready = !dat_ok || die_free;
 
-  wire [TOTAL-1:0] dat_sel;
   wire [1:0] dat_op;
   wire [9:0] dat_txnid;
   wire dat_fwd;
@@ -418,6 +428,7 @@ module mcb_out_tracker_rsnp #(
       .in_data (rs_ans_q),
       .out_data({dat_op, dat_txnid, dat_fwd, dat_fwd_socket, dat_fwd_dbid})
   );
+
   reg [HDR_W-1:0] dat_fwd_hdr;
 
   always @* begin

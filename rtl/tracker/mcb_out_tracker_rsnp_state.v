@@ -4,7 +4,7 @@ module mcb_out_tracker_rsnp_state #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer RETIRES      = 3,
+    parameter integer RETIRES      = 4,
     parameter integer TOTAL        = NUM_LINKS * RSNP_ENTRIES,
     parameter integer FW           = $clog2(TOTAL),
     parameter integer RW           = $clog2(RSNP_ENTRIES),
@@ -30,6 +30,8 @@ module mcb_out_tracker_rsnp_state #(
     input wire [       ENTRIES-1:0] ent_wd,
     input wire [       ENTRIES-1:0] ent_partial,
     input wire [       ENTRIES-1:0] ent_answered,
+    input wire                      home_comp_valid,
+    input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
     input wire [            EW-1:0] wd_event_idx,
     input wire [       RETIRES-1:0] retire_valid,
@@ -52,7 +54,12 @@ module mcb_out_tracker_rsnp_state #(
     input  wire             rsp_push,
     input  wire [   FW-1:0] rsp_flat,
     input  wire             dat_take,
-    input  wire [   FW-1:0] dat_flat
+    input  wire [   FW-1:0] dat_flat,
+
+    // Die answers with data, and the WriteBacks they give away
+    input  wire [       TOTAL-1:0] dat_sel,
+    input  wire [TOTAL*LINE_W-1:0] rs_line,
+    output reg  [     ENTRIES-1:0] ent_given
 );
 
   // Entry states
@@ -108,6 +115,48 @@ module mcb_out_tracker_rsnp_state #(
     end
   endgenerate
 
+  // Mark a WriteBack of the line given away when the die answers with data. The die sends the
+  // WriteBack's own data while its Comp is outstanding, so the buffer must not send it again.
+  reg               give_valid_q;
+  reg  [LINE_W-1:0] give_line_q;
+  wire [LINE_W-1:0] dat_line;
+
+  mcb_onehot_mux #(
+      .N    (TOTAL),
+      .WIDTH(LINE_W)
+  ) u_dat_line_mux (
+      .select  (dat_sel),
+      .in_data (rs_line),
+      .out_data(dat_line)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_valid_q <= 1'b0;
+    end else begin
+      give_valid_q <= dat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dat_take) begin
+      give_line_q <= dat_line;
+    end
+  end
+
+  // Match the line against the live WriteBacks, and register the hit
+  always @(posedge clk or negedge rst_n) begin : give_cam
+    integer e;
+    if (!rst_n) begin
+      ent_given <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        ent_given[e] <= give_valid_q && ent_valid[e] && ent_wb[e] &&
+            (ent_line[e*LINE_W+:LINE_W] == give_line_q);
+      end
+    end
+  end
+
   // Stage 1, tracker CAM
   reg               s1_valid_q;
   reg [     FW-1:0] s1_flat_q;
@@ -150,6 +199,7 @@ module mcb_out_tracker_rsnp_state #(
   wire               s2_evict = |(s2_live & ent_evict);
   wire               s2_partial = |(s2_live & ent_partial);
   wire               s2_answered = |(s2_live & ent_answered);
+  wire               s2_given = |(s2_live & ent_given);
   reg  [     EW-1:0] s2_idx;
   reg                s2_retire_now;
 
@@ -168,12 +218,13 @@ module mcb_out_tracker_rsnp_state #(
 
   wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
   wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
+  wire       s2_home_comp_now = home_comp_valid && (home_comp_idx == s2_idx);
   reg  [2:0] s2_state;
 
   always @* begin
     if (!s2_any) begin
       s2_state = ST_DIE;
-    end else if (s2_wb && (s2_answered || s2_answered_now)) begin
+    end else if (s2_wb && (s2_answered || s2_given || s2_answered_now || s2_home_comp_now)) begin
       s2_state = ST_ANS_I;
     end else if (s2_wb) begin
       s2_state = (s2_wd || s2_wd_now) ? ST_ANS_LB : ST_WAIT_WD;
