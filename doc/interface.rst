@@ -1044,8 +1044,9 @@ WriteBack and Evict
 -------------------
 
 A WriteBack from Q clears Q's presence and is presented to the local home as a
-CA-B WriteBack with Q's line. The presence clear is written when the WriteBack
-is presented. An Evict clears Q's presence and is answered Comp at once, with no
+CA-B WriteBack with Q's line. It first looks Q up in the filter, which marks the
+line's way busy, and the presence clear is written when the WriteBack is
+presented. An Evict clears Q's presence and is answered Comp at once, with no
 home phase. The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
@@ -1061,15 +1062,28 @@ crossed it and the socket answered from its writeback buffer.
 Back-invalidation
 -----------------
 
-Every filter way has a busy bit, set while an active proxy transaction or a
-back-invalidation is on its line. When an allocation finds all 16 ways of its
-set valid, a victim is chosen by pseudo-LRU among the ways that are neither
-busy nor reserved. The victim's way is rewritten as reserved for the new line,
-and SnpBackInv goes to every socket present for the victim. If the answers
-bring dirty data, the bridge sends a CA-B WriteBack of the victim to the local
-home. Only then does the allocation end. The new request holds its proxy entry
-throughout, and its grant waits for the allocation.
-A clean victim needs no message to the local home.
+Every filter way has a busy bit, set while a back-invalidation is on its line
+or an active proxy transaction on its line has filter operations to come. A
+transaction's first filter operation sets it: a read's allocation, or a
+WriteBack's lookup of its sender. It stays set until the read's grant is
+decided (RELEASE or a mark free) or the WriteBack's presence clear is written.
+A WriteBack that ends stale or taken frees its mark.
+
+When an allocation finds all 16 ways of its set valid, a victim is chosen by
+pseudo-LRU among the ways that are neither busy nor reserved. The victim's way
+is rewritten as reserved for the new line, and SnpBackInv goes to every socket
+present for the victim. If the answers bring dirty data, the bridge sends a
+CA-B WriteBack of the victim to the local home. Only then does the allocation
+end. The new request holds its proxy entry throughout, and its grant waits for
+the allocation. A clean victim needs no message to the local home.
+
+A transaction has no busy bit until its first filter operation is answered,
+so an allocation is refused a victim when, as the filter reads its set, another
+request of that set is active without that answer, is activating or is in the
+proxy's first input stage. Such an allocation takes a hit or a free way, or is
+answered RETRY. An Evict's presence clear is its first filter operation, so a
+later allocation sees it. A victim therefore never has an active transaction
+whose filter operations are still to come.
 
 A back-invalidation of V is not sent while a local-home snoop for V is in the
 snoop table. It waits until that snoop has answered the local home, so the
@@ -1082,13 +1096,17 @@ choice, less every socket whose presence is cleared for V between that choice
 and the SnpBackInv to that socket. The rule holds however long the
 back-invalidation waits, in its proxy entry for a free snoop-table entry or in
 the snoop table behind a local-home snoop. Such a clear comes from a
-local-home snoop of V that passed its holds before V was chosen. Because V's
-way has been rewritten for the new line, the back-invalidation holds the only
-record of V's presence, and the clear must reach that record.
+local-home snoop of V that passed its holds before V was chosen. An Evict or a
+WriteBack of V cannot clear it in that time, because one that is active at
+victim choice has already written its clear or holds V busy, and one that
+arrives later waits for the back-invalidation. Because V's way has been
+rewritten for the new line, the back-invalidation holds the only record of V's
+presence, and the clear must reach that record.
 
 If no way is eligible, nothing is reserved. The request waits in its proxy
-entry and retries when a transaction in that set ends. So a victim never has an
-active transaction, and a back-invalidation never waits for the local home.
+entry and retries when a transaction in that set ends or another entry's
+first filter operation is answered. A back-invalidation never waits for the
+local home.
 
 Remote snoops at the requesting bridge
 --------------------------------------
@@ -1275,9 +1293,11 @@ the lookup's hold decision cannot lose it.
    * - Remote request waiting for a grant-table entry or a CompAck
      - A grant retires.
    * - Filter allocation answered RETRY
-     - A busy mark in the filter is cleared (a free or a RELEASE). If a mark
-       was cleared while the allocation was in the filter, the allocation is
-       sent again at once.
+     - A busy mark in the filter is cleared (a free, a RELEASE or a
+       WriteBack's presence clear), or another entry's first filter operation
+       is answered. If that happened while the allocation was in the filter,
+       or the allocation was refused a victim only for a request in the input
+       or activation stage, the allocation is sent again at once.
 
 A held snoop starts its next lookup at most 3 cycles after the releasing
 event reaches the snoop engine, when no other woken entry is ahead of it. Every
@@ -1319,9 +1339,10 @@ Meetings on one line or one resource
      - Remote phases and back-invalidations wait in their proxy entries.
    * - Grant table full
      - A grant waits in its proxy entry until an entry frees.
-   * - Filter set with every way busy or reserved
+   * - Filter set with every way busy or reserved, or an allocation refused a
+       victim
      - The request waits in its proxy entry and retries when a transaction in
-       that set ends.
+       that set ends or another entry's first filter operation is answered.
    * - Remote snoop and our own pending read of the same line
      - As in the remote-snoop table above, in each state of the read.
    * - SnpUnique arriving between the CompData and the Comp of our own
