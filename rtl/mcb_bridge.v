@@ -750,6 +750,12 @@ module mcb_bridge #(
   wire [PRESENCE_W-1:0] flt_req_clear_mask;
   wire                  flt_req_u_write;
   wire                  flt_req_u_value;
+  wire                  flt_req_mark;
+  wire                  flt_req_unmark;
+  wire                  flt_check_valid;
+  wire [$clog2(FILTER_SETS)-1:0] flt_check_set;
+  wire [           7:0] flt_check_tag;
+  wire                  prx_victim_block;
   wire                  flt_rsp_valid;
   wire [           7:0] flt_rsp_tag;
   wire [           1:0] flt_rsp_status;
@@ -934,7 +940,8 @@ module mcb_bridge #(
       .NUM_LINKS    (NUM_LINKS),
       .PRESENCE_W   (PRESENCE_W),
       .ENTRIES      (PROXY_ENTRIES),
-      .GRANT_ENTRIES(GRANT_ENTRIES)
+      .GRANT_ENTRIES(GRANT_ENTRIES),
+      .FILTER_SETS  (FILTER_SETS)
   ) u_proxy (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
@@ -1006,6 +1013,12 @@ module mcb_bridge #(
       .flt_req_clear_mask     (flt_req_clear_mask),
       .flt_req_u_write        (flt_req_u_write),
       .flt_req_u_value        (flt_req_u_value),
+      .flt_req_mark           (flt_req_mark),
+      .flt_req_unmark         (flt_req_unmark),
+      .flt_check_valid        (flt_check_valid),
+      .flt_check_set          (flt_check_set),
+      .flt_check_tag          (flt_check_tag),
+      .prx_victim_block       (prx_victim_block),
       .flt_rsp_valid          (flt_rsp_valid),
       .flt_rsp_tag            (flt_rsp_tag),
       .flt_rsp_status         (flt_rsp_status),
@@ -1080,6 +1093,12 @@ module mcb_bridge #(
       .flt_req_clear_mask     (flt_req_clear_mask),
       .flt_req_u_write        (flt_req_u_write),
       .flt_req_u_value        (flt_req_u_value),
+      .flt_req_mark           (flt_req_mark),
+      .flt_req_unmark         (flt_req_unmark),
+      .flt_check_valid        (flt_check_valid),
+      .flt_check_set          (flt_check_set),
+      .flt_check_tag          (flt_check_tag),
+      .prx_victim_block       (prx_victim_block),
       .flt_rsp_valid          (flt_rsp_valid),
       .flt_rsp_tag            (flt_rsp_tag),
       .flt_rsp_status         (flt_rsp_status),

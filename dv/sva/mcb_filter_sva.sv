@@ -17,6 +17,8 @@ module mcb_filter_sva #(
     input logic [PRESENCE_W-1:0] flt_req_clear_mask,
     input logic flt_req_u_write,
     input logic flt_req_u_value,
+    input logic flt_req_mark,
+    input logic flt_req_unmark,
     input logic flt_rsp_valid,
     input logic [7:0] flt_rsp_tag,
     input logic [1:0] flt_rsp_status,
@@ -44,6 +46,10 @@ module mcb_filter_sva #(
     input logic c_respond,
     input logic [7:0] c_id,
     input logic [1:0] c_op,
+    input logic c_mark,
+    input logic c_unmark,
+    input logic c_no_victim,
+    input logic c_present,
     input logic [$clog2(SETS)-1:0] c_set,
     input logic [1:0] c_status,
     input logic [WAYS-1:0] c_match,
@@ -89,7 +95,9 @@ module mcb_filter_sva #(
   localparam int EntryW = TagLsb + TagW;
   localparam int WbDepth = 5;
   localparam logic [1:0] OpAlloc = 2'd0;
+  localparam logic [1:0] OpUpdate = 2'd1;
   localparam logic [1:0] OpRelease = 2'd2;
+  localparam logic [1:0] StatusHit = 2'd0;
   localparam logic [1:0] StatusVictim = 2'd2;
   localparam logic [1:0] StatusRetry = 2'd3;
 
@@ -120,11 +128,19 @@ module mcb_filter_sva #(
         flt_req_set_mask,
         flt_req_clear_mask,
         flt_req_u_write,
-        flt_req_u_value
+        flt_req_u_value,
+        flt_req_mark,
+        flt_req_unmark
       }
   ));
   a_req_op :
   assert property (@(posedge clk) disable iff (!checking) flt_req_valid |-> flt_req_op != 2'd3);
+
+  // Marks are taken or ended only by UPDATEs
+  a_req_mark_op :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_req_valid && (flt_req_mark || flt_req_unmark) |->
+      flt_req_op == OpUpdate && !(flt_req_mark && flt_req_unmark));
 
   // Snoop-engine updates are held until taken
   a_up_held :
@@ -279,7 +295,7 @@ module mcb_filter_sva #(
   a_retry_none :
   assert property (@(posedge clk) disable iff (!checking)
       c_valid && c_op == OpAlloc && c_status == StatusRetry |->
-      c_eligible == '0 && c_free == '0 && c_match == '0);
+      (c_eligible == '0 || c_no_victim) && c_free == '0 && c_match == '0);
 
   // Every written set holds each line once, and an invalid way is all zero
   generate
@@ -310,7 +326,9 @@ module mcb_filter_sva #(
   logic [255:0] set_event;
   wire [255:0] mark_valid_wide = 256'(mark_valid);
   wire c_alloc_take = c_valid && c_respond && c_op == OpAlloc && c_take;
-  wire c_release = c_valid && c_respond && c_op == OpRelease;
+  wire c_mark_take = c_valid && c_respond && c_mark && c_status == StatusHit && c_present;
+  wire c_mark_set = c_alloc_take || c_mark_take;
+  wire c_release = c_valid && c_respond && (c_op == OpRelease || c_unmark);
 
   always_comb begin
     ref_busy = '0;
@@ -323,7 +341,7 @@ module mcb_filter_sva #(
     end
     for (int way = 0; way < WAYS; way++) new_valid[way] = c_new_word[way*EntryW];
     set_event = '0;
-    if (c_alloc_take) set_event[c_id] = 1'b1;
+    if (c_mark_set) set_event[c_id] = 1'b1;
   end
 
   // Previous cycle of the mark table and of the changes made to it
@@ -344,7 +362,7 @@ module mcb_filter_sva #(
     last_set <= mark_set;
     last_way <= mark_way;
     last_set_event <= set_event;
-    last_alloc_take <= c_alloc_take;
+    last_alloc_take <= c_mark_set;
     last_release <= c_release;
     last_id <= c_id;
     last_c_set <= c_set;
@@ -373,7 +391,8 @@ module mcb_filter_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       flt_free_valid |-> 32'(flt_free_tag) < TAGS);
 
-  // A mark is set or moved only by an ALLOC that took a way, and names that way
+  // A mark is set or moved only by an ALLOC that took a way or a marking UPDATE that hit, and
+  // names that way
   a_mark_set_by_alloc :
   assert property (@(posedge clk) disable iff (!checking) (256'(mark_moved) & ~last_set_event) == '0);
   a_mark_alloc :
@@ -384,7 +403,7 @@ module mcb_filter_sva #(
       last_target
   ));
 
-  // A free or a RELEASE clears its tag's mark
+  // A free, a RELEASE or an unmarking UPDATE clears its tag's mark
   a_mark_free :
   assert property (@(posedge clk) disable iff (!checking)
       last_free_valid |-> !mark_valid_wide[last_free_tag]);
@@ -402,6 +421,15 @@ module mcb_filter_sva #(
   a_victim_unmarked :
   assert property (@(posedge clk) disable iff (!checking)
       c_valid && c_op == OpAlloc && c_status == StatusVictim |-> (c_victim & ref_busy) == '0);
+
+  // The proxy's veto meets a proxy ALLOC in the compare stage, which then takes a hit or a free
+  // way or answers RETRY
+  a_no_victim_aligned :
+  assert property (@(posedge clk) disable iff (!checking)
+      c_no_victim |-> c_valid && c_respond && c_op == OpAlloc);
+  a_no_victim_kept :
+  assert property (@(posedge clk) disable iff (!checking)
+      c_valid && c_respond && c_op == OpAlloc && c_no_victim |-> c_status != StatusVictim);
   a_marked_kept :
   assert property (@(posedge clk) disable iff (!checking)
       c_valid && c_write |-> (c_way_valid & ~new_valid & ref_busy) == '0);
@@ -430,6 +458,8 @@ bind mcb_filter mcb_filter_sva #(
     .flt_req_clear_mask(flt_req_clear_mask),
     .flt_req_u_write   (flt_req_u_write),
     .flt_req_u_value   (flt_req_u_value),
+    .flt_req_mark      (flt_req_mark),
+    .flt_req_unmark    (flt_req_unmark),
     .flt_rsp_valid     (flt_rsp_valid),
     .flt_rsp_tag       (flt_rsp_tag),
     .flt_rsp_status    (flt_rsp_status),
@@ -457,6 +487,10 @@ bind mcb_filter mcb_filter_sva #(
     .c_respond         (c_respond),
     .c_id              (c_id),
     .c_op              (c_op),
+    .c_mark            (c_mark),
+    .c_unmark          (c_unmark),
+    .c_no_victim       (prx_victim_block),
+    .c_present         (c_presence != '0),
     .c_set             (c_set),
     .c_status          (c_status),
     .c_match           (u_rmw.match),

@@ -400,13 +400,14 @@ bind mcb_bridge mcb_handshake_sva #(
 
 bind mcb_bridge mcb_handshake_sva #(
     .LANES(1),
-    .WIDTH(2+48+8+PRESENCE_W+PRESENCE_W+1+1)
+    .WIDTH(2+48+8+PRESENCE_W+PRESENCE_W+1+1+2)
 ) u_hs_flt_req (
     .clk  (clk),
     .rst_n(rst_sync_n),
     .valid(flt_req_valid),
     .ready(flt_req_ready),
-    .data ({flt_req_op, flt_req_addr, flt_req_tag, flt_req_set_mask, flt_req_clear_mask, flt_req_u_write, flt_req_u_value})
+    .data ({flt_req_op, flt_req_addr, flt_req_tag, flt_req_set_mask, flt_req_clear_mask, flt_req_u_write, flt_req_u_value,
+            flt_req_mark, flt_req_unmark})
 );
 
 bind mcb_bridge mcb_handshake_sva #(

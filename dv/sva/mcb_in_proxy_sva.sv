@@ -38,6 +38,10 @@ module mcb_in_proxy_sva #(
     input logic [  7:0] flt_req_tag,
     input logic         flt_free_valid,
     input logic [  7:0] flt_free_tag,
+    input logic         flt_rsp_valid,
+    input logic [  7:0] flt_rsp_tag,
+    input logic [  1:0] flt_rsp_status,
+    input logic [ 47:0] flt_rsp_victim_addr,
     input logic         se_req_valid,
     input logic         se_req_ready,
     input logic [ 47:0] se_req_addr,
@@ -61,6 +65,8 @@ module mcb_in_proxy_sva #(
     input logic [        ENTRIES-1:0] ent_granted,
     input logic [        ENTRIES-1:0] ent_reserved,
     input logic [        ENTRIES-1:0] ent_released,
+    input logic [        ENTRIES-1:0] ent_wb,
+    input logic [        ENTRIES-1:0] ent_presented,
     input logic [     ENTRIES*42-1:0] ent_line,
     input logic [        ENTRIES-1:0] ent_taken,
     input logic [        ENTRIES-1:0] ent_takeable,
@@ -197,7 +203,8 @@ module mcb_in_proxy_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       grant_reserve |-> !grant_valid[grant_reserve_index]);
 
-  // A busy mark is freed once, after the grant of a read whose filter word needs no RELEASE
+  // A busy mark is freed once, after the grant of a read whose filter word needs no RELEASE,
+  // or for a WriteBack that ends without its presence clear
   wire [$clog2(ENTRIES)-1:0] free_entry = flt_free_tag[$clog2(ENTRIES)-1:0];
   wire [$clog2(ENTRIES)-1:0] release_entry = flt_req_tag[$clog2(ENTRIES)-1:0];
 
@@ -206,17 +213,34 @@ module mcb_in_proxy_sva #(
       flt_free_valid |-> (int'(flt_free_tag) < ENTRIES));
   a_free_after_grant :
   assert property (@(posedge clk) disable iff (!checking)
-      flt_free_valid |-> ent_valid[free_entry] && ent_read[free_entry] &&
-      ent_decided[free_entry] && !ent_released[free_entry]);
+      flt_free_valid |-> ent_valid[free_entry] && !ent_released[free_entry] &&
+      ((ent_read[free_entry] && ent_decided[free_entry]) ||
+      (ent_wb[free_entry] && !ent_presented[free_entry])));
   a_free_no_word_change :
   assert property (@(posedge clk) disable iff (!checking)
       flt_free_valid |-> !ent_reserved[free_entry]);
 
-  // In 4S every grant writes U, so it always ends with RELEASE
+  // In 4S every grant writes U, so a read always ends with RELEASE
   if (NUM_LINKS > 1) begin : g_no_free
     a_no_free_with_u :
-    assert property (@(posedge clk) disable iff (!checking) !flt_free_valid);
+    assert property (@(posedge clk) disable iff (!checking)
+        flt_free_valid |-> !ent_read[free_entry]);
   end
+
+  // A victim never has an active transaction whose filter work is still open
+  wire [41:0] victim_line = flt_rsp_victim_addr[47:6];
+  wire victim_answer = flt_rsp_valid && !flt_rsp_tag[7] && (flt_rsp_status == 2'd2);
+  logic victim_open;
+  always_comb begin
+    victim_open = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (ent_valid[i] && ent_active[i] && !ent_released[i] && ent_line[42*i+:42] == victim_line)
+        victim_open = 1'b1;
+    end
+  end
+
+  a_victim_idle :
+  assert property (@(posedge clk) disable iff (!checking) victim_answer |-> !victim_open);
 
   a_release_changes_word :
   assert property (@(posedge clk) disable iff (!checking)
@@ -309,6 +333,10 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .flt_req_tag       (flt_req_tag),
     .flt_free_valid    (flt_free_valid),
     .flt_free_tag      (flt_free_tag),
+    .flt_rsp_valid     (flt_rsp_valid),
+    .flt_rsp_tag       (flt_rsp_tag),
+    .flt_rsp_status    (flt_rsp_status),
+    .flt_rsp_victim_addr(flt_rsp_victim_addr),
     .se_req_valid      (se_req_valid),
     .se_req_ready      (se_req_ready),
     .se_req_addr       (se_req_addr),
@@ -328,6 +356,8 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .ent_granted       (ent_granted_q),
     .ent_reserved      (ent_reserved_q),
     .ent_released      (ent_released_q),
+    .ent_wb            (ent_wb),
+    .ent_presented     (ent_presented_q),
     .ent_line          (ent_line),
     .ent_taken         (ent_taken_q),
     .ent_takeable      (ent_takeable),

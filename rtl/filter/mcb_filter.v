@@ -6,52 +6,59 @@ module mcb_filter #(
     parameter integer PRESENCE_W = 1,
     parameter integer TAGS = 256
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  flt_req_valid,
-    output wire                  flt_req_ready,
-    input  wire [           1:0] flt_req_op,
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    flt_req_valid,
+    output wire                    flt_req_ready,
+    input  wire [             1:0] flt_req_op,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [          47:0] flt_req_addr,
+    input  wire [            47:0] flt_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [           7:0] flt_req_tag,
-    input  wire [PRESENCE_W-1:0] flt_req_set_mask,
-    input  wire [PRESENCE_W-1:0] flt_req_clear_mask,
-    input  wire                  flt_req_u_write,
-    input  wire                  flt_req_u_value,
-    output reg                   flt_rsp_valid,
-    output reg  [           7:0] flt_rsp_tag,
-    output reg  [           1:0] flt_rsp_status,
-    output reg  [PRESENCE_W-1:0] flt_rsp_presence,
-    output reg                   flt_rsp_u,
-    output reg  [          47:0] flt_rsp_victim_addr,
-    output reg  [PRESENCE_W-1:0] flt_rsp_victim_presence,
-    output reg                   flt_rsp_victim_u,
-    input  wire                  flt_free_valid,
-    input  wire [           7:0] flt_free_tag,
-    input  wire                  se_lk_valid,
+    input  wire [             7:0] flt_req_tag,
+    input  wire [  PRESENCE_W-1:0] flt_req_set_mask,
+    input  wire [  PRESENCE_W-1:0] flt_req_clear_mask,
+    input  wire                    flt_req_u_write,
+    input  wire                    flt_req_u_value,
+    input  wire                    flt_req_mark,
+    input  wire                    flt_req_unmark,
+    output reg                     flt_rsp_valid,
+    output reg  [             7:0] flt_rsp_tag,
+    output reg  [             1:0] flt_rsp_status,
+    output reg  [  PRESENCE_W-1:0] flt_rsp_presence,
+    output reg                     flt_rsp_u,
+    output reg  [            47:0] flt_rsp_victim_addr,
+    output reg  [  PRESENCE_W-1:0] flt_rsp_victim_presence,
+    output reg                     flt_rsp_victim_u,
+    // ALLOC in the address stage, and the proxy's registered victim veto for it
+    output wire                    flt_check_valid,
+    output wire [$clog2(SETS)-1:0] flt_check_set,
+    output wire [             7:0] flt_check_tag,
+    input  wire                    prx_victim_block,
+    input  wire                    flt_free_valid,
+    input  wire [             7:0] flt_free_tag,
+    input  wire                    se_lk_valid,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [          47:0] se_lk_addr,
+    input  wire [            47:0] se_lk_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                  flt_lk_hit,
-    output wire [PRESENCE_W-1:0] flt_lk_presence,
-    output wire                  flt_lk_u,
-    output wire                  flt_lk_victim,
-    output reg                   flt_lk_pause,
-    input  wire                  se_up_valid,
-    output wire                  se_up_ready,
+    output wire                    flt_lk_hit,
+    output wire [  PRESENCE_W-1:0] flt_lk_presence,
+    output wire                    flt_lk_u,
+    output wire                    flt_lk_victim,
+    output reg                     flt_lk_pause,
+    input  wire                    se_up_valid,
+    output wire                    se_up_ready,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [          47:0] se_up_addr,
+    input  wire [            47:0] se_up_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [PRESENCE_W-1:0] se_up_clear_mask,
-    input  wire [PRESENCE_W-1:0] se_up_set_mask,
-    input  wire                  se_up_u_write,
-    input  wire                  se_up_u_value,
-    input  wire                  drop_valid,
-    input  wire [           1:0] drop_link
+    input  wire [  PRESENCE_W-1:0] se_up_clear_mask,
+    input  wire [  PRESENCE_W-1:0] se_up_set_mask,
+    input  wire                    se_up_u_write,
+    input  wire                    se_up_u_value,
+    input  wire                    drop_valid,
+    input  wire [             1:0] drop_link
 );
 
   // Shared include files define more names than one unit uses
@@ -100,7 +107,8 @@ module mcb_filter #(
   localparam [1:0] OpRelease = 2'd2;
   localparam [1:0] OpDrop = 2'd3;
 
-  // Answer to an allocation that names a victim
+  // Answers
+  localparam [1:0] StatusHit = 2'd0;
   localparam [1:0] StatusVictim = 2'd2;
 
   localparam integer LastRowIndex = Rows - 1;
@@ -154,6 +162,8 @@ module mcb_filter #(
   reg  [           PRESENCE_W-1:0] issue_clear_mask;
   reg                              issue_u_write;
   reg                              issue_u_value;
+  wire                             issue_mark;
+  wire                             issue_unmark;
   wire                             issue_valid;
   wire [                BankW-1:0] issue_bank;
   wire                             wb_room;
@@ -169,6 +179,8 @@ module mcb_filter #(
   reg  [           PRESENCE_W-1:0] a_clear_mask;
   reg                              a_u_write;
   reg                              a_u_value;
+  reg                              a_mark;
+  reg                              a_unmark;
   wire                             a_release;
 
   // Compare stage
@@ -182,6 +194,8 @@ module mcb_filter #(
   reg  [           PRESENCE_W-1:0] c_clear_mask;
   reg                              c_u_write;
   reg                              c_u_value;
+  reg                              c_mark;
+  reg                              c_unmark;
   wire [                WordW-1:0] c_word;
   wire [                WordW-1:0] c_new_word;
   wire                             c_write;
@@ -196,6 +210,7 @@ module mcb_filter #(
   wire [                 WAYS-1:0] c_target;
   wire                             c_alloc;
   wire                             c_release;
+  wire                             c_mark_take;
 
   // Write stage
   reg                              w_valid;
@@ -343,6 +358,10 @@ module mcb_filter #(
     end
   end
 
+  // Take or end a mark with an UPDATE
+  assign issue_mark = grant[ReqProxy] && (flt_req_op == OpUpdate) && flt_req_mark;
+  assign issue_unmark = grant[ReqProxy] && (flt_req_op == OpUpdate) && flt_req_unmark;
+
   assign issue_valid = |grant;
   assign issue_bank = issue_set[BankW-1:0];
 
@@ -441,8 +460,16 @@ module mcb_filter #(
   // Compare stage: the set read needs no bypass because its set had no write in flight
   assign c_word = bank_rdata[c_set[BankW-1:0]*WordW+:WordW];
   assign c_alloc = c_valid && c_respond && (c_op == OpAlloc);
-  assign c_release = c_valid && c_respond && (c_op == OpRelease);
-  assign a_release = a_valid && a_respond && (a_op == OpRelease);
+  assign c_release = c_valid && c_respond && ((c_op == OpRelease) || c_unmark);
+  // Mark only a way that the UPDATE keeps, because a way with no presence left is cleared
+  assign c_mark_take = c_valid && c_respond && c_mark && (c_status == StatusHit) &&
+      (c_presence != {PRESENCE_W{1'b0}});
+  assign a_release = a_valid && a_respond && ((a_op == OpRelease) || a_unmark);
+
+  // Offer the ALLOC in the address stage to the proxy's victim veto
+  assign flt_check_valid = a_valid && a_respond && (a_op == OpAlloc);
+  assign flt_check_set = a_set;
+  assign flt_check_tag = a_id;
 
   // Busy ways of the set being read, from the marks
   mcb_filter_marks #(
@@ -460,6 +487,7 @@ module mcb_filter #(
       .c_alloc      (c_alloc),
       .c_release    (c_release),
       .c_take       (c_take),
+      .c_mark       (c_mark_take),
       .c_tag        (c_id),
       .c_set        (c_set),
       .c_target     (c_target),
@@ -479,6 +507,7 @@ module mcb_filter #(
       .u_write        (c_u_write),
       .u_value        (c_u_value),
       .busy           (c_busy),
+      .victim_allowed (!prx_victim_block),
       .new_word       (c_new_word),
       .write          (c_write),
       .take           (c_take),
@@ -521,6 +550,8 @@ module mcb_filter #(
       a_clear_mask <= issue_clear_mask;
       a_u_write <= issue_u_write;
       a_u_value <= issue_u_value;
+      a_mark <= issue_mark;
+      a_unmark <= issue_unmark;
     end
     if (a_valid) begin
       c_id <= a_id;
@@ -531,6 +562,8 @@ module mcb_filter #(
       c_clear_mask <= a_clear_mask;
       c_u_write <= a_u_write;
       c_u_value <= a_u_value;
+      c_mark <= a_mark;
+      c_unmark <= a_unmark;
     end
     if (c_valid) begin
       w_set  <= c_set;

@@ -15,6 +15,7 @@ module mcb_filter_marks #(
     input  wire             c_alloc,
     input  wire             c_release,
     input  wire             c_take,
+    input  wire             c_mark,
     input  wire [      7:0] c_tag,
     input  wire [SET_W-1:0] c_set,
     input  wire [ WAYS-1:0] c_target,
@@ -58,7 +59,7 @@ module mcb_filter_marks #(
       wire released = issue_release && (issue_tag == tag);
       wire set_hit = valid_q[tag] && (set_q[tag*SET_W+:SET_W] == issue_set);
       wire counted = set_hit && !freed && !released && !((c_alloc || c_release) && chosen);
-      wire written = c_alloc && c_take && chosen;
+      wire written = ((c_alloc && c_take) || c_mark) && chosen;
 
       // Decode the busy way of a counted mark
       wire [WAYS-1:0] busy = counted ? {{(WAYS - 1) {1'b0}}, 1'b1} << mark_way : {WAYS{1'b0}};

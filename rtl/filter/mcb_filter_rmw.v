@@ -13,6 +13,7 @@ module mcb_filter_rmw #(
     input  wire                                                             u_write,
     input  wire                                                             u_value,
     input  wire [                                                 WAYS-1:0] busy,
+    input  wire                                                             victim_allowed,
     output wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] new_word,
     output reg                                                              write,
     output wire                                                             take,
@@ -120,7 +121,7 @@ module mcb_filter_rmw #(
   assign hit = |match;
   assign first_free = free & ~(free - 1'b1);
   assign any_free = |free;
-  assign any_victim = |victim;
+  assign any_victim = (|victim) && victim_allowed;
   assign target = hit ? match : (any_free ? first_free : victim);
   assign allocating = (op == OpAlloc) && (hit || any_free || any_victim);
   assign take = allocating;
@@ -222,7 +223,7 @@ module mcb_filter_rmw #(
         presence   = presence | way_presence[index*PRESENCE_W+:PRESENCE_W];
         unique_bit = unique_bit | way_unique[index];
       end
-      if (victim[index] && !hit && !any_free) begin
+      if (victim[index] && !hit && !any_free && victim_allowed) begin
         victim_tag = victim_tag | way_tag[index*TAG_W+:TAG_W];
         victim_presence = victim_presence | way_presence[index*PRESENCE_W+:PRESENCE_W];
         victim_unique = victim_unique | way_unique[index];

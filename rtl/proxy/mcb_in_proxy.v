@@ -4,7 +4,8 @@ module mcb_in_proxy #(
     parameter integer NUM_LINKS = 1,
     parameter integer PRESENCE_W = NUM_LINKS,
     parameter integer ENTRIES = 128,
-    parameter integer GRANT_ENTRIES = 128
+    parameter integer GRANT_ENTRIES = 128,
+    parameter integer FILTER_SETS = 4096
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -81,6 +82,13 @@ module mcb_in_proxy #(
     output wire [PRESENCE_W-1:0] flt_req_clear_mask,
     output wire                  flt_req_u_write,
     output wire                  flt_req_u_value,
+    output wire                  flt_req_mark,
+    output wire                  flt_req_unmark,
+    // Victim veto for the ALLOC in the filter's address stage
+    input  wire                  flt_check_valid,
+    input  wire [$clog2(FILTER_SETS)-1:0] flt_check_set,
+    input  wire [           7:0] flt_check_tag,
+    output wire                  prx_victim_block,
     output wire                  flt_free_valid,
     output wire [           7:0] flt_free_tag,
     input  wire                  flt_rsp_valid,
@@ -153,6 +161,10 @@ module mcb_in_proxy #(
   localparam integer RetryPass = 3;
   localparam [1:0] FltAlloc = 2'd0;
   localparam [1:0] FltRetry = 2'd3;
+
+  // Victim veto
+  wire                           first_answer;
+  wire                           veto_retry;
 
   // Entry fields
   wire [      ENTRIES*LineW-1:0] ent_line;
@@ -330,8 +342,9 @@ module mcb_in_proxy #(
 
   // Request intake and activation
   mcb_in_proxy_accept #(
-      .ENTRIES   (ENTRIES),
-      .RETRY_PASS(RetryPass)
+      .ENTRIES    (ENTRIES),
+      .RETRY_PASS (RetryPass),
+      .FILTER_SETS(FILTER_SETS)
   ) u_accept (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -373,6 +386,14 @@ module mcb_in_proxy #(
       .take_valid      (se_wb_take_valid),
       .take_index      (take_entry),
       .req_out_free    (req_out_free),
+      .flt_answer      (flt_answer),
+      .flt_answer_index(flt_entry),
+      .flt_check_valid (flt_check_valid),
+      .flt_check_set   (flt_check_set),
+      .flt_check_tag   (flt_check_tag[IndexW-1:0]),
+      .prx_victim_block(prx_victim_block),
+      .veto_retry      (veto_retry),
+      .first_answer    (first_answer),
       .s1_index_q      (s1_index_q),
       .s1_line_q       (s1_line_q),
       .s1_link_q       (s1_link_q),
@@ -501,6 +522,11 @@ module mcb_in_proxy #(
       .se_local_done_addr     (se_local_done_addr),
       .alloc_issue            (flt_req_valid && flt_req_ready),
       .alloc_issue_index      (flt_req_tag[IndexW-1:0]),
+      .first_answer           (first_answer),
+      .veto_retry             (veto_retry),
+      .flt_req_tag            (flt_req_tag),
+      .flt_req_mark           (flt_req_mark),
+      .flt_req_unmark         (flt_req_unmark),
       .remote_start           (remote_start),
       .remote_home_alloc      (remote_home_alloc),
       .remote_present         (remote_present),
@@ -986,6 +1012,7 @@ module mcb_in_proxy #(
     1'b0,
     link_down,
     flt_rsp_victim_addr[5:0],
+    flt_check_tag[7],
     lrx_ack_hdr,
     prx_rsp_in_dbid,
     prx_rsp_in_state,

@@ -2,61 +2,71 @@
 
 module mcb_in_proxy_accept #(
     parameter integer ENTRIES = 128,
-    parameter integer RETRY_PASS = 3
+    parameter integer RETRY_PASS = 3,
+    parameter integer FILTER_SETS = 4096
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // Remote requests
-    input  wire                       lrx_req_valid,
-    output wire                       lrx_req_ready,
-    input  wire [              127:0] lrx_req_hdr,
-    input  wire [                1:0] lrx_req_link,
-    input  wire                       link_write_ready,
-    output wire                       s0_new,
-    output wire                       s0_candidate,
-    output wire [                4:0] s0_op,
-    output wire                       s0_op_good,
-    output wire                       s0_read,
-    output wire [               41:0] s0_line,
-    output wire [                9:0] s0_txnid,
-    output wire                       entry_available,
-    output wire [$clog2(ENTRIES)-1:0] entry_index,
-    output wire [  $clog2(ENTRIES):0] entry_free_count,
-    input  wire                       entry_push,
-    input  wire [$clog2(ENTRIES)-1:0] entry_push_index,
-    output wire [               47:0] prx_sq_addr,
+    input  wire                           lrx_req_valid,
+    output wire                           lrx_req_ready,
+    input  wire [                  127:0] lrx_req_hdr,
+    input  wire [                    1:0] lrx_req_link,
+    input  wire                           link_write_ready,
+    output wire                           s0_new,
+    output wire                           s0_candidate,
+    output wire [                    4:0] s0_op,
+    output wire                           s0_op_good,
+    output wire                           s0_read,
+    output wire [                   41:0] s0_line,
+    output wire [                    9:0] s0_txnid,
+    output wire                           entry_available,
+    output wire [    $clog2(ENTRIES)-1:0] entry_index,
+    output wire [      $clog2(ENTRIES):0] entry_free_count,
+    input  wire                           entry_push,
+    input  wire [    $clog2(ENTRIES)-1:0] entry_push_index,
+    output wire [                   47:0] prx_sq_addr,
     // Waiting entries
-    input  wire [        ENTRIES-1:0] retry_request,
-    output wire                       retry_load,
-    output wire [$clog2(ENTRIES)-1:0] retry_load_index,
-    output wire                       retry_valid,
+    input  wire [            ENTRIES-1:0] retry_request,
+    output wire                           retry_load,
+    output wire [    $clog2(ENTRIES)-1:0] retry_load_index,
+    output wire                           retry_valid,
     // Entry table
-    input  wire [     ENTRIES*42-1:0] ent_line,
-    input  wire [      ENTRIES*2-1:0] ent_link,
-    input  wire [      ENTRIES*3-1:0] ent_op,
-    input  wire [     ENTRIES*42-1:0] ent_victim_line,
-    input  wire [        ENTRIES-1:0] ent_valid,
-    input  wire [        ENTRIES-1:0] ent_active,
-    input  wire [        ENTRIES-1:0] ent_taken,
-    input  wire [        ENTRIES-1:0] ent_victim_busy,
+    input  wire [         ENTRIES*42-1:0] ent_line,
+    input  wire [          ENTRIES*2-1:0] ent_link,
+    input  wire [          ENTRIES*3-1:0] ent_op,
+    input  wire [         ENTRIES*42-1:0] ent_victim_line,
+    input  wire [            ENTRIES-1:0] ent_valid,
+    input  wire [            ENTRIES-1:0] ent_active,
+    input  wire [            ENTRIES-1:0] ent_taken,
+    input  wire [            ENTRIES-1:0] ent_victim_busy,
     // Holds on the line
-    input  wire                       flt_victim_valid,
-    input  wire [               41:0] flt_victim_line,
-    input  wire                       grant_hold,
-    input  wire                       grant_available,
-    input  wire                       se_sq_hit,
-    input  wire                       take_valid,
-    input  wire [$clog2(ENTRIES)-1:0] take_index,
-    input  wire                       req_out_free,
+    input  wire                           flt_victim_valid,
+    input  wire [                   41:0] flt_victim_line,
+    input  wire                           grant_hold,
+    input  wire                           grant_available,
+    input  wire                           se_sq_hit,
+    input  wire                           take_valid,
+    input  wire [    $clog2(ENTRIES)-1:0] take_index,
+    input  wire                           req_out_free,
+    // Victim veto for the ALLOC whose set the filter reads
+    input  wire                           flt_answer,
+    input  wire [    $clog2(ENTRIES)-1:0] flt_answer_index,
+    input  wire                           flt_check_valid,
+    input  wire [$clog2(FILTER_SETS)-1:0] flt_check_set,
+    input  wire [    $clog2(ENTRIES)-1:0] flt_check_tag,
+    output reg                            prx_victim_block,
+    output reg                            veto_retry,
+    output wire                           first_answer,
     // Activation stage
-    output reg  [$clog2(ENTRIES)-1:0] s1_index_q,
-    output reg  [               41:0] s1_line_q,
-    output reg  [                1:0] s1_link_q,
-    output reg  [                2:0] s1_op_q,
-    output wire                       s1_read,
-    output wire                       s1_activate,
-    output wire                       s1_direct,
-    output wire                       s1_grant_wait
+    output reg  [    $clog2(ENTRIES)-1:0] s1_index_q,
+    output reg  [                   41:0] s1_line_q,
+    output reg  [                    1:0] s1_link_q,
+    output reg  [                    2:0] s1_op_q,
+    output wire                           s1_read,
+    output wire                           s1_activate,
+    output wire                           s1_direct,
+    output wire                           s1_grant_wait
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -67,16 +77,23 @@ module mcb_in_proxy_accept #(
   localparam integer IndexW = $clog2(ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer PassW = $clog2(RETRY_PASS + 1);
+  localparam integer SetW = $clog2(FILTER_SETS);
 
-  reg     [ PassW-1:0] retry_count_q;
-  wire                 retry_turn;
-  wire    [IndexW-1:0] retry_index;
-  reg                  s1_valid_q;
-  reg                  s1_active_hit;
-  reg                  s1_victim_hit;
-  wire                 s1_live;
+  reg     [  PassW-1:0] retry_count_q;
+  wire                  retry_turn;
+  wire    [ IndexW-1:0] retry_index;
+  reg                   s1_valid_q;
+  reg                   s1_active_hit;
+  reg                   s1_victim_hit;
+  wire                  s1_live;
 
-  integer              i;
+  // Entries active whose first filter operation is not yet answered, and the veto compare
+  reg     [ENTRIES-1:0] ent_unmarked_q;
+  reg                   unmarked_hit;
+  wire                  candidate_hit;
+  reg                   candidate_veto_q;
+
+  integer               i;
 
   // Take a remote request into a free entry
   assign s0_op = lrx_req_hdr[MCB_HDR_OP_LSB+:MCB_LOP_W];
@@ -179,6 +196,48 @@ module mcb_in_proxy_accept #(
       !se_sq_hit && (!s1_read || grant_available);
   assign s1_direct = s1_activate && s1_read && req_out_free;
   assign s1_grant_wait = s1_live && s1_read && !grant_available;
+
+  // Refuse a victim to the ALLOC in the filter's address stage while its set has an entry that
+  // is active without a mark, activates now, or is at s0. The veto is registered, so it meets the
+  // ALLOC in the compare stage. A request at s0 can activate before the answer names its line.
+  always @(*) begin
+    unmarked_hit = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (ent_unmarked_q[i] && (ent_line[LineW*i+:SetW] == flt_check_set) &&
+          (i[IndexW-1:0] != flt_check_tag)) begin
+        unmarked_hit = 1'b1;
+      end
+    end
+  end
+
+  assign candidate_hit = (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set)) ||
+      ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set));
+  assign first_answer = flt_answer && ent_unmarked_q[flt_answer_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_unmarked_q <= {ENTRIES{1'b0}};
+      prx_victim_block <= 1'b0;
+      candidate_veto_q <= 1'b0;
+      veto_retry <= 1'b0;
+    end else begin
+      // Track entries from activation to their first filter answer
+      if (s1_activate) begin
+        ent_unmarked_q[s1_index_q] <= 1'b1;
+      end
+      if (flt_answer) begin
+        ent_unmarked_q[flt_answer_index] <= 1'b0;
+      end
+      if (s0_new) begin
+        ent_unmarked_q[entry_index] <= 1'b0;
+      end
+
+      // Send an ALLOC vetoed only for a request in the activation stages again on RETRY
+      prx_victim_block <= flt_check_valid && (unmarked_hit || candidate_hit);
+      candidate_veto_q <= flt_check_valid && !unmarked_hit && candidate_hit;
+      veto_retry <= candidate_veto_q;
+    end
+  end
 
   // Header fields the proxy does not read
   /* verilator lint_off UNUSEDSIGNAL */

@@ -75,6 +75,11 @@ module mcb_in_proxy_state #(
     input  wire [               47:0] se_local_done_addr,
     input  wire                       alloc_issue,
     input  wire [$clog2(ENTRIES)-1:0] alloc_issue_index,
+    input  wire                       first_answer,
+    input  wire                       veto_retry,
+    input  wire [                7:0] flt_req_tag,
+    output wire                       flt_req_mark,
+    output wire                       flt_req_unmark,
     // Remote phase (4S)
     input  wire                       remote_start,
     input  wire                       remote_home_alloc,
@@ -228,7 +233,8 @@ module mcb_in_proxy_state #(
       ent_finished[i] = ent_valid_q[i] && !ent_freeing_q[i] && (ent_bad_q[i] ||
           (ent_read[i] && ent_decided_q[i] && ent_ack_sent_q[i] && ent_data_sent_q[i] &&
           ent_released_q[i] && !ent_victim_wb_q[i] && !ent_backinv_q[i]) ||
-          ((ent_wb[i] || ent_evict[i]) && ent_rsp_sent_q[i] && !ent_flt_out_q[i]));
+          ((ent_wb[i] || ent_evict[i]) && ent_rsp_sent_q[i] && !ent_flt_out_q[i] &&
+          ent_released_q[i]));
       ent_takeable[i] = ent_valid_q[i] && ent_wb[i] && !ent_bad_q[i] && !ent_taken_q[i] &&
           !ent_presented_q[i] && !rsp_flag_q[i] && !ent_rsp_sent_q[i];
       ent_decide[i] = ent_valid_q[i] && ent_granted_q[i] && ent_alloc_done_q[i] &&
@@ -261,14 +267,15 @@ module mcb_in_proxy_state #(
           (event_valid && (ent_line[LineW*i+:LineW] == event_line)) ||
           (grant_free_valid && (ent_line[LineW*i+:LineW] == grant_free_addr[47:6])) ||
           (se_local_done_valid && (ent_line[LineW*i+:LineW] == se_local_done_addr[47:6])));
-      alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid);
+      alloc_wake[i] = ent_alloc_wait_q[i] && (release_answer || mark_valid || first_answer);
     end
   end
 
   // Decode the filter answer, the snoop completion and the home responses
   assign flt_entry = flt_rsp_tag[IndexW-1:0];
   assign flt_answer = flt_rsp_valid && !flt_rsp_tag[7] && ent_valid_q[flt_entry];
-  assign release_answer = flt_answer && (ent_fop[2*flt_entry+:2] == FltRelease);
+  assign release_answer = flt_answer && ((ent_fop[2*flt_entry+:2] == FltRelease) ||
+      (ent_wb[flt_entry] && ent_presented_q[flt_entry]));
   assign victim_new_valid = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc) &&
       (flt_rsp_status == FltVictim);
   assign victim_backinv_valid = victim_new_valid &&
@@ -315,6 +322,12 @@ module mcb_in_proxy_state #(
   assign update_sender = ent_wb[flt_entry] && !update_quiet && (flt_rsp_status == FltHit) &&
       ((flt_rsp_presence & link_bit(ent_link[2*flt_entry+:2])) != {PRESENCE_W{1'b0}});
 
+  // A WriteBack's sender check marks its way until the presence clear, which ends the mark
+  assign flt_req_mark = !flt_req_tag[7] && ent_wb[flt_req_tag[IndexW-1:0]] &&
+      !ent_presented_q[flt_req_tag[IndexW-1:0]];
+  assign flt_req_unmark = !flt_req_tag[7] && ent_wb[flt_req_tag[IndexW-1:0]] &&
+      ent_presented_q[flt_req_tag[IndexW-1:0]];
+
   assign take_entry = se_wb_take_entry[IndexW-1:0];
   assign take_ok = se_wb_take_valid && ent_takeable[take_entry];
 
@@ -324,7 +337,7 @@ module mcb_in_proxy_state #(
     if (!rst_n) begin
       alloc_late_q <= {ENTRIES{1'b0}};
     end else begin
-      alloc_late_q <= alloc_late_q | {ENTRIES{mark_valid}};
+      alloc_late_q <= alloc_late_q | {ENTRIES{mark_valid || first_answer}};
       if (alloc_issue) begin
         alloc_late_q[alloc_issue_index] <= 1'b0;
       end
@@ -473,7 +486,8 @@ module mcb_in_proxy_state #(
             if (flt_rsp_status == FltVictim) begin
               ent_reserved_q[flt_entry] <= 1'b1;
             end
-            if ((flt_rsp_status == FltRetry) && (alloc_late_q[flt_entry] || mark_valid)) begin
+            if ((flt_rsp_status == FltRetry) &&
+                (alloc_late_q[flt_entry] || mark_valid || first_answer || veto_retry)) begin
               flt_flag_q[flt_entry] <= 1'b1;
             end else if (flt_rsp_status == FltRetry) begin
               ent_alloc_wait_q[flt_entry] <= 1'b1;
@@ -491,6 +505,14 @@ module mcb_in_proxy_state #(
               ent_checked_q[flt_entry] <= 1'b1;
             end else if (!update_quiet) begin
               rsp_flag_q[flt_entry] <= 1'b1;
+            end
+
+            // Free a stale or taken WriteBack's mark, as no presence clear will end it
+            if (ent_wb[flt_entry] && !update_sender && !ent_presented_q[flt_entry]) begin
+              mark_flag_q[flt_entry] <= 1'b1;
+            end
+            if (ent_evict[flt_entry] || ent_presented_q[flt_entry]) begin
+              ent_released_q[flt_entry] <= 1'b1;
             end
           end
           default: begin
@@ -557,6 +579,9 @@ module mcb_in_proxy_state #(
 
       // WriteBack taken by a local snoop, waiting or not yet presented
       if (take_ok) begin
+        if (!ent_flt_out_q[take_entry]) begin
+          mark_flag_q[take_entry] <= 1'b1;
+        end
         ent_taken_q[take_entry] <= 1'b1;
         ent_retry_q[take_entry] <= 1'b0;
         rsp_flag_q[take_entry]  <= 1'b1;
