@@ -516,6 +516,17 @@ cannot starve it.
        free grant entry. An activated read is presented to the local home from this
        stage and sends its filter allocation at the same time.
 
+The filter offers the set and tag of the allocation in its address stage
+(``flt_check_valid``), and ``mcb_in_proxy_accept`` answers with a registered
+``prx_victim_block`` that meets the allocation in the compare stage. The veto
+is raised when another entry of that set is unmarked (active, with its first
+filter operation not yet answered), activates in that cycle, or sits at
+``s0``. A request at ``s0`` reaches ``s1`` in the compare-stage cycle, so it
+cannot yet see the answer. An allocation that was vetoed only for a request at
+``s0`` or ``s1`` is sent again at once when it is answered RETRY. The answer to
+an unmarked entry's first operation and a freed mark both wake the allocations
+that wait after a RETRY.
+
 Entry lines and victim lines are flops, because the activation CAM and the
 snoop engine's lookup (``mcb_in_proxy_cam``) compare them all at once. The
 grant table has 128 entries of line and link in flops with a CAM. An entry is
@@ -523,8 +534,12 @@ reserved at activation, written when the grant to the requester is decided and
 freed by the requester's CompAck, and the free is broadcast to the snoop
 engine.
 
-A WriteBack activates with a filter lookup of its sender only. It clears the
-sender's presence in the cycle it leaves for ``die_req_out``, and it leaves
+A WriteBack activates with a filter lookup of its sender only, sent with
+``flt_req_mark`` so that the line's way is marked busy. It clears the
+sender's presence, with ``flt_req_unmark``, in the cycle it leaves for
+``die_req_out``. A WriteBack that is answered stale or is taken by a
+local-home snoop frees its mark through the free port after its lookup has
+been answered, and its entry is not freed before that. It leaves
 only when the path to that output is empty, so that a local-home snoop can
 still take it from the line buffer until it is offered. Before it leaves it
 waits for snoop lookups of its line still in flight and for allocations that
@@ -618,7 +633,12 @@ last write without a bypass. Busy ways are not stored in the RAM. They are
 marks in a 256-entry flop table indexed by the proxy's tag, each holding a set
 and a way, and ``mcb_filter_marks`` compares every mark with the issue set in
 parallel with the RAM read. A read that needs no change to the set word frees
-its mark through the free port, so a 2S read costs one filter operation.
+its mark through the free port, so a 2S read costs one filter operation. An
+UPDATE with ``flt_req_mark`` marks the way it hits unless the way has no
+presence, because such a way is cleared by the UPDATE. One with
+``flt_req_unmark`` ends its tag's mark like a RELEASE. An allocation that meets
+``prx_victim_block`` in the compare stage takes a hit or a free way, and is
+otherwise answered RETRY.
 
 A snoop lookup has priority at its bank and never waits. It reads in the first
 cycle, compares in the second and takes the newest contents from the write
