@@ -69,6 +69,9 @@ class Op:
         "clear_mask",
         "unique_write",
         "unique_value",
+        "mark",
+        "unmark",
+        "no_victim",
         "tag",
         "offered",
         "handshake",
@@ -88,6 +91,9 @@ class Op:
         self.clear_mask = clear_mask
         self.unique_write = unique_write
         self.unique_value = unique_value
+        self.mark = 0
+        self.unmark = 0
+        self.no_victim = 0
         self.tag = None
         self.offered = None
         self.handshake = None
@@ -148,6 +154,7 @@ class FilterBench:
         names = [
             "flt_req_valid", "flt_req_ready", "flt_req_op", "flt_req_addr", "flt_req_tag",
             "flt_req_set_mask", "flt_req_clear_mask", "flt_req_u_write", "flt_req_u_value",
+            "flt_req_mark", "flt_req_unmark", "prx_victim_block", "flt_check_valid", "flt_check_tag",
             "flt_rsp_valid", "flt_rsp_tag", "flt_rsp_status", "flt_rsp_presence", "flt_rsp_u",
             "flt_rsp_victim_addr", "flt_rsp_victim_presence", "flt_rsp_victim_u",
             "se_lk_valid", "se_lk_addr", "flt_lk_hit", "flt_lk_presence", "flt_lk_u", "flt_lk_pause",
@@ -158,6 +165,8 @@ class FilterBench:
 
         self.cycle = 0
         self.cycle_limit = 20000
+        self.veto_tags = set()
+        self.veto_next = 0
         self.ready_cycle = None
         self.latency = None
 
@@ -243,8 +252,12 @@ class FilterBench:
             self.log.info("  %s", row)
 
     # Stimulus queues
-    def request(self, op, line, set_mask=1, clear_mask=0, unique_write=0, unique_value=0, tag=None):
+    def request(self, op, line, set_mask=1, clear_mask=0, unique_write=0, unique_value=0, tag=None, mark=0, unmark=0,
+                no_victim=0):
         item = Op("proxy", op, line, set_mask, clear_mask, unique_write, unique_value, self.random.getrandbits(6))
+        item.mark = mark
+        item.unmark = unmark
+        item.no_victim = no_victim
         if op == ALLOC:
             if tag is None:
                 tag = self.line_holder.get(line)
@@ -359,7 +372,7 @@ class FilterBench:
 
     def quiet_inputs(self):
         for name, pin in self.pin.items():
-            if not name.startswith(("flt_rsp", "flt_lk", "flt_req_ready", "se_up_ready")):
+            if not name.startswith(("flt_rsp", "flt_lk", "flt_req_ready", "se_up_ready", "flt_check")):
                 pin.write(0)
 
     # One clock cycle: drive at the falling edge, then sample settled values
@@ -374,8 +387,12 @@ class FilterBench:
         self._drive_update(cycle)
         lookup_line = self._drive_lookup(cycle)
         freed = self._drive_free(cycle)
+        self.pin["prx_victim_block"].write(self.veto_next)
 
         await ReadOnly()
+        # Veto the named tags' ALLOCs as the proxy does, one cycle after the address stage
+        self.veto_next = int(self.pin["flt_check_valid"].read() == 1 and
+                             self.pin["flt_check_tag"].read() in self.veto_tags)
         ready = self.pin["flt_req_ready"].read()
         up_ready = self.pin["se_up_ready"].read()
         pause = self.pin["flt_lk_pause"].read()
@@ -458,6 +475,8 @@ class FilterBench:
             pin["flt_req_clear_mask"].write(item.clear_mask & self.presence_mask)
             pin["flt_req_u_write"].write(item.unique_write)
             pin["flt_req_u_value"].write(item.unique_value)
+            pin["flt_req_mark"].write(item.mark)
+            pin["flt_req_unmark"].write(item.unmark)
 
     def _drive_update(self, cycle):
         if self.up_current is None and self.up_queue and self.random.random() < self.up_rate:
@@ -672,7 +691,7 @@ class FilterBench:
         name = OP_NAMES[item.op]
         before = model.describe_set(line)
         if item.op == ALLOC:
-            predicted = model.predict_alloc(line)
+            predicted = model.predict_alloc(line, item.no_victim)
         else:
             hit, presence, unique = model.lookup(line)
             predicted = None
@@ -709,7 +728,7 @@ class FilterBench:
                     if len(predicted.eligible) == WAYS:
                         self.stats["victims_all_eligible"] += 1
             elif predicted.status == item.status:
-                model.alloc(line, item.set_mask, item.tag)
+                model.alloc(line, item.set_mask, item.tag, no_victim=item.no_victim)
             return
 
         expected_status = HIT if hit else MISS
@@ -724,7 +743,7 @@ class FilterBench:
             )
         was_valid = hit
         model.update(line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value,
-                     release=item.op == RELEASE, tag=item.tag)
+                     release=item.op == RELEASE, tag=item.tag, mark=item.mark, unmark=item.unmark)
         if was_valid and not model.lookup(line)[0]:
             self.stats["invalidated"] += 1
 
@@ -1422,6 +1441,59 @@ async def test_alloc_replaces_mark(dut):
 
 
 @cocotb.test()
+async def test_update_marks(dut):
+    bench = FilterBench(dut, seed=171)
+    await bench.start()
+    index = 5 % bench.sets
+    other = (index + 1) % bench.sets
+    lines = await fill_idle(bench, index)
+
+    bench.info("marking UPDATEs on 15 ways leave the 16th as the only victim")
+    marks = {}
+    for line in lines[:15]:
+        tag = bench.take_tag()
+        bench.hold(tag, line)
+        marks[line] = tag
+        bench.request(UPDATE, line, set_mask=0, tag=tag, mark=1)
+    await bench.drain()
+    newcomer = bench.fresh_lines(index, 1)[0]
+    intend(bench, newcomer, VICTIM, [lines[15]])
+    taken = bench.request(ALLOC, newcomer)
+    await bench.drain()
+    expect_victim(bench, taken, lines[15])
+
+    bench.info("an unmarking UPDATE ends one mark, and an ALLOC refused a victim answers RETRY")
+    bench.request(UPDATE, lines[4], set_mask=0, tag=marks[lines[4]], unmark=1)
+    bench.unhold(marks[lines[4]])
+    await bench.drain()
+    second = bench.fresh_lines(index, 1)[0]
+    intend(bench, second, VICTIM, [lines[4]])
+    refused = bench.request(ALLOC, second, no_victim=1)
+    bench.veto_tags.add(refused.tag)
+    await bench.drain()
+    bench.veto_tags.clear()
+    bench.expect(refused, RETRY, "ALLOC refused a victim")
+    taken = bench.request(ALLOC, second)
+    await bench.drain()
+    expect_victim(bench, taken, lines[4])
+
+    bench.info("a marking UPDATE of a way with no presence clears the way and marks nothing")
+    empty = bench.fresh_lines(other, 1)[0]
+    bench.request(ALLOC, empty, set_mask=1)
+    bench.request(UPDATE, empty, set_mask=0, clear_mask=1)
+    await bench.drain()
+    bench.free_line(empty)
+    await bench.drain()
+    tag = bench.take_tag()
+    bench.request(UPDATE, empty, set_mask=0, tag=tag, mark=1)
+    await bench.drain()
+    bench.expect_lookup_now(empty, False)
+    filler = await fill_idle(bench, other)
+    bench.info(f"set {other} refilled with {len(filler)} idle lines after the cleared way")
+    bench.finish({"victims_checked": 2, "ALLOC_RETRY": 1})
+
+
+@cocotb.test()
 async def test_free_same_cycle(dut):
     bench = FilterBench(dut, seed=141)
     await bench.start()
@@ -2032,6 +2104,7 @@ ALL_TESTS = [
     "test_random_seed2",
     "test_free_victim",
     "test_alloc_replaces_mark",
+    "test_update_marks",
     "test_free_same_cycle",
     "test_retry_marked_reserved",
     "test_throughput_with_frees",

@@ -139,8 +139,8 @@ class FilterModel:
         busy = set(self.marks.values())
         return ", ".join(way.describe(way.line in busy) for way in entry.ways.values()) or "empty"
 
-    # Proxy ALLOC
-    def predict_alloc(self, line):
+    # Proxy ALLOC; one refused a victim answers RETRY where it would have named one
+    def predict_alloc(self, line, no_victim=False):
         entry = self.set_of(line)
         way = entry.ways.get(line)
         if way is not None:
@@ -148,11 +148,11 @@ class FilterModel:
         if len(entry.ways) < self.ways:
             return Outcome(ALLOCATED, 0, 0)
         eligible = tuple(candidate.line for candidate in entry.ways.values() if self.eligible(candidate))
-        return Outcome(VICTIM if eligible else RETRY, 0, 0, eligible)
+        return Outcome(VICTIM if eligible and not no_victim else RETRY, 0, 0, eligible)
 
-    def alloc(self, line, set_mask, tag, victim_line=None):
+    def alloc(self, line, set_mask, tag, victim_line=None, no_victim=False):
         """Apply an ALLOC. For a VICTIM outcome the caller passes the design's victim."""
-        outcome = self.predict_alloc(line)
+        outcome = self.predict_alloc(line, no_victim)
         entry = self.set_of(line)
         set_mask &= self.presence_mask
         self.touches += 1
@@ -197,9 +197,11 @@ class FilterModel:
                 )
         return faults
 
-    # UPDATE, RELEASE and the snoop-engine update
-    def update(self, line, clear_mask, set_mask, unique_write, unique_value, release=False, tag=None):
-        if release and tag is not None:
+    # UPDATE, RELEASE and the snoop-engine update. A proxy UPDATE with mark marks the way it hits
+    # when the way keeps presence, and one with unmark ends its tag's mark.
+    def update(self, line, clear_mask, set_mask, unique_write, unique_value, release=False, tag=None, mark=False,
+               unmark=False):
+        if (release or unmark) and tag is not None:
             self.marks.pop(tag, None)
         entry = self.set_of(line)
         way = entry.ways.get(line)
@@ -215,4 +217,6 @@ class FilterModel:
             del entry.ways[line]
             if entry.recent == line:
                 entry.recent = None
+        elif mark and way.presence != 0 and tag is not None:
+            self.marks[tag] = line
         return outcome
