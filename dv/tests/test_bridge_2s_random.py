@@ -151,11 +151,12 @@ TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", 
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
-STALE_TARGET = ("the back-invalidation checker's a_back_inv_presence fires: a SnpBackInv goes to a socket whose "
-                "presence was cleared after its victim was chosen")
+STALE_WRITEBACK = ("the reference model's data check fails: bridge 0 presents a remote socket's WriteBack to its "
+                   "local home with data older than the line's last store")
 KNOWN_FAILURES = {
-    "test_random_crowded_sets": f"{STALE_TARGET} (seeds 3, 14 and 27, between edges 3,588 and 5,878)",
-    "test_random_crowded_sets_rsp_ready": f"{STALE_TARGET} (seeds 3 and 14, at edges 6,858 and 6,496)",
+    "test_random_crowded_sets-seed3": f"{STALE_WRITEBACK} (line 0x5e006, edge 6,429)",
+    "test_random_crowded_sets-seed27": f"{STALE_WRITEBACK} (line 0x54006, edge 4,031)",
+    "test_random_crowded_sets_rsp_ready-seed3": f"{STALE_WRITEBACK} (line 0x5d006, edge 9,428)",
 }
 
 # One pytest case per cocotb test and seed, each run from the shared 2S build

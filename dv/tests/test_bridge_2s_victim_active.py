@@ -207,14 +207,5 @@ async def test_victim_evict_presence(dut):
 
 TEST_NAMES = ["test_victim_writeback_data", "test_victim_evict_presence"]
 
-# Cases that fail on the design today, each a strict expected failure
-KNOWN_FAILURES = {
-    "test_victim_writeback_data": "an allocation chooses as victim a line whose WriteBack is already active in the "
-                                  "proxy, so that WriteBack completes as stale and its data never reaches the local "
-                                  "home",
-    "test_victim_evict_presence": "an allocation chooses as victim a line whose Evict is already active in the proxy, "
-                                  "so SnpBackInv goes to the socket that the Evict cleared",
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_victim_active = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_victim_active = bridge_2s_cases(__name__, TEST_NAMES)
