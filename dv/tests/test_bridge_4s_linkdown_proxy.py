@@ -250,9 +250,9 @@ TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socke
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
 KNOWN_FAILURES = {
-    "test_lost_requester_in_proxy": ("the back-invalidation checker's a_back_inv_presence fires at socket 0 (edge "
-                                     "5,172): a SnpBackInv goes to a socket whose presence was cleared after its "
-                                     "victim was chosen"),
+    "test_lost_requester_in_proxy": ("the reference model's grant check fails at socket 2 (edge 6,129): it is "
+                                     "granted S for line 0x47007 although the copy it receives is the only "
+                                     "up-to-date one"),
 }
 
 test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
