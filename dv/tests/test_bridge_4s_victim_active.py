@@ -110,12 +110,4 @@ async def test_read_of_dirty_victim(dut):
 TEST_NAMES = ["test_read_of_dirty_victim"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_victim_active = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_read_of_dirty_victim": "with socket 2's 17th read 4 edges ahead of socket 3's ReadUnique of V, which "
-        "socket 1 holds in M, the ReadUnique is presented to the local home before the back-invalidation of V has "
-        "written V back, so the local home returns the stale value",
-    },
-)
+test_bridge_4s_victim_active = bridge_4s_cases(__name__, TEST_NAMES)
