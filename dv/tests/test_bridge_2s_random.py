@@ -150,19 +150,16 @@ TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", 
               "test_backinv_writebacks_at_stalled_dat"]
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
 # Seeds that fail on the design today, each with the failure it must end in
-STALE_TARGET = ("the back-invalidation checker's a_back_inv_presence fires: a SnpBackInv goes to a socket whose "
-                "presence was cleared after its victim was chosen")
-STALE_AT = (r"^\[{time}\] %Error: mcb_bridge_backinv_sva\.sv:\d+: Assertion failed in "
-            r"mcb_bridge_2s_tb\.u_socket{socket}\.u_bridge\.u_backinv_sva\.a_back_inv_presence:")
+STALE_WRITEBACK = ("the reference model's data check fails: bridge 0 presents a remote socket's WriteBack to its "
+                   "local home with data older than the line's last store")
+STALE_AT = r"ERROR .* at edge {edge}: \[data\] data: bridge 0 writes back stale data for line {line}$"
 KNOWN_FAILURES = {
     "test_random_crowded_sets": {
-        3: KnownFailure(STALE_TARGET, STALE_AT.format(time=5878000, socket=1)),
-        14: KnownFailure(STALE_TARGET, STALE_AT.format(time=3588000, socket=0)),
-        27: KnownFailure(STALE_TARGET, STALE_AT.format(time=4998000, socket=0)),
+        3: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=6429, line="0x5e006")),
+        27: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=4031, line="0x54006")),
     },
     "test_random_crowded_sets_rsp_ready": {
-        3: KnownFailure(STALE_TARGET, STALE_AT.format(time=6858000, socket=1)),
-        14: KnownFailure(STALE_TARGET, STALE_AT.format(time=6496000, socket=0)),
+        3: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=9428, line="0x5d006")),
     },
 }
 

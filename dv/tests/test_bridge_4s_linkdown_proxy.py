@@ -249,10 +249,9 @@ TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socke
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_lost_requester_in_proxy": KnownFailure(
-        "the back-invalidation checker's a_back_inv_presence fires at socket 0 (edge 5,172): a SnpBackInv goes to "
-        "a socket whose presence was cleared after its victim was chosen",
-        r"^\[12931000\] %Error: mcb_bridge_backinv_sva\.sv:\d+: Assertion failed in "
-        r"mcb_bridge_4s_tb\.u_socket0\.u_bridge\.u_backinv_sva\.a_back_inv_presence:"),
+        "the reference model's grant check fails at socket 2 (edge 6,129): it is granted S for line 0x47007 "
+        "although the copy it receives is the only up-to-date one",
+        r"ERROR .* at edge 6129: \[grant\] grant: socket 2 granted S for line 0x47007 whose only up-to-date copy"),
 }
 
 # One pytest case per cocotb test, each run from the shared 4S build
