@@ -891,8 +891,17 @@ transaction set no presence until they become active.
 
 The domain-unique bit U exists in 4S. It is written on every grant to a remote
 socket, 1 for E or M and 0 for S, and it is cleared when the local home
-downgrades CA-B (a snoop from the local home). With U = 0 every remote holder
-holds the line clean in S.
+downgrades CA-B (a snoop from the local home). No other filter operation writes
+it, so an allocation, a lookup and the presence clear of a WriteBack or an
+Evict leave U as it is. With U = 0 every remote holder holds the line clean in
+S.
+
+In 4S every grant ends with a filter write (RELEASE) that writes U, the
+requester's presence and the presence that its remote phase cleared. In 2S
+only a read whose allocation reserved a way ends with a RELEASE. A local-home
+snoop of the line never reads the filter while that RELEASE is unanswered (see
+`Holds on one line`_), so U and presence change in the order in which the home
+made its grants and downgrades.
 
 Requests at the requesting bridge
 ---------------------------------
@@ -971,6 +980,11 @@ presented or a remote phase starts. A read with P' empty then goes on as in
        (E or M)
      - as ReadUnique with U = 0
      - as ReadShared with U = 1
+
+U is 1 exactly when the last grant of the line was E or M and the local home
+has not downgraded CA-B since. The decision reads it after the RELEASE of every
+earlier transaction on the line, because that RELEASE is answered before the
+earlier entry frees.
 
 The remote phase ends when every snooped socket has answered. Its outcome is
 one of these.
@@ -1198,14 +1212,25 @@ every hold ends when RSP and DAT traffic drains.
    * - Local-home snoop while a proxy transaction on L is in its home phase
        and the local home has not yet granted it
      - The snoop proceeds, because the local home has ordered it first.
+   * - Local-home snoop while the grant of a proxy transaction on L has
+       been decided and its RELEASE is not yet answered by the filter
+     - The snoop waits in the snoop table until the filter answers that
+       RELEASE, then looks L up again. It then finds U and presence as the
+       grant left them, so a socket that a remote phase left in I is no
+       longer present.
    * - Local-home snoop while a proxy WriteBack for L waits unpresented and
        its sender is still present
-     - Answered from the proxy's line buffer with SnpRespData (I,
-       ``dirty`` = 1). The sender's presence is cleared, and the WriteBack
-       completes with Comp and no home phase. A back-invalidation of L
-       whose victim was chosen before this answer no longer targets the
-       sender, wherever it waits, because the sender's writeback buffer
-       still holds the old data until that Comp arrives.
+     - The sender counts as present only in a lookup made after every
+       pending RELEASE on L was answered (row above). The snoop is answered
+       from the proxy's line buffer with SnpRespData (I, ``dirty`` = 1). The
+       sender's presence is cleared, and the WriteBack completes with Comp
+       and no home phase. The other present sockets are not snooped,
+       because the sender held the line in M. If the grant table holds L for
+       one of them, the snoop first waits for that socket's CompAck and then
+       looks L up again. A back-invalidation of L whose victim was chosen
+       before this answer no longer targets the sender, wherever it waits,
+       because the sender's writeback buffer still holds the old data until
+       that Comp arrives.
    * - Local-home snoop while a proxy WriteBack for L waits unpresented and
        its sender is no longer present
      - The WriteBack is ignored and the present sockets are snooped. The
@@ -1261,6 +1286,9 @@ the lookup's hold decision cannot lose it.
        line (``prx_busy_end_valid``).
    * - Local-home snoop waiting for a WriteBack at the local home
      - The local home's Comp for that WriteBack, broadcast with its line.
+   * - Local-home snoop waiting for a grant's RELEASE
+     - The filter answers the RELEASE, and the proxy broadcasts its line
+       (``prx_release_valid``).
    * - Snoop or remote phase waiting behind another snoop-table entry
      - That entry leaves the table.
    * - Local-home snoop whose WriteBack take finds the take queue full
@@ -1278,6 +1306,13 @@ the lookup's hold decision cannot lose it.
      - A busy mark in the filter is cleared (a free or a RELEASE). If a mark
        was cleared while the allocation was in the filter, the allocation is
        sent again at once.
+
+A snoop waits for a grant's RELEASE while at most 255 proxy filter requests
+are taken, the RELEASE last, and then 3 cycles for its answer. In the proxy's
+rotating filter pick at most one request of each other entry goes ahead of the
+RELEASE, and at most one WriteBack offer of each other entry takes the filter
+request register before it. The filter takes each request within the bounds
+given under `Filter operations under snoop lookups`_.
 
 A held snoop starts its next lookup at most 3 cycles after the releasing
 event reaches the snoop engine, when no other woken entry is ahead of it. Every
