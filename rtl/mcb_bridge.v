@@ -802,6 +802,8 @@ module mcb_bridge #(
   wire [           1:0] prx_cam_wb_link;
   wire [PRESENCE_W-1:0] prx_cam_grant;
   wire                  prx_cam_wb_home;
+  wire                  prx_cam_write;
+  wire [PRESENCE_W-1:0] prx_cam_write_clear;
   wire                  se_wb_take_valid;
   wire [           6:0] se_wb_take_entry;
   wire                  prx_wb_data_valid;
@@ -815,6 +817,8 @@ module mcb_bridge #(
   wire [          47:0] prx_wb_done_addr;
   wire                  prx_busy_end_valid;
   wire [          47:0] prx_busy_end_addr;
+  wire                  prx_release_valid;
+  wire [          47:0] prx_release_addr;
   wire                  se_local_done_valid;
   wire [          47:0] se_local_done_addr;
   wire [PRESENCE_W-1:0] se_local_done_clear;
@@ -1040,6 +1044,8 @@ module mcb_bridge #(
       .prx_cam_wb_link        (prx_cam_wb_link),
       .prx_cam_grant          (prx_cam_grant),
       .prx_cam_wb_home        (prx_cam_wb_home),
+      .prx_cam_write          (prx_cam_write),
+      .prx_cam_write_clear    (prx_cam_write_clear),
       .se_wb_take_valid       (se_wb_take_valid),
       .se_wb_take_entry       (se_wb_take_entry),
       .prx_wb_data_valid      (prx_wb_data_valid),
@@ -1053,6 +1059,8 @@ module mcb_bridge #(
       .prx_wb_done_addr       (prx_wb_done_addr),
       .prx_busy_end_valid     (prx_busy_end_valid),
       .prx_busy_end_addr      (prx_busy_end_addr),
+      .prx_release_valid      (prx_release_valid),
+      .prx_release_addr       (prx_release_addr),
       .se_local_done_valid    (se_local_done_valid),
       .se_local_done_addr     (se_local_done_addr),
       .se_local_done_clear    (se_local_done_clear),
@@ -1168,6 +1176,8 @@ module mcb_bridge #(
       .prx_cam_wb_link     (prx_cam_wb_link),
       .prx_cam_grant       (prx_cam_grant),
       .prx_cam_wb_home     (prx_cam_wb_home),
+      .prx_cam_write       (prx_cam_write),
+      .prx_cam_write_clear (prx_cam_write_clear),
       .se_wb_take_valid    (se_wb_take_valid),
       .se_wb_take_entry    (se_wb_take_entry),
       .prx_wb_data_valid   (prx_wb_data_valid),
@@ -1181,6 +1191,8 @@ module mcb_bridge #(
       .prx_wb_done_addr    (prx_wb_done_addr),
       .prx_busy_end_valid  (prx_busy_end_valid),
       .prx_busy_end_addr   (prx_busy_end_addr),
+      .prx_release_valid   (prx_release_valid),
+      .prx_release_addr    (prx_release_addr),
       .se_local_done_valid (se_local_done_valid),
       .se_local_done_addr  (se_local_done_addr),
       .se_local_done_clear (se_local_done_clear),

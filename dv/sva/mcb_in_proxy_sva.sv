@@ -36,6 +36,7 @@ module mcb_in_proxy_sva #(
     input logic [  1:0] flt_req_op,
     input logic [ 47:0] flt_req_addr,
     input logic [  7:0] flt_req_tag,
+    input logic         flt_req_u_write,
     input logic         flt_free_valid,
     input logic [  7:0] flt_free_tag,
     input logic         se_req_valid,
@@ -223,6 +224,11 @@ module mcb_in_proxy_sva #(
       flt_req_valid && (flt_req_op == 2'd2) |-> (int'(flt_req_tag) < ENTRIES) &&
       ent_read[release_entry] && ent_decided[release_entry] &&
       ((NUM_LINKS > 1) || ent_reserved[release_entry]));
+  // U is written by a grant's RELEASE only
+  a_u_grant_only :
+  assert property (@(posedge clk) disable iff (!checking)
+      flt_req_valid && flt_req_u_write |-> (flt_req_op == 2'd2));
+
   a_read_released_before_retire :
   assert property (@(posedge clk) disable iff (!checking)
       entry_retire && ent_read[entry_retire_index] && ent_decided[entry_retire_index] |->
@@ -307,6 +313,7 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .flt_req_op        (flt_req_op),
     .flt_req_addr      (flt_req_addr),
     .flt_req_tag       (flt_req_tag),
+    .flt_req_u_write   (flt_req_u_write),
     .flt_free_valid    (flt_free_valid),
     .flt_free_tag      (flt_free_tag),
     .se_req_valid      (se_req_valid),

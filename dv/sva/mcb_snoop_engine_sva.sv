@@ -62,6 +62,9 @@ module mcb_snoop_engine_sva #(
     input logic [                 2:0] dec_hold_kind,
     input logic                        prx_busy_end_valid,
     input logic [                41:0] prx_busy_end_line,
+    input logic                        prx_release_valid,
+    input logic [                41:0] prx_release_line,
+    input logic                        take_grant_other,
     input logic                        se_local_done_valid,
     input logic [                41:0] se_local_done_line,
     input logic                        retire_pick_valid,
@@ -86,6 +89,7 @@ module mcb_snoop_engine_sva #(
   localparam logic [3:0] StHold = 4'd2;
   localparam logic [2:0] HoldBusy = 3'd0;
   localparam logic [2:0] HoldTake = 3'd4;
+  localparam logic [2:0] HoldWrite = 3'd5;
 
   // A woken snoop reaches the pipeline within this many cycles that are not filter pauses:
   // one to load the retry pick, then two for each woken entry ahead of it
@@ -198,6 +202,7 @@ module mcb_snoop_engine_sva #(
   // Held entries that an event or decision in this cycle must wake
   logic [ENTRIES-1:0] busy_wake_due;
   logic [ENTRIES-1:0] take_wake_due;
+  logic [ENTRIES-1:0] release_wake_due;
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       logic deciding;
@@ -208,6 +213,8 @@ module mcb_snoop_engine_sva #(
           ((held && kind_q[e] == HoldBusy) || (deciding && dec_hold_kind == HoldBusy));
       take_wake_due[e] = take_pop &&
           ((held && kind_q[e] == HoldTake) || (deciding && dec_hold_kind == HoldTake));
+      release_wake_due[e] = prx_release_valid && ent_line[e*42+:42] == prx_release_line &&
+          ((held && kind_q[e] == HoldWrite) || (deciding && dec_hold_kind == HoldWrite));
     end
   end
 
@@ -260,6 +267,10 @@ module mcb_snoop_engine_sva #(
       seen && ltx_snp_valid && snp_back_inv |-> (cleared_q[snp_idx] & snp_link_bit) == '0);
 
   // Taken WriteBacks stay within their queue
+  // A taken WriteBack leaves no other present socket that owes a CompAck unsnooped
+  a_take_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) seen && take_push |-> !take_grant_other);
+
   a_take_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       seen && take_push && !take_pop |-> int'(take_count_q) < TAKE_DEPTH);
@@ -289,6 +300,9 @@ module mcb_snoop_engine_sva #(
     a_take_wake :
     assert property (@(posedge clk) disable iff (!rst_n)
         seen && take_wake_due[e] |=> ent_wake[e] || ent_state[e*4+:4] != StHold);
+    a_release_wake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seen && release_wake_due[e] |-> ##2 (ent_wake[e] || ent_state[e*4+:4] != StHold));
     a_retry_bound :
     assert property (@(posedge clk) disable iff (!rst_n) seen |-> waited_q[e] <= RetryBound);
   end
@@ -398,6 +412,9 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .dec_hold_kind(dec_hold_kind),
     .prx_busy_end_valid(prx_busy_end_valid),
     .prx_busy_end_line(prx_busy_end_addr[47:6]),
+    .prx_release_valid(prx_release_valid),
+    .prx_release_line(prx_release_addr[47:6]),
+    .take_grant_other(grant_other_s3),
     .se_local_done_valid(se_local_done_valid),
     .se_local_done_line(se_local_done_addr[47:6]),
     .retire_pick_valid(retire_pick_valid),

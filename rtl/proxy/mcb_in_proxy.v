@@ -116,6 +116,8 @@ module mcb_in_proxy #(
     output wire [           6:0] prx_cam_wb_entry,
     output wire [           1:0] prx_cam_wb_link,
     output wire                  prx_cam_wb_home,
+    output wire                  prx_cam_write,
+    output wire [PRESENCE_W-1:0] prx_cam_write_clear,
     output wire [PRESENCE_W-1:0] prx_cam_grant,
     input  wire                  se_wb_take_valid,
     input  wire [           6:0] se_wb_take_entry,
@@ -130,6 +132,8 @@ module mcb_in_proxy #(
     output wire [          47:0] prx_wb_done_addr,
     output wire                  prx_busy_end_valid,
     output wire [          47:0] prx_busy_end_addr,
+    output reg                   prx_release_valid,
+    output reg  [          47:0] prx_release_addr,
     input  wire                  se_local_done_valid,
     input  wire [          47:0] se_local_done_addr,
     input  wire [PRESENCE_W-1:0] se_local_done_clear,
@@ -151,7 +155,9 @@ module mcb_in_proxy #(
   localparam integer GrantW = $clog2(GRANT_ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer RetryPass = 3;
+  localparam integer UseU = (PRESENCE_W > 1) ? 1 : 0;
   localparam [1:0] FltAlloc = 2'd0;
+  localparam [1:0] FltRelease = 2'd2;
   localparam [1:0] FltRetry = 2'd3;
 
   // Entry fields
@@ -185,6 +191,7 @@ module mcb_in_proxy #(
   wire [            ENTRIES-1:0] ent_read;
   wire [            ENTRIES-1:0] ent_wb;
   wire [            ENTRIES-1:0] retry_request;
+  wire [            ENTRIES-1:0] ent_write_wait;
 
   // Work waiting for a shared output
   wire [          2*ENTRIES-1:0] req_flag_q;
@@ -890,6 +897,26 @@ module mcb_in_proxy #(
       .prx_dat_out_data  (prx_dat_out_data)
   );
 
+  // A decided grant whose RELEASE the filter has not answered yet holds local snoops of its line,
+  // because the RELEASE writes U and the presence that a remote phase cleared. In 2S only a
+  // reserved way ends with a RELEASE.
+  assign ent_write_wait = ent_valid_q & ent_read & ent_decided_q & ~ent_released_q &
+      ((UseU != 0) ? {ENTRIES{1'b1}} : ent_reserved_q);
+
+  // Announce each answered RELEASE of a grant with its line
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prx_release_valid <= 1'b0;
+      prx_release_addr  <= 48'd0;
+    end else begin
+      prx_release_valid <= flt_answer && (ent_fop[2*flt_entry+:2] == FltRelease) &&
+          ent_write_wait[flt_entry];
+      if (flt_answer) begin
+        prx_release_addr <= {ent_line[LineW*flt_entry+:LineW], 6'd0};
+      end
+    end
+  end
+
   // Snoop lookup. A victim that no socket holds needs no back-invalidation, so local snoops do
   // not wait on it.
   mcb_in_proxy_cam #(
@@ -909,6 +936,8 @@ module mcb_in_proxy #(
       .ent_wb_home     (ent_valid_q & ent_presented_q & ent_wb),
       .ent_victim_busy (ent_backinv_q),
       .ent_victim_wb   (ent_victim_wb_q),
+      .ent_write_wait  (ent_write_wait),
+      .ent_write_clear (ent_remote_clear),
       .victim_new_valid(victim_new_valid && (flt_rsp_victim_presence != {PRESENCE_W{1'b0}})),
       .victim_new_line (flt_rsp_victim_addr[47:6]),
       .grant_valid     (grant_valid),
@@ -922,6 +951,8 @@ module mcb_in_proxy #(
       .prx_cam_wb_entry(prx_cam_wb_entry),
       .prx_cam_wb_link (prx_cam_wb_link),
       .prx_cam_wb_home (prx_cam_wb_home),
+      .prx_cam_write   (prx_cam_write),
+      .prx_cam_write_clear(prx_cam_write_clear),
       .prx_cam_grant   (prx_cam_grant)
   );
 
@@ -999,11 +1030,8 @@ module mcb_in_proxy #(
     entry_free_count,
     s0_candidate,
     retry_valid,
-    ent_decided_q,
     ent_alloc_done_q,
     ent_granted_q,
-    ent_reserved_q,
-    ent_released_q,
     remote_alloc,
     s1_direct,
     s1_op_q,

@@ -17,6 +17,8 @@ module mcb_in_proxy_cam #(
     input  wire [         ENTRIES-1:0] ent_wb_home,
     input  wire [         ENTRIES-1:0] ent_victim_busy,
     input  wire [         ENTRIES-1:0] ent_victim_wb,
+    input  wire [         ENTRIES-1:0] ent_write_wait,
+    input  wire [ENTRIES*PRESENCE_W-1:0] ent_write_clear,
     input  wire                        victim_new_valid,
     input  wire [                41:0] victim_new_line,
     input  wire [   GRANT_ENTRIES-1:0] grant_valid,
@@ -30,6 +32,8 @@ module mcb_in_proxy_cam #(
     output reg  [                 6:0] prx_cam_wb_entry,
     output reg  [                 1:0] prx_cam_wb_link,
     output reg                         prx_cam_wb_home,
+    output reg                         prx_cam_write,
+    output reg  [      PRESENCE_W-1:0] prx_cam_write_clear,
     output reg  [      PRESENCE_W-1:0] prx_cam_grant
 );
 
@@ -49,6 +53,8 @@ module mcb_in_proxy_cam #(
   reg     [    IndexW-1:0] wb_entry_s1;
   reg     [           1:0] wb_link_s1;
   reg                      wb_home_s1;
+  reg                      write_s1;
+  reg     [PRESENCE_W-1:0] write_clear_s1;
   reg     [PRESENCE_W-1:0] grant_s1;
 
   // Only the low seven bits reach the port
@@ -93,11 +99,17 @@ module mcb_in_proxy_cam #(
     wb_entry_s1 = {IndexW{1'b0}};
     wb_link_s1 = 2'd0;
     wb_home_s1 = 1'b0;
+    write_s1 = 1'b0;
+    write_clear_s1 = {PRESENCE_W{1'b0}};
     grant_s1 = {PRESENCE_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (ent_line[42*i+:42] == line_s1) begin
         home_s1 = home_s1 || ent_home[i];
         wb_home_s1 = wb_home_s1 || ent_wb_home[i];
+        write_s1 = write_s1 || ent_write_wait[i];
+        if (ent_write_wait[i]) begin
+          write_clear_s1 = write_clear_s1 | ent_write_clear[PRESENCE_W*i+:PRESENCE_W];
+        end
         if (ent_wb_wait[i]) begin
           wb_s1 = 1'b1;
           wb_entry_s1 = i[IndexW-1:0];
@@ -131,6 +143,8 @@ module mcb_in_proxy_cam #(
       prx_cam_wb_entry <= 7'd0;
       prx_cam_wb_link <= 2'd0;
       prx_cam_wb_home <= 1'b0;
+      prx_cam_write <= 1'b0;
+      prx_cam_write_clear <= {PRESENCE_W{1'b0}};
       prx_cam_grant <= {PRESENCE_W{1'b0}};
     end else begin
       busy_q <= valid_s1 && busy_s1;
@@ -139,6 +153,8 @@ module mcb_in_proxy_cam #(
       prx_cam_wb_entry <= wb_entry_wide[6:0];
       prx_cam_wb_link <= wb_link_s1;
       prx_cam_wb_home <= valid_s1 && wb_home_s1;
+      prx_cam_write <= valid_s1 && write_s1;
+      prx_cam_write_clear <= valid_s1 ? write_clear_s1 : {PRESENCE_W{1'b0}};
       prx_cam_grant <= valid_s1 ? grant_s1 : {PRESENCE_W{1'b0}};
     end
   end

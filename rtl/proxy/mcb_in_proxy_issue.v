@@ -316,7 +316,7 @@ module mcb_in_proxy_issue #(
       flt_req_tag        <= offer_tag_wide[7:0];
       flt_req_set_mask   <= {PRESENCE_W{1'b0}};
       flt_req_clear_mask <= link_bit(link_of[req_index[IndexW-1:0]]);
-      flt_req_u_write    <= 1'b1;
+      flt_req_u_write    <= 1'b0;
       flt_req_u_value    <= 1'b0;
     end else if (lookup_take) begin
       flt_req_valid      <= 1'b1;
@@ -340,7 +340,8 @@ module mcb_in_proxy_issue #(
         flt_req_clear_mask <= ((fop_of[flt_index] == FltUpdate) && !ent_wb[flt_index]) ? link_bit(
             link_of[flt_index]
         ) : {PRESENCE_W{1'b0}};
-        flt_req_u_write <= (fop_of[flt_index] != FltAlloc) && !ent_wb[flt_index];
+        // Only a grant writes U
+        flt_req_u_write <= (fop_of[flt_index] == FltRelease);
         if ((fop_of[flt_index] == FltRelease) && ent_read[flt_index]) begin
           flt_req_clear_mask <= ent_remote_clear[PRESENCE_W*flt_index+:PRESENCE_W];
         end

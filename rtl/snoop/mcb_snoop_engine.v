@@ -101,6 +101,8 @@ module mcb_snoop_engine #(
     input  wire [           1:0] prx_cam_wb_link,
     input  wire [PRESENCE_W-1:0] prx_cam_grant,
     input  wire                  prx_cam_wb_home,
+    input  wire                  prx_cam_write,
+    input  wire [PRESENCE_W-1:0] prx_cam_write_clear,
 
     // Unpresented WriteBack taken by a local snoop
     output wire         se_wb_take_valid,
@@ -125,11 +127,13 @@ module mcb_snoop_engine #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire        prx_wb_done_valid,
 
-    // End of a back-invalidation on a line
+    // End of a back-invalidation on a line, and a grant's filter write answered
     input wire        prx_busy_end_valid,
+    input wire        prx_release_valid,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [47:0] prx_busy_end_addr,
+    input wire [47:0] prx_release_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Local-home snoop leaving the table, with the presence it cleared
@@ -200,6 +204,7 @@ module mcb_snoop_engine #(
   localparam [2:0] HoldGrant = 3'd2;
   localparam [2:0] HoldWb = 3'd3;
   localparam [2:0] HoldTake = 3'd4;
+  localparam [2:0] HoldWrite = 3'd5;
 
   // Proxy request kinds
   localparam [1:0] KindBackInv = 2'd0;
@@ -327,13 +332,16 @@ module mcb_snoop_engine #(
   reg [LineW-1:0] wb_done_line_q;
   reg busy_end_valid_q;
   reg [LineW-1:0] busy_end_line_q;
+  reg release_valid_q;
+  reg [LineW-1:0] release_line_q;
 
   function event_match;
     input [LineW-1:0] line;
     begin
       event_match = (grant_free_valid_q && (grant_free_line_q == line)) ||
           (wb_done_valid_q && (wb_done_line_q == line)) ||
-          (busy_end_valid_q && (busy_end_line_q == line));
+          (busy_end_valid_q && (busy_end_line_q == line)) ||
+          (release_valid_q && (release_line_q == line));
     end
   endfunction
 
@@ -345,6 +353,8 @@ module mcb_snoop_engine #(
       wb_done_line_q <= {LineW{1'b0}};
       busy_end_valid_q <= 1'b0;
       busy_end_line_q <= {LineW{1'b0}};
+      release_valid_q <= 1'b0;
+      release_line_q <= {LineW{1'b0}};
     end else begin
       grant_free_valid_q <= prx_grant_free_valid;
       grant_free_line_q <= prx_grant_free_addr[MCB_ADDR_W-1:OffsetW];
@@ -352,6 +362,8 @@ module mcb_snoop_engine #(
       wb_done_line_q <= prx_wb_done_addr[MCB_ADDR_W-1:OffsetW];
       busy_end_valid_q <= prx_busy_end_valid;
       busy_end_line_q <= prx_busy_end_addr[MCB_ADDR_W-1:OffsetW];
+      release_valid_q <= prx_release_valid;
+      release_line_q <= prx_release_addr[MCB_ADDR_W-1:OffsetW];
     end
   end
 
@@ -465,14 +477,20 @@ module mcb_snoop_engine #(
   // leaves the table
   wire remote_own_s3 = s3_own_hit_q && (ent_op[s3_own_idx_q*2+:2] != KindBackInv);
   wire hold_busy_s3 = (busy_s3 || remote_own_s3) && !s3_ordered_q;
-  wire hold_wb_s3 = !hold_busy_s3 && prx_cam_wb_home;
-  wire pass_s3 = !hold_busy_s3 && !prx_cam_wb_home;
+  // A grant's RELEASE still to land would rewrite U and presence after this snoop read them. The
+  // snoop waits in order with the presence that the RELEASE leaves, so a back-invalidation of
+  // the line chosen after the RELEASE still waits for it.
+  wire hold_write_s3 = !hold_busy_s3 && prx_cam_write;
+  wire hold_wb_s3 = !hold_busy_s3 && !prx_cam_write && prx_cam_wb_home;
+  wire pass_s3 = !hold_busy_s3 && !prx_cam_write && !prx_cam_wb_home;
   wire miss_s3 = pass_s3 && (presence_s3 == {PW{1'b0}});
   wire take_match_s3 = prx_cam_wb && ((presence_s3 & wb_bit_s3) != {PW{1'b0}});
-  wire take_s3 = pass_s3 && !miss_s3 && take_match_s3 && take_room_s3;
-  wire take_full_s3 = pass_s3 && !miss_s3 && take_match_s3 && !take_room_s3;
-  wire grant_local_s3 = pass_s3 && !miss_s3 && !take_match_s3 &&
-      ((prx_cam_grant & presence_s3 & ~down_q) != {PW{1'b0}});
+  // A WriteBack is taken only once no other present socket owes a CompAck for the line
+  wire grant_other_s3 = (prx_cam_grant & presence_s3 & ~wb_bit_s3 & ~down_q) != {PW{1'b0}};
+  wire take_s3 = pass_s3 && !miss_s3 && take_match_s3 && !grant_other_s3 && take_room_s3;
+  wire take_full_s3 = pass_s3 && !miss_s3 && take_match_s3 && !grant_other_s3 && !take_room_s3;
+  wire grant_local_s3 = pass_s3 && !miss_s3 && (take_match_s3 ? grant_other_s3 :
+      ((prx_cam_grant & presence_s3 & ~down_q) != {PW{1'b0}}));
 
   // A local snoop of a line that a lost socket may hold is answered with err
   wire lost_s3 = (presence_s3 & down_q) != {PW{1'b0}};
@@ -502,6 +520,10 @@ module mcb_snoop_engine #(
       if (hold_busy_s3) begin
         dec_state = StHold;
         dec_hold_kind = s3_own_hit_q ? HoldEntry : HoldBusy;
+      end else if (hold_write_s3) begin
+        dec_state = StHold;
+        dec_hold_kind = HoldWrite;
+        dec_targets = presence_s3 & ~prx_cam_write_clear;
       end else if (hold_wb_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldWb;
@@ -808,7 +830,7 @@ module mcb_snoop_engine #(
       .dec_wake        (dec_wake),
       .dec_home        (s3_local_q && prx_cam_home && !take_s3),
       .dec_unforward   (!s3_local_q && unforward_s3),
-      .dec_ordered     (s3_local_q && pass_s3),
+      .dec_ordered     (s3_local_q && (pass_s3 || hold_write_s3)),
       .dec_err         (s3_local_q && lost_s3 && !dec_hold),
       .send_valid      (snd_load),
       .send_idx        (send_pick_idx),
@@ -857,6 +879,8 @@ module mcb_snoop_engine #(
       .grant_free_line (grant_free_line_q),
       .wb_done_valid   (wb_done_valid_q),
       .wb_done_line    (wb_done_line_q),
+      .release_valid   (release_valid_q),
+      .release_line    (release_line_q),
       .down_q          (down_q),
       .down_rise       (down_rise),
       .ent_state       (ent_state),

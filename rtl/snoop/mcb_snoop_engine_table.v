@@ -98,6 +98,8 @@ module mcb_snoop_engine_table #(
     input wire [41:0] grant_free_line,
     input wire        wb_done_valid,
     input wire [41:0] wb_done_line,
+    input wire        release_valid,
+    input wire [41:0] release_line,
 
     // Lost sockets
     input wire [NUM_LINKS-1:0] down_q,
@@ -148,6 +150,7 @@ module mcb_snoop_engine_table #(
   localparam [2:0] HoldGrant = 3'd2;
   localparam [2:0] HoldWb = 3'd3;
   localparam [2:0] HoldTake = 3'd4;
+  localparam [2:0] HoldWrite = 3'd5;
 
   // Proxy request kinds
   localparam [1:0] KindBackInv = 2'd0;
@@ -236,6 +239,7 @@ module mcb_snoop_engine_table #(
           ((hold_kind_q == HoldGrant) && grant_free_valid && (grant_free_line == line_q)) ||
           ((hold_kind_q == HoldWb) && wb_done_valid && (wb_done_line == line_q)) ||
           ((hold_kind_q == HoldTake) && take_free) ||
+          ((hold_kind_q == HoldWrite) && release_valid && (release_line == line_q)) ||
           ((hold_kind_q == HoldGrant) && down_rise);
 
       // Drop the sockets that a leaving local snoop cleared from a back-invalidation not yet
