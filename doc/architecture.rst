@@ -523,6 +523,15 @@ reserved at activation, written when the grant to the requester is decided and
 freed by the requester's CompAck, and the free is broadcast to the snoop
 engine.
 
+A read from the decision of its grant to the filter's answer to its RELEASE
+is flagged to the snoop lookup CAM, which reports it as ``prx_cam_write``
+together with the presence that the RELEASE clears (``prx_cam_write_clear``,
+the sockets its remote phase left in I). The answer is broadcast with its line
+(``prx_release_valid`` and ``prx_release_addr``). In 2S only a read with a
+reserved way is flagged, because any other read frees its busy mark and writes
+nothing. U is written by the RELEASE alone, never by an allocation, a lookup
+or a presence clear.
+
 A WriteBack activates with a filter lookup of its sender only. It clears the
 sender's presence in the cycle it leaves for ``die_req_out``, and it leaves
 only when the path to that output is empty, so that a local-home snoop can
@@ -659,15 +668,22 @@ requests, so local-home snoops use at most 56.
      - Decision on the filter and proxy results. A filter miss is answered I
        from this stage if the fabric port's RSP skid has room. A forwarding
        remote phase that finds U clear, or that waits for a local snoop of
-       its line, is changed to a non-forwarding SnpUnique.
+       its line, is changed to a non-forwarding SnpUnique. A local snoop
+       whose line has ``prx_cam_write`` set is held in order, with the
+       presence that the RELEASE leaves as its targets, so a
+       back-invalidation of the line chosen after the RELEASE waits for it.
+       A WriteBack take waits while the grant table holds the line for
+       another present socket.
 
 A snoop that must wait is held with its reason. One waiting behind another
 snoop-table entry wakes when that entry finishes, one waiting for an open grant
 wakes when the proxy broadcasts that grant's CompAck for its line, and one
 waiting for a WriteBack at the local home wakes on the proxy's WriteBack
-completion for its line. One waiting for a back-invalidation of its line
-wakes on the proxy's end-of-back-invalidation broadcast, and one waiting for a
-full take queue wakes when taken data frees a slot. A woken entry retries
+completion for its line. One waiting for a grant's RELEASE wakes on the
+proxy's broadcast of that RELEASE's answer. One waiting for a
+back-invalidation of its line wakes on the proxy's end-of-back-invalidation
+broadcast, and one waiting for a full take queue wakes when taken data frees a
+slot. A woken entry retries
 through a rotating pick, and takes the lookup stage in the cycle after it lost
 it to a new snoop or proxy request. A local-home snoop leaves the table
 through a retire pick, one a cycle, which broadcasts its line so that proxy
