@@ -237,12 +237,4 @@ async def test_downgrade_at_compack(dut):
 TEST_NAMES = ["test_evict_leaves_unique_bit", "test_downgrade_before_release", "test_downgrade_at_compack"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_u_bit = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_evict_leaves_unique_bit": "socket 3's stale Evict, completing after socket 2's ReadUnique was granted E, "
-        "leaves U = 0, so socket 1's ReadShared sends socket 2 a forwarding SnpShared and is granted S beside an owner "
-        "in E",
-    },
-)
+test_bridge_4s_u_bit = bridge_4s_cases(__name__, TEST_NAMES)

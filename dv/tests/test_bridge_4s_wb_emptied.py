@@ -126,12 +126,4 @@ async def test_local_snoop_after_writeback_taken(dut):
 TEST_NAMES = ["test_local_snoop_after_writeback_taken"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_wb_emptied = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_local_snoop_after_writeback_taken": "after socket 2 answered the forwarding SnpUnique from its writeback "
-        "buffer, the local SnpUnique is answered SnpRespData from socket 2's waiting WriteBack and socket 1, which holds "
-        "the line in M, is not snooped",
-    },
-)
+test_bridge_4s_wb_emptied = bridge_4s_cases(__name__, TEST_NAMES)
