@@ -273,19 +273,21 @@ def top_level_cases(make_build, test_module, names, seeds=None, known_failures=N
     """A pytest function with one case per cocotb test of a top-level test file, run on make_build().
 
     seeds maps a test name to the MCB_SEED values it runs with, one case each; other tests run once
-    with seed 1. known_failures maps a test name to the reason it fails on the design today, as
-    listed in the README's known issues; such a case is a strict expected failure, so it still runs
-    and a case that starts to pass fails the run until its entry is removed.
+    with seed 1. known_failures maps a test name, or one seed's case id (name-seedN), to the reason
+    it fails on the design today, as listed in the README's known issues; such a case is a strict
+    expected failure, so it still runs and a case that starts to pass fails the run until its entry
+    is removed.
     """
     seeds = seeds or {}
     known_failures = known_failures or {}
-    unknown = sorted(set(known_failures) - set(names))
+    labels = {f"{name}-seed{seed}" for name in seeds for seed in seeds[name]}
+    unknown = sorted(set(known_failures) - set(names) - labels)
     assert not unknown, f"{test_module}: known failures name no test: {unknown}"
     cases = []
     for name in names:
         for seed in seeds.get(name, (1,)):
             label = f"{name}-seed{seed}" if name in seeds else name
-            marks = known_failure_marks(name, known_failures)
+            marks = known_failure_marks(label, known_failures) or known_failure_marks(name, known_failures)
             cases.append(pytest.param(name, seed, id=label, marks=marks))
 
     @pytest.mark.parametrize("name,seed", cases)

@@ -75,9 +75,8 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Cases that fail on the design today. Each is a strict expected failure, so a fixed case fails the
 # run until its entry is removed.
 KNOWN_FAILURES = {
-    "test_random_three_hop": ("seed 5: single-writer violation at edge 5,717, socket 1 granted E on line 0x1c200a while "
-                              "the home core holds it shared; seed 21: the handshake checker's a_data_stable fires on "
-                              "trk_dat_in at socket 3 (edge 1,661)"),
+    "test_random_three_hop-seed21": ("the link receiver's checker a_req_room fires at socket 1 on its link 2 near edge "
+                                     "4,050, a REQ arriving with no room in the receive buffer"),
 }
 
 # One pytest case per cocotb test and seed, each run from the shared 4S build
