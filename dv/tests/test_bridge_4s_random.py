@@ -75,13 +75,10 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        5: KnownFailure("single-writer violation at edge 5,717, socket 1 granted E on line 0x1c200a while the home "
-                        "core holds it shared",
-                        r"ERROR .* socket 1 dat_out opcode 0 txnid 337 at edge 5717: \[single_writer\] single_writer: "
-                        r"line 0x1c200a granted E to socket 1 while held by home core=S$"),
-        21: KnownFailure("the handshake checker's a_data_stable fires on trk_dat_in at socket 3 (edge 1,661)",
-                         r"^\[4153000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
-                         r"mcb_bridge_4s_tb\.u_socket3\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
+        21: KnownFailure("the link receiver's checker a_req_room fires at socket 1 on its link 2 near edge 4,050, a REQ "
+                         "arriving with no room in the receive buffer",
+                         r"%Error: mcb_link_rx_sva\.sv:\d+: Assertion failed in "
+                         r"mcb_bridge_4s_tb\.u_socket1\.u_bridge\..*a_req_room"),
     },
 }
 
