@@ -712,6 +712,14 @@ its entry, a SNP credit when the remote-snoop table frees its entry, and a RSP
 or DAT credit when the message leaves the receive buffer. A message costs one
 credit of its class, and a line (WriteBack or DAT) costs one credit.
 
+Every class has a receive buffer per link with room for the largest size of
+the class (128 REQ, 64 SNP, 128 RSP and 128 DAT messages). The proxy and the
+remote-snoop table each take one message a cycle from all links, so a REQ or
+SNP message waits in its link's buffer until its consumer takes it, and no
+message sent within credits is ever dropped. Each consumer takes the heads of
+the links' buffers in rotating order, so a message waits for at most two
+messages of other links for each message ahead of it in its own buffer.
+
 A credit return that would raise a transmit counter above the class's largest
 size (128 for REQ, RSP and DAT, 64 for SNP) is dropped whole, that is every
 credit of that class in that flit, and logged as MCB_ERR_CREDIT. Note that in 4S the REQ check is made against 128, not against
@@ -869,7 +877,9 @@ answered as usual, without ``err``. Inbound transactions from the lost socket
 finish towards the local home, and their responses are discarded by the DOWN
 transmitter.
 
-While a link is DISABLED or in INIT, transactions that need it wait.
+While a link is DISABLED or in INIT, transactions that need it wait in their
+tracker entries. They hold no other link's traffic, so requests, WriteBacks and
+CompAcks for the links that are UP are taken and sent as usual.
 
 Coherence protocol
 ==================
@@ -1306,12 +1316,27 @@ Meetings on one line or one resource
        entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
+   * - Request or WriteBack for a link that is DISABLED or in INIT
+     - It waits in its tracker entry until the link is UP. Requests for other
+       links are taken and sent without waiting for it.
+   * - Several requests for one link
+     - Each link sends its requests without data from the tracker entries in
+       rotating order, so such a request waits for at most one send of every
+       other entry for the same link. Requests for other links do not delay
+       it.
    * - No REQ, SNP, RSP or DAT credit on a link
      - Messages of that class wait in the transmitter. Other classes go on.
+       A WriteBack for that link can hold the tracker's two-entry WriteBack
+       send queue until the link takes it, so WriteBacks for other links can
+       wait for that link's next REQ credit.
    * - Every proxy entry of a link busy
      - Cannot happen, because REQ credits equal the entries advertised.
    * - Remote-snoop table of a link full
      - Cannot happen, because SNP credits equal its 64 entries.
+   * - REQ or SNP messages arriving on several links at full rate
+     - They wait in their links' receive buffers, which have room for every
+       credit, and their consumer takes one a cycle in rotating order over
+       the links.
    * - The 56 unreserved snoop-table entries busy
      - Local-home snoops wait at the SNP input (``die_snp_in_ready`` low).
        Remote phases and back-invalidations take the 8 reserved entries.
