@@ -227,6 +227,8 @@ module mcb_link_formal #(
       .SNP_CREDITS(Credits),
       .RSP_CREDITS(Credits),
       .DAT_CREDITS(Credits),
+      .REQ_DEPTH(Depth),
+      .SNP_DEPTH(Depth),
       .RSP_DEPTH(Depth),
       .DAT_DEPTH(Depth)
   ) u_b (

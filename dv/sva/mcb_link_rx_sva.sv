@@ -5,6 +5,8 @@ module mcb_link_rx_sva #(
     parameter integer SNP_CREDITS = 64,
     parameter integer RSP_CREDITS = 128,
     parameter integer DAT_CREDITS = 128,
+    parameter integer REQ_DEPTH = 128,
+    parameter integer SNP_DEPTH = 64,
     parameter integer RSP_DEPTH = 128,
     parameter integer DAT_DEPTH = 128
 ) (
@@ -47,21 +49,31 @@ module mcb_link_rx_sva #(
     input logic accept_s2,
     input logic start_s2,
     input logic req_push,
-    input logic req_push_ready,
+    input logic req_overflow,
     input logic req_hold_valid_q,
     input logic req_line_valid_s2,
     input logic req_new_valid_s2,
     input logic snp_valid_s2,
-    input logic snp_push_ready,
+    input logic snp_overflow,
     input logic rsp_overflow,
     input logic dat_overflow,
     input logic rsp_pop,
     input logic dat_pop,
+    input logic [$clog2(REQ_DEPTH):0] req_count,
+    input logic [$clog2(SNP_DEPTH):0] snp_count,
     input logic [$clog2(RSP_DEPTH):0] rsp_count,
     input logic [$clog2(DAT_DEPTH):0] dat_count,
     input logic waiting_q,
     input logic [SEQ_W-1:0] expected_q,
     input logic [2:0] line_remain_q,
+    input logic [1:0] req_head_count,
+    input logic req_stage_valid,
+    input logic [$clog2(REQ_DEPTH):0] req_stored,
+    input logic req_read_pending,
+    input logic [1:0] snp_head_count,
+    input logic snp_stage_valid,
+    input logic [$clog2(SNP_DEPTH):0] snp_stored,
+    input logic snp_read_pending,
     input logic [1:0] rsp_head_count,
     input logic rsp_stage_valid,
     input logic [$clog2(RSP_DEPTH):0] rsp_stored,
@@ -93,8 +105,12 @@ module mcb_link_rx_sva #(
     input logic valid_s1
 );
 
+  localparam integer ReqCountW = $clog2(REQ_DEPTH) + 1;
+  localparam integer SnpCountW = $clog2(SNP_DEPTH) + 1;
   localparam integer RspCountW = $clog2(RSP_DEPTH) + 1;
   localparam integer DatCountW = $clog2(DAT_DEPTH) + 1;
+  localparam [ReqCountW-1:0] ReqFull = REQ_DEPTH[ReqCountW-1:0];
+  localparam [SnpCountW-1:0] SnpFull = SNP_DEPTH[SnpCountW-1:0];
   localparam [RspCountW-1:0] RspFull = RSP_DEPTH[RspCountW-1:0];
   localparam [DatCountW-1:0] DatFull = DAT_DEPTH[DatCountW-1:0];
   localparam [7:0] SnpAdvertised = SNP_CREDITS[7:0];
@@ -130,9 +146,9 @@ module mcb_link_rx_sva #(
 
   // Never lose a message for lack of room
   a_req_room :
-  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !req_overflow && (req_count <= ReqFull));
   a_snp_room :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid_s2 |-> snp_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !snp_overflow && (snp_count <= SnpFull));
   a_req_hold_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(req_hold_valid_q && req_line_valid_s2 && req_new_valid_s2));
@@ -140,6 +156,10 @@ module mcb_link_rx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !rsp_overflow && (rsp_count <= RspFull));
   a_dat_room :
   assert property (@(posedge clk) disable iff (!rst_n) !dat_overflow && (dat_count <= DatFull));
+  a_req_credits_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cfg_req_credits) <= REQ_DEPTH);
+  a_snp_credits_fit :
+  assert property (@(posedge clk) SNP_CREDITS <= SNP_DEPTH);
   a_rsp_credits_fit :
   assert property (@(posedge clk) RSP_CREDITS <= RSP_DEPTH);
   a_dat_credits_fit :
@@ -262,6 +282,14 @@ module mcb_link_rx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) line_remain_q <= 3'd4);
 
   // Account for every buffered entry exactly once
+  a_req_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_count == ReqCountW'(req_head_count) + ReqCountW'(req_read_pending) + req_stored +
+      ReqCountW'(req_stage_valid));
+  a_snp_fill_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_count == SnpCountW'(snp_head_count) + SnpCountW'(snp_read_pending) + snp_stored +
+      SnpCountW'(snp_stage_valid));
   a_rsp_fill_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_count == RspCountW'(rsp_head_count) + RspCountW'(rsp_read_pending) + rsp_stored +
@@ -306,6 +334,8 @@ bind mcb_link_rx mcb_link_rx_sva #(
     .SNP_CREDITS(SNP_CREDITS),
     .RSP_CREDITS(RSP_CREDITS),
     .DAT_CREDITS(DAT_CREDITS),
+    .REQ_DEPTH(REQ_DEPTH),
+    .SNP_DEPTH(SNP_DEPTH),
     .RSP_DEPTH(RSP_DEPTH),
     .DAT_DEPTH(DAT_DEPTH)
 ) u_mcb_link_rx_sva (
@@ -314,6 +344,14 @@ bind mcb_link_rx mcb_link_rx_sva #(
     .waiting_q(u_state.waiting_q),
     .expected_q(u_state.expected_q),
     .line_remain_q(u_unpack.line_remain_q),
+    .req_head_count(u_req_buffer.head_count_q),
+    .req_stage_valid(u_req_buffer.stage_valid_q),
+    .req_stored(u_req_buffer.stored_q),
+    .req_read_pending(u_req_buffer.read_pending_q),
+    .snp_head_count(u_snp_buffer.head_count_q),
+    .snp_stage_valid(u_snp_buffer.stage_valid_q),
+    .snp_stored(u_snp_buffer.stored_q),
+    .snp_read_pending(u_snp_buffer.read_pending_q),
     .rsp_head_count(u_rsp_buffer.head_count_q),
     .rsp_stage_valid(u_rsp_buffer.stage_valid_q),
     .rsp_stored(u_rsp_buffer.stored_q),

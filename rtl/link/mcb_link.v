@@ -160,6 +160,8 @@ module mcb_link #(
       .SNP_CREDITS(SNP_CREDITS),
       .RSP_CREDITS(RSP_CREDITS),
       .DAT_CREDITS(DAT_CREDITS),
+      .REQ_DEPTH  (REQ_CREDITS_MAX),
+      .SNP_DEPTH  (SNP_CREDITS),
       .RSP_DEPTH  (RSP_DEPTH),
       .DAT_DEPTH  (DAT_DEPTH)
   ) u_rx (

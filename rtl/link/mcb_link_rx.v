@@ -9,6 +9,8 @@ module mcb_link_rx #(
     parameter integer SNP_CREDITS = 64,
     parameter integer RSP_CREDITS = 128,
     parameter integer DAT_CREDITS = 128,
+    parameter integer REQ_DEPTH = 128,
+    parameter integer SNP_DEPTH = 64,
     parameter integer RSP_DEPTH = 128,
     parameter integer DAT_DEPTH = 128
 ) (
@@ -76,9 +78,11 @@ module mcb_link_rx #(
   localparam integer LineW = MCB_DATA_SLOTS * MCB_SLOT_W;
   localparam integer CrcW = MCB_CRC_W;
   localparam integer ReqW = SlotW + LineW;
-  localparam integer QueueDepth = 4;
-  localparam integer QueueCountW = $clog2(QueueDepth) + 1;
   localparam integer PendingW = 8;
+
+  // REQ and SNP headers are kept up to the address, the last field they carry
+  localparam integer AddrHdrW = MCB_HDR_ADDR_LSB + MCB_HDR_ADDR_W;
+  localparam integer ReqKeepW = AddrHdrW + LineW;
 
   // RSP and DAT headers are kept without the class bits and without the unused upper fields
   localparam integer PackedHdrW = 32;
@@ -110,10 +114,10 @@ module mcb_link_rx #(
   wire                       req_new_valid_s2;
   wire [          SlotW-1:0] req_new_hdr_s2;
   wire                       snp_valid_s2;
-  wire [          SlotW-1:0] snp_hdr_s2;
   wire                       rsp_valid_s2;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The class bits and the upper fields of an RSP header are not stored
+  // Header bits above the address are not stored, nor the class bits of an RSP header
+  wire [          SlotW-1:0] snp_hdr_s2;
   wire [          SlotW-1:0] rsp_hdr_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                       dat_valid_s2;
@@ -128,10 +132,14 @@ module mcb_link_rx #(
   reg                        req_hold_valid_q;
   reg  [           ReqW-1:0] req_hold_q;
   wire                       req_push;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Header bits above the address are not stored
   wire [           ReqW-1:0] req_push_data;
-  wire                       req_push_ready;
-  wire [           ReqW-1:0] req_out_data;
-  wire                       snp_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       ReqKeepW-1:0] req_out_data;
+  wire                       req_overflow;
+  wire [       AddrHdrW-1:0] snp_out_data;
+  wire                       snp_overflow;
   wire [     PackedHdrW-1:0] rsp_out_data;
   wire                       rsp_overflow;
   wire [           DatW-1:0] dat_out_data;
@@ -139,8 +147,8 @@ module mcb_link_rx #(
 
   // Occupancies, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    QueueCountW-1:0] req_count;
-  wire [    QueueCountW-1:0] snp_count;
+  wire [$clog2(REQ_DEPTH):0] req_count;
+  wire [$clog2(SNP_DEPTH):0] snp_count;
   wire [$clog2(RSP_DEPTH):0] rsp_count;
   wire [$clog2(DAT_DEPTH):0] dat_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -263,40 +271,43 @@ module mcb_link_rx #(
     end
   end
 
-  // REQ queue to the inbound proxy
-  mcb_fifo #(
-      .WIDTH(ReqW),
-      .DEPTH(QueueDepth)
-  ) u_req_fifo (
+  // REQ buffer to the inbound proxy. The proxy takes one request a cycle from every link, so
+  // the buffer holds every credit the link can advertise.
+  mcb_link_rx_buffer #(
+      .WIDTH(ReqKeepW),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(req_push),
-      .in_ready(req_push_ready),
-      .in_data(req_push_data),
+      .in_data({req_push_data[SlotW+:LineW], req_push_data[0+:AddrHdrW]}),
       .out_valid(req_valid),
       .out_ready(req_ready),
       .out_data(req_out_data),
-      .count(req_count)
+      .count(req_count),
+      .overflow(req_overflow)
   );
 
-  assign req_hdr  = req_out_data[0+:SlotW];
-  assign req_data = req_out_data[SlotW+:LineW];
+  assign req_hdr  = {{(SlotW - AddrHdrW) {1'b0}}, req_out_data[0+:AddrHdrW]};
+  assign req_data = req_out_data[AddrHdrW+:LineW];
 
-  // SNP queue to the remote-snoop table
-  mcb_fifo #(
-      .WIDTH(SlotW),
-      .DEPTH(QueueDepth)
-  ) u_snp_fifo (
+  // SNP buffer to the remote-snoop table, sized like the REQ buffer for the same reason
+  mcb_link_rx_buffer #(
+      .WIDTH(AddrHdrW),
+      .DEPTH(SNP_DEPTH)
+  ) u_snp_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(snp_valid_s2),
-      .in_ready(snp_push_ready),
-      .in_data(snp_hdr_s2),
+      .in_data(snp_hdr_s2[0+:AddrHdrW]),
       .out_valid(snp_valid),
       .out_ready(snp_ready),
-      .out_data(snp_hdr),
-      .count(snp_count)
+      .out_data(snp_out_data),
+      .count(snp_count),
+      .overflow(snp_overflow)
   );
+
+  assign snp_hdr = {{(SlotW - AddrHdrW) {1'b0}}, snp_out_data};
 
   // RSP buffer
   mcb_link_rx_buffer #(
@@ -351,8 +362,7 @@ module mcb_link_rx #(
       stat_proto_error <= 1'b0;
     end else begin
       stat_proto_error <= (accept_s2 && malformed_s2) || kind_error_s2 ||
-          (req_push && !req_push_ready) || (snp_valid_s2 && !snp_push_ready) ||
-          rsp_overflow || dat_overflow;
+          req_overflow || snp_overflow || rsp_overflow || dat_overflow;
     end
   end
 
