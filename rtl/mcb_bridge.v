@@ -664,33 +664,32 @@ module mcb_bridge #(
   );
 
   // Unit transmit streams
-  wire         trk_ltx_req_valid;
-  wire         trk_ltx_req_ready;
-  wire [127:0] trk_ltx_req_hdr;
-  wire [511:0] trk_ltx_req_data;
-  wire [  1:0] trk_ltx_req_link;
-  wire         trk_ltx_rsp_valid;
-  wire         trk_ltx_rsp_ready;
-  wire [127:0] trk_ltx_rsp_hdr;
-  wire [  1:0] trk_ltx_rsp_link;
-  wire         trk_ltx_dat_valid;
-  wire         trk_ltx_dat_ready;
-  wire [127:0] trk_ltx_dat_hdr;
-  wire [511:0] trk_ltx_dat_data;
-  wire [  1:0] trk_ltx_dat_link;
-  wire         prx_ltx_rsp_valid;
-  wire         prx_ltx_rsp_ready;
-  wire [127:0] prx_ltx_rsp_hdr;
-  wire [  1:0] prx_ltx_rsp_link;
-  wire         prx_ltx_dat_valid;
-  wire         prx_ltx_dat_ready;
-  wire [127:0] prx_ltx_dat_hdr;
-  wire [511:0] prx_ltx_dat_data;
-  wire [  1:0] prx_ltx_dat_link;
-  wire         se_ltx_snp_valid;
-  wire         se_ltx_snp_ready;
-  wire [127:0] se_ltx_snp_hdr;
-  wire [  1:0] se_ltx_snp_link;
+  wire [       NUM_LINKS-1:0] trk_ltx_req_valid;
+  wire [       NUM_LINKS-1:0] trk_ltx_req_ready;
+  wire [ NUM_LINKS*HDR_W-1:0] trk_ltx_req_hdr;
+  wire [NUM_LINKS*LINE_W-1:0] trk_ltx_req_data;
+  wire                        trk_ltx_rsp_valid;
+  wire                        trk_ltx_rsp_ready;
+  wire [               127:0] trk_ltx_rsp_hdr;
+  wire [                 1:0] trk_ltx_rsp_link;
+  wire                        trk_ltx_dat_valid;
+  wire                        trk_ltx_dat_ready;
+  wire [               127:0] trk_ltx_dat_hdr;
+  wire [               511:0] trk_ltx_dat_data;
+  wire [                 1:0] trk_ltx_dat_link;
+  wire                        prx_ltx_rsp_valid;
+  wire                        prx_ltx_rsp_ready;
+  wire [               127:0] prx_ltx_rsp_hdr;
+  wire [                 1:0] prx_ltx_rsp_link;
+  wire                        prx_ltx_dat_valid;
+  wire                        prx_ltx_dat_ready;
+  wire [               127:0] prx_ltx_dat_hdr;
+  wire [               511:0] prx_ltx_dat_data;
+  wire [                 1:0] prx_ltx_dat_link;
+  wire                        se_ltx_snp_valid;
+  wire                        se_ltx_snp_ready;
+  wire [               127:0] se_ltx_snp_hdr;
+  wire [                 1:0] se_ltx_snp_link;
 
   mcb_bridge_tx_route #(
       .NUM_LINKS(NUM_LINKS)
@@ -701,7 +700,6 @@ module mcb_bridge #(
       .trk_ltx_req_ready(trk_ltx_req_ready),
       .trk_ltx_req_hdr  (trk_ltx_req_hdr),
       .trk_ltx_req_data (trk_ltx_req_data),
-      .trk_ltx_req_link (trk_ltx_req_link),
       .trk_ltx_rsp_valid(trk_ltx_rsp_valid),
       .trk_ltx_rsp_ready(trk_ltx_rsp_ready),
       .trk_ltx_rsp_hdr  (trk_ltx_rsp_hdr),
@@ -849,6 +847,7 @@ module mcb_bridge #(
       .clk               (clk),
       .rst_n             (rst_sync_n),
       .cfg_socket_id     (cfg_socket_id),
+      .link_up           (link_up),
       .link_down         (link_down),
       .trk_req_valid     (trk_req_valid),
       .trk_req_ready     (trk_req_ready),
@@ -911,7 +910,6 @@ module mcb_bridge #(
       .ltx_req_ready     (trk_ltx_req_ready),
       .ltx_req_hdr       (trk_ltx_req_hdr),
       .ltx_req_data      (trk_ltx_req_data),
-      .ltx_req_link      (trk_ltx_req_link),
       .ltx_rsp_valid     (trk_ltx_rsp_valid),
       .ltx_rsp_ready     (trk_ltx_rsp_ready),
       .ltx_rsp_hdr       (trk_ltx_rsp_hdr),

@@ -6,21 +6,20 @@ module mcb_bridge_tx_route #(
     input wire clk,
     input wire rst_n,
 
-    // Outbound tracker
-    input  wire         trk_ltx_req_valid,
-    output wire         trk_ltx_req_ready,
-    input  wire [127:0] trk_ltx_req_hdr,
-    input  wire [511:0] trk_ltx_req_data,
-    input  wire [  1:0] trk_ltx_req_link,
-    input  wire         trk_ltx_rsp_valid,
-    output wire         trk_ltx_rsp_ready,
-    input  wire [127:0] trk_ltx_rsp_hdr,
-    input  wire [  1:0] trk_ltx_rsp_link,
-    input  wire         trk_ltx_dat_valid,
-    output wire         trk_ltx_dat_ready,
-    input  wire [127:0] trk_ltx_dat_hdr,
-    input  wire [511:0] trk_ltx_dat_data,
-    input  wire [  1:0] trk_ltx_dat_link,
+    // Outbound tracker, REQ already split by link
+    input  wire [    NUM_LINKS-1:0] trk_ltx_req_valid,
+    output wire [    NUM_LINKS-1:0] trk_ltx_req_ready,
+    input  wire [NUM_LINKS*128-1:0] trk_ltx_req_hdr,
+    input  wire [NUM_LINKS*512-1:0] trk_ltx_req_data,
+    input  wire                     trk_ltx_rsp_valid,
+    output wire                     trk_ltx_rsp_ready,
+    input  wire [            127:0] trk_ltx_rsp_hdr,
+    input  wire [              1:0] trk_ltx_rsp_link,
+    input  wire                     trk_ltx_dat_valid,
+    output wire                     trk_ltx_dat_ready,
+    input  wire [            127:0] trk_ltx_dat_hdr,
+    input  wire [            511:0] trk_ltx_dat_data,
+    input  wire [              1:0] trk_ltx_dat_link,
 
     // Inbound proxy
     input  wire         prx_ltx_rsp_valid,
@@ -60,7 +59,6 @@ module mcb_bridge_tx_route #(
   localparam integer LINE_W = 512;
 
   // Decode the link of every source
-  wire [NUM_LINKS-1:0] trk_req_sel;
   wire [NUM_LINKS-1:0] trk_rsp_sel;
   wire [NUM_LINKS-1:0] trk_dat_sel;
   wire [NUM_LINKS-1:0] prx_rsp_sel;
@@ -76,7 +74,6 @@ module mcb_bridge_tx_route #(
   genvar k;
   generate
     for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_link
-      assign trk_req_sel[k] = (trk_ltx_req_link == k);
       assign trk_rsp_sel[k] = (trk_ltx_rsp_link == k);
       assign trk_dat_sel[k] = (trk_ltx_dat_link == k);
       assign prx_rsp_sel[k] = (prx_ltx_rsp_link == k);
@@ -84,9 +81,9 @@ module mcb_bridge_tx_route #(
       assign se_snp_sel[k] = (se_ltx_snp_link == k);
 
       // Steer REQ and SNP, one source each
-      assign ltx_req_valid[k] = trk_ltx_req_valid && trk_req_sel[k];
-      assign ltx_req_hdr[k*HDR_W+:HDR_W] = trk_ltx_req_hdr;
-      assign ltx_req_data[k*LINE_W+:LINE_W] = trk_ltx_req_data;
+      assign ltx_req_valid[k] = trk_ltx_req_valid[k];
+      assign ltx_req_hdr[k*HDR_W+:HDR_W] = trk_ltx_req_hdr[k*HDR_W+:HDR_W];
+      assign ltx_req_data[k*LINE_W+:LINE_W] = trk_ltx_req_data[k*LINE_W+:LINE_W];
       assign ltx_snp_valid[k] = se_ltx_snp_valid && se_snp_sel[k];
       assign ltx_snp_hdr[k*HDR_W+:HDR_W] = se_ltx_snp_hdr;
 
@@ -143,7 +140,7 @@ module mcb_bridge_tx_route #(
   endgenerate
 
   // Ready back to each source from the link it names
-  assign trk_ltx_req_ready = |(ltx_req_ready & trk_req_sel);
+  assign trk_ltx_req_ready = ltx_req_ready;
   assign se_ltx_snp_ready  = |(ltx_snp_ready & se_snp_sel);
   assign trk_ltx_rsp_ready = |trk_rsp_taken;
   assign trk_ltx_dat_ready = |trk_dat_taken;

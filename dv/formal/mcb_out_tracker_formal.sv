@@ -20,6 +20,7 @@ module mcb_out_tracker_formal #(
 
     // Every other input is left free
     input wire [          1:0] cfg_socket_id,
+    input wire [NUM_LINKS-1:0] link_up,
     input wire [NUM_LINKS-1:0] link_down_set,
     input wire                 trk_rsp_in_valid,
     input wire [          1:0] trk_rsp_in_opcode,
@@ -48,7 +49,7 @@ module mcb_out_tracker_formal #(
     input wire                 lrx_snp_valid,
     input wire [        127:0] lrx_snp_hdr,
     input wire [          1:0] lrx_snp_link,
-    input wire                 ltx_req_ready,
+    input wire [NUM_LINKS-1:0] ltx_req_ready,
     input wire                 ltx_rsp_ready,
     input wire                 ltx_dat_ready
 );
@@ -143,6 +144,7 @@ module mcb_out_tracker_formal #(
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_socket_id     (cfg_socket_id),
+      .link_up           (link_up),
       .link_down         (link_down_q),
       .trk_req_valid     (trk_req_valid),
       .trk_req_ready     (trk_req_ready),
@@ -205,7 +207,6 @@ module mcb_out_tracker_formal #(
       .ltx_req_ready     (ltx_req_ready),
       .ltx_req_hdr       (),
       .ltx_req_data      (),
-      .ltx_req_link      (),
       .ltx_rsp_valid     (),
       .ltx_rsp_ready     (ltx_rsp_ready),
       .ltx_rsp_hdr       (),
@@ -280,7 +281,7 @@ module mcb_out_tracker_formal #(
   cover property (@(posedge clk) started && (&ent_valid));
   c_line_held :
   cover property (@(posedge clk) started && trk_req_valid && !trk_req_ready && req_tracked &&
-      u_dut.free_valid && u_dut.issue_in_ready);
+      u_dut.free_valid);
   c_line_again :
   cover property (@(posedge clk) started && first_gone_q && trk_take &&
       (req_line_s1 == first_line_q));

@@ -43,8 +43,6 @@ module mcb_bridge_sva #(
     input logic [NUM_LINKS*512-1:0] ltx_dat_data,
 
     // Unit link fields
-    input logic       trk_ltx_req_valid,
-    input logic [1:0] trk_ltx_req_link,
     input logic       trk_ltx_rsp_valid,
     input logic [1:0] trk_ltx_rsp_link,
     input logic       trk_ltx_dat_valid,
@@ -139,8 +137,6 @@ module mcb_bridge_sva #(
   endgenerate
 
   // Name only links the build has
-  a_trk_req_link :
-  assert property (@(posedge clk) running && trk_ltx_req_valid |-> {1'b0, trk_ltx_req_link} < Links);
   a_trk_rsp_link :
   assert property (@(posedge clk) running && trk_ltx_rsp_valid |-> {1'b0, trk_ltx_rsp_link} < Links);
   a_trk_dat_link :
@@ -191,8 +187,6 @@ bind mcb_bridge mcb_bridge_sva #(
     .ltx_rsp_hdr(ltx_rsp_hdr),
     .ltx_dat_hdr(ltx_dat_hdr),
     .ltx_dat_data(ltx_dat_data),
-    .trk_ltx_req_valid(trk_ltx_req_valid),
-    .trk_ltx_req_link(trk_ltx_req_link),
     .trk_ltx_rsp_valid(trk_ltx_rsp_valid),
     .trk_ltx_rsp_link(trk_ltx_rsp_link),
     .trk_ltx_dat_valid(trk_ltx_dat_valid),

@@ -333,14 +333,25 @@ bind mcb_bridge mcb_handshake_sva #(
 );
 
 bind mcb_bridge mcb_handshake_sva #(
-    .LANES(1),
-    .WIDTH(128+512+2)
-) u_hs_trk_ltx_req (
+    .LANES(NUM_LINKS),
+    .WIDTH(HDR_W)
+) u_hs_trk_ltx_req_hdr (
     .clk  (clk),
     .rst_n(rst_sync_n),
     .valid(trk_ltx_req_valid),
     .ready(trk_ltx_req_ready),
-    .data ({trk_ltx_req_hdr, trk_ltx_req_data, trk_ltx_req_link})
+    .data (trk_ltx_req_hdr)
+);
+
+bind mcb_bridge mcb_handshake_sva #(
+    .LANES(NUM_LINKS),
+    .WIDTH(LINE_W)
+) u_hs_trk_ltx_req_data (
+    .clk  (clk),
+    .rst_n(rst_sync_n),
+    .valid(trk_ltx_req_valid),
+    .ready(trk_ltx_req_ready),
+    .data (trk_ltx_req_data)
 );
 
 bind mcb_bridge mcb_handshake_sva #(

@@ -15,9 +15,10 @@ module mcb_out_tracker_sva #(
     input logic         trk_req_ready,
     input logic [ 41:0] trk_req_line,
     input logic         line_hit,
-    input logic         ltx_req_valid,
-    input logic         ltx_req_ready,
-    input logic [641:0] ltx_req_payload,
+    input logic [NUM_LINKS-1:0] ltx_req_valid,
+    input logic [NUM_LINKS-1:0] ltx_req_ready,
+    input logic [NUM_LINKS*128-1:0] ltx_req_hdr,
+    input logic [NUM_LINKS*512-1:0] ltx_req_data,
     input logic         ltx_rsp_valid,
     input logic         ltx_rsp_ready,
     input logic [129:0] ltx_rsp_payload,
@@ -66,8 +67,8 @@ module mcb_out_tracker_sva #(
 
     // Link answers and link-down completion
     input logic [        ENTRIES-1:0] ent_read,
-    input logic                       issue_sent,
-    input logic [$clog2(ENTRIES)-1:0] issue_idx,
+    input logic [NUM_LINKS-1:0] issue_sent,
+    input logic [NUM_LINKS*$clog2(ENTRIES)-1:0] issue_idx,
     input logic                       ldat_fire,
     input logic                       ldat_stray,
     input logic [$clog2(ENTRIES)-1:0] ldat_idx,
@@ -129,6 +130,18 @@ module mcb_out_tracker_sva #(
   logic [ENTRIES-1:0] comp_seen;
   logic [        1:0] fwd_link_seen[ENTRIES];
 
+  // Whether any link's issue queue sends this entry's request
+  function automatic logic issue_sent_to(input logic [NUM_LINKS-1:0] sent,
+                                         input logic [NUM_LINKS*$clog2(ENTRIES)-1:0] idx,
+                                         input int entry);
+    logic found;
+    found = 1'b0;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      if (sent[l] && (int'(idx[l*$clog2(ENTRIES)+:$clog2(ENTRIES)]) == entry)) found = 1'b1;
+    end
+    return found;
+  endfunction
+
   // Whether a link of this build is DOWN
   function automatic logic is_down(input logic [NUM_LINKS-1:0] down, input logic [1:0] link);
     logic found;
@@ -151,7 +164,7 @@ module mcb_out_tracker_sva #(
           comp_seen[e] <= 1'b1;
           fwd_link_seen[e] <= comp_fwd_link;
         end
-        if (issue_sent && (int'(issue_idx) == e) && ent_read[e]) begin
+        if (issue_sent_to(issue_sent, issue_idx, e) && ent_read[e]) begin
           owed[e] <= 1'b1;
         end else if ((ldat_fire || ldat_stray) && (int'(ldat_idx) == e)) begin
           owed[e] <= 1'b0;
@@ -177,11 +190,14 @@ module mcb_out_tracker_sva #(
       is_down(link_down, fwd_link_seen[down_idx]));
 
   // Hold link and die outputs until taken
-  a_ltx_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ltx_req_valid && !ltx_req_ready |=> ltx_req_valid && $stable(
-      ltx_req_payload
-  ));
+  generate
+    for (genvar k = 0; k < NUM_LINKS; k++) begin : g_req_hold
+      a_ltx_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ltx_req_valid[k] && !ltx_req_ready[k] |=> ltx_req_valid[k] &&
+          $stable(ltx_req_hdr[k*128+:128]) && $stable(ltx_req_data[k*512+:512]));
+    end
+  endgenerate
   a_ltx_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       ltx_rsp_valid && !ltx_rsp_ready |=> ltx_rsp_valid && $stable(
@@ -221,7 +237,7 @@ module mcb_out_tracker_sva #(
 
   a_out_valid_reset :
   assert property (@(posedge clk) reset_seen && !rst_n |->
-      !ltx_req_valid && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
+      (ltx_req_valid == '0) && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
       !trk_dat_out_valid && !trk_snp_out_valid && (snp_credit_free == '0));
 
   // Keep one live entry per line
@@ -311,7 +327,8 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .line_hit(line_hit_q),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
-    .ltx_req_payload({ltx_req_link, ltx_req_data, ltx_req_hdr}),
+    .ltx_req_hdr(ltx_req_hdr),
+    .ltx_req_data(ltx_req_data),
     .ltx_rsp_valid(ltx_rsp_valid),
     .ltx_rsp_ready(ltx_rsp_ready),
     .ltx_rsp_payload({ltx_rsp_link, ltx_rsp_hdr}),

@@ -73,9 +73,12 @@ class Tracker:
                 "cfg_socket_id"]
         for name in idle:
             getattr(dut, name).value = 0
-        for name in ("ltx_req_ready", "ltx_rsp_ready", "ltx_dat_ready", "trk_rsp_out_ready", "trk_dat_out_ready",
+        for name in ("ltx_rsp_ready", "ltx_dat_ready", "trk_rsp_out_ready", "trk_dat_out_ready",
                      "trk_snp_out_ready"):
             getattr(dut, name).value = 1
+        # Every link is UP and takes every request
+        dut.ltx_req_ready.value = (1 << LINKS) - 1
+        dut.link_up.value = (1 << LINKS) - 1
         dut.rst_n.value = 0
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -94,10 +97,13 @@ class Tracker:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.edge += 1
-            if int(dut.ltx_req_valid.value):
-                self.req_headers.append((fl.Header.decode(int(dut.ltx_req_hdr.value)), int(dut.ltx_req_link.value)))
-                self.req_edges.append(self.edge)
-                self.req_lines.append(int(dut.ltx_req_data.value))
+            req_valid = int(dut.ltx_req_valid.value)
+            for link in range(LINKS):
+                if req_valid >> link & 1:
+                    header = int(dut.ltx_req_hdr.value) >> (128 * link) & ((1 << 128) - 1)
+                    self.req_headers.append((fl.Header.decode(header), link))
+                    self.req_edges.append(self.edge)
+                    self.req_lines.append(int(dut.ltx_req_data.value) >> (512 * link) & ((1 << 512) - 1))
             if int(dut.ltx_rsp_valid.value):
                 self.rsp_headers.append((fl.Header.decode(int(dut.ltx_rsp_hdr.value)), int(dut.ltx_rsp_link.value)))
             if int(dut.trk_dat_out_valid.value):

@@ -8,6 +8,7 @@ module mcb_out_tracker #(
     input wire                 clk,
     input wire                 rst_n,
     input wire [          1:0] cfg_socket_id,
+    input wire [NUM_LINKS-1:0] link_up,
     input wire [NUM_LINKS-1:0] link_down,
 
     // Die requests
@@ -97,12 +98,11 @@ module mcb_out_tracker #(
     input  wire [127:0] lrx_snp_hdr,
     input  wire [  1:0] lrx_snp_link,
 
-    // To the links
-    output wire         ltx_req_valid,
-    input  wire         ltx_req_ready,
-    output wire [127:0] ltx_req_hdr,
-    output wire [511:0] ltx_req_data,
-    output wire [  1:0] ltx_req_link,
+    // To the links, REQ on one output per link
+    output wire [    NUM_LINKS-1:0] ltx_req_valid,
+    input  wire [    NUM_LINKS-1:0] ltx_req_ready,
+    output wire [NUM_LINKS*128-1:0] ltx_req_hdr,
+    output wire [NUM_LINKS*512-1:0] ltx_req_data,
 
     output wire         ltx_rsp_valid,
     input  wire         ltx_rsp_ready,
@@ -140,7 +140,8 @@ module mcb_out_tracker #(
   localparam integer TXNID_W = MCB_TXNID_W;
   localparam integer EW = $clog2(ENTRIES);
   localparam integer RETIRES = 3;
-  localparam integer ISSUE_W = 3 + LINE_W + EW + 2;
+  localparam integer ISSUE_W = 3 + LINE_W + EW;
+  localparam integer ISSUE_DEPTH = 4;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
 
   // Link opcode of a die request
@@ -167,6 +168,7 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_ack_q;
   reg [        ENTRIES-1:0] ent_answered_q;
   reg [        ENTRIES-1:0] ent_hold_q;
+  reg [        ENTRIES-1:0] ent_issue_q;
   reg [ ENTRIES*LINE_W-1:0] ent_line_q;
   reg [                2:0] ent_op_q       [0:ENTRIES-1];
   reg [ENTRIES*TXNID_W-1:0] ent_txnid_q;
@@ -179,6 +181,7 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_down;
   reg [        ENTRIES-1:0] ent_fwd_down;
   reg [        ENTRIES-1:0] ent_rest_down;
+  reg [        ENTRIES-1:0] ent_open;
 
   always @* begin : kinds
     integer e;
@@ -190,7 +193,9 @@ module mcb_out_tracker #(
       ent_down[e] = 1'b0;
       ent_fwd_down[e] = 1'b0;
       ent_rest_down[e] = 1'b1;
+      ent_open[e] = 1'b0;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        ent_open[e] = ent_open[e] || ((link_up[l] || link_down[l]) && (ent_link_q[e*2+:2] == l[1:0]));
         ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
         ent_fwd_down[e] = ent_fwd_down[e] || (link_down[l] && (ent_fwd_link_q[e*2+:2] == l[1:0]));
         ent_rest_down[e] = ent_rest_down[e] && (link_down[l] || (ent_link_q[e*2+:2] == l[1:0]));
@@ -201,7 +206,6 @@ module mcb_out_tracker #(
   // Free entry, chosen a cycle ahead
   wire          free_valid;
   wire [EW-1:0] free_idx;
-  wire          issue_in_ready;
   wire          alloc_fire;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -246,66 +250,144 @@ module mcb_out_tracker #(
   end
 
   // Take a request whose line is not tracked
-  assign trk_req_ready = free_valid && issue_in_ready && !line_hit_q;
+  assign trk_req_ready = free_valid && !line_hit_q;
   assign alloc_fire = trk_req_valid && trk_req_ready;
-  wire               req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
+  wire                          req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
 
-  // Issue queue for requests that carry no data
-  wire               issue_valid;
-  wire               issue_pop;
-  wire [ISSUE_W-1:0] issue_data;
-  wire [        2:0] issue_op;
-  wire [ LINE_W-1:0] issue_line;
-  wire [     EW-1:0] issue_idx;
-  wire [        1:0] issue_link;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The level is watched by the bound checker only
-  wire [        2:0] issue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Entry fields seen by the issue picks
+  reg  [ENTRIES*(3+LINE_W)-1:0] issue_view;
 
-  mcb_fifo #(
-      .WIDTH(ISSUE_W),
-      .DEPTH(4)
-  ) u_issue_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (alloc_fire && !req_is_wb),
-      .in_ready (issue_in_ready),
-      .in_data  ({trk_req_opcode, req_line, free_idx, trk_req_link}),
-      .out_valid(issue_valid),
-      .out_ready(issue_pop),
-      .out_data (issue_data),
-      .count    (issue_count)
-  );
-
-  assign {issue_op, issue_line, issue_idx, issue_link} = issue_data;
-
-  // Mark a request sent only while its link is up. A request popped after its link went DOWN is
-  // discarded by the transmitter, and its entry may already have been completed and reused.
-  reg issue_link_up;
-
-  always @* begin : issue_up
-    integer l;
-    issue_link_up = 1'b0;
-    for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      issue_link_up = issue_link_up || (!link_down[l] && (issue_link == l[1:0]));
+  always @* begin : issue_fields
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      issue_view[e*(3+LINE_W)+:3+LINE_W] = {ent_op_q[e], ent_line_q[e*LINE_W+:LINE_W]};
     end
   end
 
-  wire issue_sent = issue_pop && issue_link_up;
-  wire [HDR_W-1:0] issue_hdr = tracker_hdr(
-      req_lop(
-          issue_op
-      ),
-      MCB_STATE_I,
-      1'b0,
-      1'b0,
-      cfg_socket_id,
-      {
-        {(TXNID_W - EW) {1'b0}}, issue_idx
-      },
-      issue_line
-  );
+  // Issue requests without data, separately for each link, so that a link that is not UP or has
+  // no REQ credit holds only its own requests
+  wire [NUM_LINKS-1:0] issue_direct;
+  wire [NUM_LINKS-1:0] issue_load;
+  wire [NUM_LINKS*EW-1:0] issue_load_idx;
+  wire [NUM_LINKS-1:0] issue_valid;
+  wire [NUM_LINKS-1:0] issue_pop;
+  wire [NUM_LINKS-1:0] issue_sent;
+  wire [NUM_LINKS*EW-1:0] issue_idx;
+  wire [NUM_LINKS*HDR_W-1:0] issue_hdr;
+
+  genvar k;
+  generate
+    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_issue
+      localparam [1:0] Link = k;
+
+      // Entries of this link that wait for the issue queue
+      reg [ENTRIES-1:0] waiting;
+
+      always @* begin : waiting_scan
+        integer e;
+        for (e = 0; e < ENTRIES; e = e + 1) begin
+          waiting[e] = ent_valid_q[e] && ent_issue_q[e] && (ent_link_q[e*2+:2] == Link);
+        end
+      end
+
+      // Pick a waiting entry in rotating order. An entry completed by a link-down stops waiting
+      // without a take, so the held pick is checked again.
+      wire               pick_held;
+      wire [     EW-1:0] pick_idx;
+      wire               pick_live = pick_held && waiting[pick_idx];
+      wire [ENTRIES-1:0] pick_sel;
+      wire [ LINE_W+2:0] pick_fields;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The load outputs are for callers that act in the pick cycle
+      mcb_rr_pick #(
+          .N      (ENTRIES),
+          .INDEX_W(EW),
+          .RECHECK(1)
+      ) u_pick (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .request   (waiting),
+          .take      (issue_load[k]),
+          .load      (),
+          .load_index(),
+          .pick_valid(pick_held),
+          .pick_index(pick_idx)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      mcb_decode #(
+          .N      (ENTRIES),
+          .INDEX_W(EW)
+      ) u_pick_decode (
+          .index (pick_idx),
+          .onehot(pick_sel)
+      );
+
+      mcb_onehot_mux #(
+          .N    (ENTRIES),
+          .WIDTH(3 + LINE_W)
+      ) u_pick_mux (
+          .select  (pick_sel),
+          .in_data (issue_view),
+          .out_data(pick_fields)
+      );
+
+      // Queue a new request at once while no older one of this link waits
+      wire room;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The level is not needed here
+      wire [2:0] queue_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign issue_direct[k] = alloc_fire && !req_is_wb && (trk_req_link == Link) && room &&
+          !pick_held;
+      assign issue_load[k] = pick_live && room;
+      assign issue_load_idx[k*EW+:EW] = pick_idx;
+
+      wire [ISSUE_W-1:0] queue_out;
+      wire [2:0] queue_op;
+      wire [LINE_W-1:0] queue_line;
+      wire [EW-1:0] queue_idx;
+
+      mcb_fifo #(
+          .WIDTH(ISSUE_W),
+          .DEPTH(ISSUE_DEPTH)
+      ) u_issue_q (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(issue_direct[k] || issue_load[k]),
+          .in_ready(room),
+          .in_data  (issue_direct[k] ? {trk_req_opcode, req_line, free_idx} : {pick_fields, pick_idx}),
+          .out_valid(issue_valid[k]),
+          .out_ready(issue_pop[k]),
+          .out_data(queue_out),
+          .count(queue_count)
+      );
+
+      assign {queue_op, queue_line, queue_idx} = queue_out;
+      assign issue_idx[k*EW+:EW] = queue_idx;
+
+      // Mark a request sent only while its link is up. A request popped after its link went
+      // DOWN is discarded by the transmitter, and its entry may already have been completed and
+      // reused.
+      assign issue_sent[k] = issue_pop[k] && !link_down[k];
+
+      assign issue_hdr[k*HDR_W+:HDR_W] = tracker_hdr(
+          req_lop(
+              queue_op
+          ),
+          MCB_STATE_I,
+          1'b0,
+          1'b0,
+          cfg_socket_id,
+          {
+            {(TXNID_W - EW) {1'b0}}, queue_idx
+          },
+          queue_line
+      );
+    end
+  endgenerate
 
   // Match WriteData to its WriteBack
   wire in_wd = (trk_dat_in_opcode == MCB_DDAT_WRITE_DATA);
@@ -334,7 +416,9 @@ module mcb_out_tracker #(
   assign trk_dat_in_ready = in_srd ? rsnp_dat_ready : 1'b1;
 
   // WriteBacks and the line buffer
-  wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q;
+  // A WriteBack is built only once its link is UP or DOWN, because the send queue is shared
+  wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ent_open;
+  wire               wd_open = |(wd_match & ent_open);
   wire               lb_rd_req;
   wire [     EW-1:0] lb_rd_idx;
   wire               lb_rd_grant;
@@ -358,6 +442,7 @@ module mcb_out_tracker #(
       .ent_line     (ent_line_q),
       .ent_link     (ent_link_q),
       .wd_fire      (wd_fire),
+      .wd_open      (wd_open),
       .wd_idx       (wd_idx),
       .wd_match     (wd_match),
       .wd_data      (trk_dat_in_data),
@@ -372,25 +457,40 @@ module mcb_out_tracker #(
       .send_data    (wb_send_data)
   );
 
-  // Merge requests onto the link
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Each request carries its own link, so the source index is not needed
-  mcb_rr_merge #(
-      .N    (2),
-      .WIDTH(REQ_W),
-      .SEL_W(1)
-  ) u_req_merge (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid({wb_send_valid, issue_valid}),
-      .in_ready({wb_send_pop, issue_pop}),
-      .in_data({wb_send_data, issue_link, {DATA_W{1'b0}}, issue_hdr}),
-      .out_valid(ltx_req_valid),
-      .out_ready(ltx_req_ready),
-      .out_data({ltx_req_link, ltx_req_data, ltx_req_hdr}),
-      .out_source()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Merge each link's requests with the WriteBacks for it
+  wire [NUM_LINKS-1:0] wb_send_take;
+  wire [1:0] wb_send_link = wb_send_data[REQ_W-1-:2];
+
+  generate
+    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_req_out
+      localparam [1:0] Link = k;
+      wire [1:0] merge_ready;
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The source index is not needed once merged
+      mcb_rr_merge #(
+          .N    (2),
+          .WIDTH(HDR_W + DATA_W),
+          .SEL_W(1)
+      ) u_req_merge (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid({wb_send_valid && (wb_send_link == Link), issue_valid[k]}),
+          .in_ready(merge_ready),
+          .in_data({wb_send_data[0+:HDR_W+DATA_W], {DATA_W{1'b0}}, issue_hdr[k*HDR_W+:HDR_W]}),
+          .out_valid(ltx_req_valid[k]),
+          .out_ready(ltx_req_ready[k]),
+          .out_data({ltx_req_data[k*DATA_W+:DATA_W], ltx_req_hdr[k*HDR_W+:HDR_W]}),
+          .out_source()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign issue_pop[k] = merge_ready[0] && issue_valid[k];
+      assign wb_send_take[k] = merge_ready[1] && (wb_send_link == Link);
+    end
+  endgenerate
+
+  assign wb_send_pop = |wb_send_take;
 
   // Link-down completion needs
   // A read that has the home's Comp needs only the forwarder's link, which the Comp names.
@@ -516,6 +616,25 @@ module mcb_out_tracker #(
       .ack_bad           (ack_bad)
   );
 
+  // Entries leaving a link's issue queue or loaded into it
+  reg [ENTRIES-1:0] issue_sent_match;
+  reg [ENTRIES-1:0] issue_load_match;
+
+  always @* begin : issue_match
+    integer e;
+    integer l;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      issue_sent_match[e] = 1'b0;
+      issue_load_match[e] = 1'b0;
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        issue_sent_match[e] = issue_sent_match[e] ||
+            (issue_sent[l] && (issue_idx[l*EW+:EW] == e[EW-1:0]));
+        issue_load_match[e] = issue_load_match[e] ||
+            (issue_load[l] && (issue_load_idx[l*EW+:EW] == e[EW-1:0]));
+      end
+    end
+  end
+
   // Entry flags
   always @(posedge clk or negedge rst_n) begin : flags
     integer e;
@@ -529,6 +648,7 @@ module mcb_out_tracker #(
       ent_ack_q   <= {ENTRIES{1'b0}};
       ent_answered_q <= {ENTRIES{1'b0}};
       ent_hold_q  <= {ENTRIES{1'b0}};
+      ent_issue_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (alloc_fire && (free_idx == e[EW-1:0])) begin
@@ -540,12 +660,16 @@ module mcb_out_tracker #(
           ent_fwd_q[e]   <= 1'b0;
           ent_ack_q[e]   <= 1'b0;
           ent_answered_q[e] <= 1'b0;
+          ent_issue_q[e] <= !req_is_wb && !(|issue_direct);
         end else begin
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
           end
-          if ((sent_valid && (sent_idx == e[EW-1:0])) || (issue_sent && (issue_idx == e[EW-1:0]))) begin
+          if ((sent_valid && (sent_idx == e[EW-1:0])) || issue_sent_match[e]) begin
             ent_sent_q[e] <= 1'b1;
+          end
+          if (issue_load_match[e]) begin
+            ent_issue_q[e] <= 1'b0;
           end
           if (ldat_fire && (ldat_idx == e[EW-1:0])) begin
             ent_data_q[e] <= 1'b1;

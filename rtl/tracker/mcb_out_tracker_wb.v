@@ -19,6 +19,7 @@ module mcb_out_tracker_wb #(
 
     // WriteData beats
     input wire               wd_fire,
+    input wire               wd_open,
     input wire [     EW-1:0] wd_idx,
     input wire [ENTRIES-1:0] wd_match,
     input wire [ DATA_W-1:0] wd_data,
@@ -119,10 +120,11 @@ module mcb_out_tracker_wb #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A WriteData beat goes straight to the send queue when it has room and no read lands
+  // A WriteData beat goes straight to the send queue when its link is open, the queue has room
+  // and no read lands
   reg rd_pend_q;
   reg [HDR_W+1:0] rd_hdr_q;
-  wire cut = wd_fire && send_in_ready && !rd_pend_q;
+  wire cut = wd_fire && wd_open && send_in_ready && !rd_pend_q;
 
   // Share the port, writes first and reads in turn. A read needs room in the queue a cycle on.
   reg rd_turn_q;
