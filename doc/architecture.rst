@@ -40,8 +40,8 @@ Units
    * - Link receive
      - ``mcb_link_rx`` with ``_state``, ``_unpack``, ``_buffer``
      - 1 / 3
-     - link state, sequence check, slot unpacker, REQ and SNP FIFOs, RSP and
-       DAT buffers, pending credit returns
+     - link state, sequence check, slot unpacker, REQ, SNP, RSP and DAT
+       buffers, pending credit returns
    * - Fabric port
      - ``mcb_fabric_port`` with ``mcb_fabric_die_in``, ``mcb_fabric_die_out``,
        ``mcb_fabric_decode``, ``mcb_fabric_error``
@@ -109,6 +109,12 @@ merges the links into one stream per consumer. Each merge is a
 ``mcb_rr_merge``, a round-robin arbiter that holds its grant while the
 consumer stalls and passes the link index along with the message.
 
+A consumer takes at most one message a cycle, while three links can each
+deliver one REQ and one SNP in every flit. Every receiver therefore keeps each
+class in a buffer with room for the largest credit size of that class, so
+messages that arrive faster than the merge drains them wait there and are
+never dropped.
+
 .. list-table:: Receive routing, per link into one stream per consumer
    :header-rows: 1
    :widths: 14 26 60
@@ -142,9 +148,11 @@ An RSP or DAT opcode that no consumer takes is drained at the top. The receiver
 never delivers one, because it reports such a flit as malformed.
 
 ``mcb_bridge_tx_route`` steers each unit output to the transmitter of the link
-that the unit names with the message. REQ has one source, the tracker, and SNP
-has one, the snoop engine, so those are steered without arbitration. RSP and
-DAT each have a round-robin merge per link between the tracker and the proxy.
+that the unit names with the message. REQ has one source, the tracker, which
+has one REQ output per link, so a link that is not UP or has no REQ credit
+holds only its own requests. SNP has one source, the snoop engine, and is
+steered by link without arbitration. RSP and DAT each have a round-robin merge
+per link between the tracker and the proxy.
 
 .. list-table:: Transmit routing, into each link
    :header-rows: 1
@@ -240,7 +248,7 @@ in ``dv/tests/test_link_pair.py`` (``test_latency``).
      - Edges
    * - Die REQ transfer to its PHY flit
      - fabric skid output with range decode and tracker CAM, entry allocated
-       (1), issue queue to link transmit ``_s1`` (2), ``_s2`` (3), ``_s3``
+       (1), link's issue queue to link transmit ``_s1`` (2), ``_s2`` (3), ``_s3``
        output register (4), PHY samples (5)
      - 5
    * - CompData flit to die DAT valid
@@ -249,12 +257,14 @@ in ``dv/tests/test_link_pair.py`` (``test_latency``).
        die samples (5)
      - 5
    * - Remote REQ flit to die REQ valid, 2S
-     - receive ``_s1`` (0), ``_s2`` (1), REQ FIFO (2), proxy activation ``s1``
+     - receive ``_s1`` (0), ``_s2`` (1), REQ buffer output by bypass (2), proxy
+       activation ``s1``
        (3), proxy request register (4), fabric output skid (5), die samples
        (6), with the filter allocation in parallel
      - 6
    * - Remote REQ flit to die REQ valid, 4S
-     - receive ``_s1`` (0), ``_s2`` (1), REQ FIFO (2), proxy accept with the
+     - receive ``_s1`` (0), ``_s2`` (1), REQ buffer output by bypass (2), proxy
+       accept with the
        filter lookup in the proxy's filter request register (3), filter
        handshake (4), RAM read (5), filter answer (6), proxy decision into
        the request register (7), fabric output skid (8), die samples (9)
@@ -272,7 +282,7 @@ in ``dv/tests/test_link_pair.py`` (``test_latency``).
      - ``_s1`` (1), ``_s2`` (2), ``_s3`` (3)
      - 3
    * - PHY flit to link receive class output
-     - ``_s1`` (0), ``_s2`` (1), class FIFO or buffer (2), consumer samples (3)
+     - ``_s1`` (0), ``_s2`` (1), class buffer (2), consumer samples (3)
      - 3
 
 ``test_latency`` measured exactly 3 edges for both link rows, for every class
@@ -358,7 +368,7 @@ are registered.
        registered CRC result. The replay request goes to the own transmitter
        in the cycle the error is found.
    * - Output
-     - Messages are written to their class FIFO or buffer at the next edge, so
+     - Messages are written to their class buffer at the next edge, so
        the consumer sees them three edges after the PHY.
 
 The unpacker keeps the state of the last accepted flit only (the remaining data
@@ -385,22 +395,44 @@ held one cycle in a holding register.
      - Left only by reset. Transmit queues drop their messages and pending
        credit returns are cleared.
 
-REQ and SNP each go through a four-entry FIFO to a consumer that holds an
-entry for every credit of its class, so the FIFO only absorbs short stalls. RSP
-and DAT go through ``mcb_link_rx_buffer``, which has 128 entries in two
-``mcb_ram_sp`` banks, even entries in one and odd entries in the other, behind
-a write staging register and a two-entry output queue. A write always gets its
-bank, and a read that meets it waits a cycle. While nothing older is stored, a
-message bypasses the RAM into the output queue. RSP entries keep a 32-bit packed header and DAT
-entries a 544-bit packed header and line.
+Every class goes through its own ``mcb_link_rx_buffer``, which holds its
+entries in two ``mcb_ram_sp`` banks, even entries in one and odd entries in the
+other, behind a write staging register and a two-entry output queue. A write
+always gets its bank, and a read that meets it waits a cycle. While nothing
+older is stored, a message bypasses the RAM into the output queue. Each buffer
+has an entry for every credit its class can advertise, because the proxy and
+the remote-snoop table take one message a cycle from all three links in 4S.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Class
+     - Entries
+     - Entry
+   * - REQ
+     - 128
+     - header up to the address (88 bits) and the WriteBack line, 600 bits
+   * - SNP
+     - 64
+     - header up to the address, 88 bits
+   * - RSP
+     - 128
+     - packed header, 32 bits
+   * - DAT
+     - 128
+     - packed header and line, 544 bits
+
+Header bits that a class does not use are not stored and read as zero.
 
 Pending credit returns are loaded with the advertised sizes when the link goes
 UP (``cfg_req_credits`` for REQ). Each freed proxy entry, remote-snoop entry
 and RSP or DAT buffer pop adds one, and the returns the transmitter takes are
 subtracted. The unpacker counts the messages dropped from a malformed flit by
 opcode[4:3], and each count is added to its class a cycle later. A push into
-a full FIFO or buffer, a malformed flit and an unknown kind pulse
-``stat_proto_error``.
+a full buffer, a malformed flit and an unknown kind pulse
+``stat_proto_error``. The bound checker asserts that no buffer is ever full
+when a message arrives.
 
 Fabric port and CSR
 ===================
@@ -450,17 +482,31 @@ to the DAT merge, a WriteData stays offered until it is taken, even when a
 later WriteBack enters the REQ skid. An entry that
 retires still matches in its last cycle, so a held request is taken one cycle
 after its line is freed. A die request takes an entry in the ``_s1`` cycle of
-the fabric port if its line is not live, an entry is free and the issue queue
-has room. Otherwise it waits in the REQ skid. The free entry is chosen a cycle ahead by
-``mcb_rr_pick``, in rotating order. Requests without data go through a
-four-entry issue queue to the link. A WriteBack waits for its WriteData, which
-is written to the 128 × 512-bit line buffer in the cycle it arrives, so the die
-DAT channel never waits on REQ credits. ``mcb_out_tracker_wb`` builds the
-WriteBack with its line in a two-entry send queue. When the queue has room,
-the beat goes to it in the same cycle as its buffer write. Otherwise a
-rotating pick over the entries that hold data reads the buffer in a free port
-cycle, one read a cycle, and the header and line leave together as one REQ
-message.
+the fabric port if its line is not live and an entry is free. Otherwise it
+waits in the REQ skid. The free entry is chosen a cycle ahead by
+``mcb_rr_pick``, in rotating order. No link state enters
+``trk_req_ready``, so a request for a link that is not UP never holds the
+requests behind it.
+
+Requests without data leave through a four-entry issue queue per link. A new
+request goes straight into its link's queue when the queue has room and no
+older request of that link waits. Otherwise it waits in its entry, and a
+rotating ``mcb_rr_pick`` per link over the waiting entries loads the queue as
+it drains. Each link's queue and its WriteBacks are merged onto that link's
+own REQ output by a ``mcb_rr_merge``.
+
+A WriteBack waits for its WriteData, which is written to the 128 × 512-bit
+line buffer in the cycle it arrives, so the die DAT channel never waits on REQ
+credits. ``mcb_out_tracker_wb`` builds the WriteBack with its line in a
+two-entry send queue shared by all links. When the queue has room and the
+WriteBack's link is UP or DOWN, the beat goes to it in the same cycle as its
+buffer write. Otherwise a rotating pick over the entries that hold data and
+whose link is UP or DOWN reads the buffer in a free port cycle, one read a
+cycle, and the header and line leave together as one REQ message. A WriteBack
+for a DISABLED or INIT link stays in the line buffer, so it never blocks the
+send queue. A WriteBack whose link has no REQ credit can still hold the send
+queue until that link takes it, because the transmitter takes a message only
+while its REQ queue has room.
 
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.
@@ -707,6 +753,14 @@ a CAM searches are flops, because every entry is compared in one cycle.
      - 128 × 556 bits
      - RAM
      - one write per new flit, or one read per cycle during a replay
+   * - Receive REQ buffer, per link
+     - 2 banks of 64 × 600 bits
+     - RAM
+     - banked by entry parity, bypassed when empty
+   * - Receive SNP buffer, per link
+     - 2 banks of 32 × 88 bits
+     - flops in ``mcb_ram_sp``
+     - below the 4,096-bit limit
    * - Receive DAT buffer, per link
      - 2 banks of 64 × 544 bits
      - RAM
