@@ -171,12 +171,4 @@ async def test_requests_beside_disabled_link(dut):
 TEST_NAMES = ["test_requests_beside_disabled_link"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_link_wait = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_requests_beside_disabled_link": "after socket 0 takes a read for its disabled link 2, its four later "
-        "reads to the UP links 0 and 1 are taken on die_req_in but none is sent within 2,000 edges, and they complete "
-        "only after link 2 is enabled and UP",
-    },
-)
+test_bridge_4s_link_wait = bridge_4s_cases(__name__, TEST_NAMES)

@@ -108,12 +108,4 @@ async def test_req_bursts_from_three_links(dut):
 TEST_NAMES = ["test_req_bursts_from_three_links"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_req_fullrate = bridge_4s_cases(
-    __name__,
-    TEST_NAMES,
-    known_failures={
-        "test_req_bursts_from_three_links": "when sockets 1, 2 and 3 send home 0 their whole REQ credits in one cycle, "
-        "socket 0's link 1 receiver pushes a REQ into its full REQ FIFO about 17 cycles later and its a_req_room "
-        "checker fires, so a REQ sent within credits is dropped",
-    },
-)
+test_bridge_4s_req_fullrate = bridge_4s_cases(__name__, TEST_NAMES)
