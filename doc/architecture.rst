@@ -365,10 +365,10 @@ are registered.
 
 While the receiver waits, ``mcb_link_rx_state`` decides when to ask for another
 replay. ``reach_q`` holds the distance ahead of the expected number of the last
-good sequenced flit since the last epoch toggle, and ``blind_used_q`` records
-that a bad CRC has already asked again in this wait. A good flit no further
-ahead than ``reach_q``, or the first such bad CRC while ``reach_q`` is 0,
-toggles the epoch in the ``_s2`` cycle. The distance comes from the subtractor that the
+good sequenced flit of the wait, 0 after a bad CRC that starts the wait, and
+``blind_used_q`` records that a later bad CRC has already asked again in this
+wait. A good flit no further ahead than ``reach_q``, or the first such bad CRC
+while ``reach_q`` is 0, toggles the epoch in the ``_s2`` cycle. The distance comes from the subtractor that the
 sequence check already has, so the toggle adds one 8-bit comparison to the
 request path into the transmitter's ``_s3``.
 

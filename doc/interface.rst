@@ -767,22 +767,24 @@ The epoch bit asks the peer for one replay each time it changes. It is 0 after
 reset, and the receiver toggles it when it enters the waiting state, so the
 first error sets it to 1. While it waits, the receiver keeps the reach, which
 is how far ahead of the expected number (seq minus expected) the last good
-sequenced flit since its last toggle was, or 0 when there has been none. It
-toggles the epoch again when either of these arrives:
+sequenced flit was. Entering the waiting state on a bad CRC sets the reach to
+0, and on a sequence error sets it to the distance of that flit. Every later
+good sequenced flit ahead of the expected number sets it to its own distance,
+including a flit that toggles the epoch. The receiver toggles the epoch again
+when either of these arrives:
 
 * A good sequenced flit that lies ahead of the expected number by no more than
   the reach. The peer has gone back to the expected flit, and that copy was
   lost.
-* A flit with a bad CRC while the reach is 0, once in each waiting period. It
-  may be the replayed copy of the expected flit. Later bad CRCs of the same
-  waiting period do not toggle the epoch, so a run of corrupted idle flits
-  cannot drive the peer to its replay limit.
+* A flit with a bad CRC while the reach is 0, once in each waiting period. The
+  bad CRC that enters the waiting state does not use this request. The flit
+  may be the replayed copy of the expected flit, but it can also be a flit
+  that the peer sent before it went back, or an idle flit. Later bad CRCs of
+  the same waiting period do not toggle the epoch, so a run of corrupted idle
+  flits cannot drive the peer to its replay limit.
 
 Every other flit that arrives while the receiver waits leaves the epoch alone,
-because the replay already asked for resends it. This includes a corrupted
-flit that the peer sent before it went back. Entering the waiting state on a
-bad CRC sets the reach to 0, and every good sequenced flit ahead of the
-expected number sets it to that flit's distance.
+because the replay already asked for resends it.
 
 Replay
 ------
@@ -1682,6 +1684,11 @@ two-stage synchronizer, so the internal reset ends at the second rising edge of
   low.
 * ``apb_pready`` is high from the third rising edge on, so an APB transfer
   whose access cycle started in reset completes at that edge and takes effect.
+  So does an access cycle that was under way when ``rst_n`` fell, because the
+  requester holds it until ``apb_pready`` is high. Its write is applied to the
+  reset registers. If you reset the bridge alone, do it while no LINK_CTRL
+  write is under way, because such a write would enable its link before
+  SOCKET and the range table are programmed again.
   Die ready outputs rise no later than the fourth rising edge, unless the
   bridge is applying backpressure. A die request offered in the first cycle in
   which ready is high is accepted, and it completes once its link is UP.
@@ -1750,6 +1757,12 @@ build unless stated.
      - 4
      - as the filter-miss target
      - as the filter-miss target
+   * - Replay loop of one corrupted flit
+     - L + 10
+     - a corrupted copy of a sequenced flit that the receiver has not yet
+       accepted, with no other fault until its next copy, sampled at the
+       receiving ``phy_rx_flit``
+     - the next copy with the same seq sampled there
    * - Replay completion at one corrupted flit in 10,000
      - L + 12
      - each corrupted copy of a sequenced flit that the receiver has not yet
@@ -1781,12 +1794,26 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
 * The replay targets use the sequential-read load with L = 100 and flits
   corrupted at random with probability 1/10,000 in each direction. A corrupted
   replayed copy starts a measurement of its own, and so does every flit
-  corrupted while the receiver waits. The bound holds for each of them as long
-  as a flit carrying each request reaches the peer and no more than two flits
-  in a row are corrupted. When no sequenced flit follows the expected one
-  (the end of a burst), it holds for one corrupted replayed copy in a waiting
-  period, and the replay timer recovers a second. The throughput figure is
-  measured as for sequential reads.
+  corrupted while the receiver waits. A request that follows a corrupted copy
+  within two flits delays the next copy of that flit by at most two cycles
+  beyond the loop of one corrupted flit, which is why that loop must stay
+  within L + 10. The completion bound holds for each measurement as long as a
+  flit carrying each request reaches the peer and no more than two flits in a
+  row are corrupted. Note that a second bad CRC before the first good
+  sequenced flit ahead of the expected one toggles the epoch again, so the
+  first request is carried only by the flits sent between the two toggles,
+  which can be a single flit. The replay timer recovers the flit instead in
+  these cases:
+
+  * When no sequenced flit follows the expected one (the end of a burst), a
+    second corrupted replayed copy in one waiting period.
+  * A waiting period whose bad-CRC request has been used while its reach is 0,
+    and which no replay can end because the peer had nothing to resend. This
+    happens when an idle flit is corrupted on a quiet link and a second idle
+    flit is corrupted before the next burst. The next corrupted sequenced flit
+    of that waiting period is not asked for again.
+
+  The throughput figure is measured as for sequential reads.
 
 * The die request bound holds under any load with every die ready input high,
   where H is the local home's answer time to a CA-B request that meets no
