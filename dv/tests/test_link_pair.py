@@ -253,7 +253,7 @@ class ReceiverModel:
         self.epoch ^= 1
 
     def error(self):
-        """A bad CRC: ask for a replay, and while waiting ask again once if no flit ahead came since the last request."""
+        """A bad CRC: ask for a replay, and while waiting ask again once per wait while the reach is 0."""
         self.errors += 1
         if not self.waiting:
             self.waiting = True
@@ -1456,6 +1456,150 @@ async def test_corruption(dut):
     env.check("corruption")
 
 
+def copy_rule(env, target, offset, number):
+    """Corrupt copy `number` (0 is the original, 1 the first replayed copy) of the flit `offset` places after the
+    target seq."""
+    seen = {"replays": 0}
+
+    def rule(flit, index, cycle):
+        if flit.kind != fl.KIND_SEQ or "seq" not in target or flit.seq != (target["seq"] + offset) & fl.SEQ_MASK:
+            return False
+        if flit.seq == env.ab.next_new:
+            return number == 0
+        seen["replays"] += 1
+        return seen["replays"] == number
+    return rule
+
+
+def original_rule(env, target, needs_slots=True):
+    """Corrupt the next new sequenced flit, with slots unless told otherwise, and note its seq as the target."""
+    def rule(flit, index, cycle):
+        if (flit.kind == fl.KIND_SEQ and flit.seq == env.ab.next_new and (any(flit.slots) or not needs_slots)
+                and "seq" not in target):
+            target["seq"] = flit.seq
+            return True
+        return False
+    return rule
+
+
+async def counted_case(env, what, rules, expected_requests, bound, settle, reverse_rules=()):
+    """Corrupt the flits the rules pick in A->B (and in B->A), check every next copy against the bound and count
+    the replays."""
+    since = env.cycle
+    replays, timeouts, requests = env.a.stats["replay"], env.a.stats["replay_timeout"], env.ab.rx.requests
+    env.info(f"{what}: corrupting {len(rules)} flits A->B and {len(reverse_rules)} B->A")
+    for rule in rules:
+        env.ab.channel.add_rule(rule)
+    for rule in reverse_rules:
+        env.ba.channel.add_rule(rule)
+    await wait_rule_used(env, env.ab.channel, 3000, f"{what}: the flits to corrupt")
+    await wait_rule_used(env, env.ba.channel, 3000, f"{what}: the reverse flits to corrupt")
+    await env.cycles(settle)
+    values = copy_report(env, env.ab, since, bound, what)
+    started = env.a.stats["replay"] - replays
+    asked = env.ab.rx.requests - requests
+    env.info(f"{what}: next copies after {values} cycles, B asked {asked} times, A started {started} replays")
+    if env.a.stats["replay_timeout"] != timeouts:
+        env.error(f"{what}: A replayed by timer, every replay must come from a request")
+    if asked != expected_requests or started != expected_requests:
+        env.error(f"{what}: B asked {asked} times and A started {started} replays, {expected_requests} expected")
+    return values
+
+
+@cocotb.test()
+async def test_replay_compound(dut):
+    await start_clock(dut)
+    half = 50
+    loop = 2 * half
+    bound = loop + 12
+    env = await new_env(dut, 616, half_delay=half, replay_timer=1024)
+    await env.link_up(400)
+    set_consumers(env, ready=1.0, lifetime=(1, 20))
+    set_traffic(env, {fl.REQ: 0.5, fl.DAT: 0.4})
+    await env.cycles(300)
+    settle = loop + 300
+
+    # Time the loop of one corrupted flit
+    target = {}
+    single = await counted_case(env, "single", [original_rule(env, target)], 1, loop + 10, settle)
+
+    # Corrupt the first replayed copies of n and n+1
+    target = {}
+    await counted_case(env, "two replayed copies", [original_rule(env, target), copy_rule(env, target, 0, 1),
+                                                     copy_rule(env, target, 1, 1)], 2, bound, settle)
+
+    # Corrupt the originals of n and n+1, which toggle the epoch twice
+    target = {}
+    await counted_case(env, "two originals", [original_rule(env, target), copy_rule(env, target, 1, 0)], 2, bound,
+                       settle)
+
+    # Corrupt the replayed copies of n and n+2 around a good copy of n+1
+    target = {}
+    await counted_case(env, "copies around a toggle", [original_rule(env, target), copy_rule(env, target, 0, 1),
+                                                        copy_rule(env, target, 2, 1)], 2, bound, settle)
+
+    env.stop_traffic()
+    await env.quiesce()
+    env.info(f"figure: loop of one corrupted flit {max(single)} cycles, target L + 10 = {loop + 10}")
+    env.credits_conserved()
+    env.check("replay compound")
+
+
+@cocotb.test()
+async def test_replay_quiet_wait(dut):
+    await start_clock(dut)
+    half = 50
+    loop = 2 * half
+    bound = loop + 12
+    env = await new_env(dut, 626, half_delay=half, replay_timer=1024)
+    await env.link_up(400)
+    set_consumers(env, ready=1.0, lifetime=(1, 20))
+    await env.quiesce()
+
+    # Corrupt two idle flits on the quiet link
+    for step in range(2):
+        env.info(f"quiet link: corrupting idle flit {step + 1}")
+        env.ab.channel.add_rule(lambda f, i, c: f.kind == fl.KIND_IDLE)
+        await wait_rule_used(env, env.ab.channel, 100, "an idle flit")
+        await env.cycles(3000)
+    rx = env.ab.rx
+    env.info(f"B waiting {rx.waiting}, reach {rx.reach}, bad-CRC request used {rx.blind_used}, requests {rx.requests}")
+    if not (rx.waiting and rx.reach == 0 and rx.blind_used):
+        env.error("B is not waiting with reach 0 and its bad-CRC request used, so the case was not set up")
+
+    # Corrupt the first flit of the next burst
+    target = {}
+    set_traffic(env, {fl.REQ: 0.5, fl.DAT: 0.4})
+    await counted_case(env, "first flit after a quiet wait", [original_rule(env, target, needs_slots=False)], 1, bound,
+                       1500)
+    env.stop_traffic()
+    await env.quiesce()
+    env.credits_conserved()
+    env.check("replay quiet wait")
+
+
+@cocotb.test()
+async def test_replay_request_single_carrier(dut):
+    await start_clock(dut)
+    half = 50
+    loop = 2 * half
+    bound = loop + 12
+    env = await new_env(dut, 636, half_delay=half, replay_timer=1024)
+    await env.link_up(400)
+    set_consumers(env, ready=1.0, lifetime=(1, 20))
+    set_traffic(env, {fl.REQ: 0.5, fl.DAT: 0.4})
+    await env.cycles(300)
+
+    # Corrupt the originals of n and n+1 and the one flit of B that carries the first request
+    target = {}
+    await counted_case(env, "first request in one flit", [original_rule(env, target), copy_rule(env, target, 1, 0)],
+                       2, bound, loop + 1500, reverse_rules=[lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1])
+    env.stop_traffic()
+    await env.quiesce()
+    env.credits_conserved()
+    env.check("replay request single carrier")
+
+
 @cocotb.test()
 async def test_idle_ack_lost(dut):
     await start_clock(dut)
@@ -2294,6 +2438,9 @@ TEST_NAMES = [
     "test_latency",
     "test_full_rate",
     "test_corruption",
+    "test_replay_compound",
+    "test_replay_quiet_wait",
+    "test_replay_request_single_carrier",
     "test_idle_ack_lost",
     "test_replay_timer",
     "test_request_keeps_timer",
@@ -2333,8 +2480,18 @@ def test_names_complete():
     assert sorted(defined) == sorted(TEST_NAMES), set(defined) ^ set(TEST_NAMES)
 
 
+# Cases that fail on the design today, with the reason
+KNOWN_FAILURES = {
+    "test_replay_quiet_wait": "a wait that used its bad-CRC request on an idle flit leaves the next lost flit to "
+                              "the replay timer",
+    "test_replay_request_single_carrier": "two bad CRCs in a row toggle the epoch twice, so losing the one flit that "
+                                          "carries the first request leaves the flit to the replay timer",
+}
+
+
 # Run each test in its own simulator so that an assertion stop fails only that test
-@pytest.mark.parametrize("name", TEST_NAMES)
+@pytest.mark.parametrize("name", [pytest.param(name, marks=simbuild.known_failure_marks(name, KNOWN_FAILURES))
+                                  for name in TEST_NAMES])
 def test_link_pair(name):
     simbuild.run(link_pair_build(), "test_link_pair", name)
 
