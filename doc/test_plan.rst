@@ -666,6 +666,11 @@ Resets
        only after the internal reset has ended and then takes effect, and a
        LINK_CTRL write held this way brings the link up.
      - (none)
+   * - ``test_bridge_2s_apb_reset.py::test_access_cut_by_reset``
+     - One bridge is reset alone in the access cycle of a LINK_CTRL write.
+       The write is held through the reset, completes at the third edge after
+       the release without an error, and takes effect on the reset registers.
+     - (none)
 
 Performance targets
 ^^^^^^^^^^^^^^^^^^^
@@ -946,6 +951,21 @@ every delivered message and the credit count on each side.
        flit of a burst, is followed by its next copy within L + 12 cycles
        and starts one more replay. A flit corrupted while the receiver waits
        starts none. The replay time is reported against L + 12.
+   * - ``test_link_pair.py::test_replay_compound``
+     - A single corrupted flit is followed by its replayed copy within
+       L + 10 cycles. The replayed copies of n and n+1, the originals of n and
+       n+1, and the replayed copies of n and n+2 around a good copy of n+1 are
+       corrupted in turn. Each next copy arrives within L + 12 cycles, and the
+       receiver asks for, and the sender starts, exactly two replays.
+   * - ``test_link_pair.py::test_replay_quiet_wait``
+     - Two idle flits are corrupted on a quiet link, and then the first flit
+       of the next burst. Its next copy is expected within L + 12 cycles. This
+       is a known failure, because the replay timer recovers the flit.
+   * - ``test_link_pair.py::test_replay_request_single_carrier``
+     - The originals of n and n+1 are corrupted, and so is the one flit that
+       carries the receiver's first request. The next copies are expected
+       within L + 12 cycles. This is a known failure, because the replay timer
+       recovers them.
    * - ``test_link_pair.py::test_idle_ack_lost``
      - The only acknowledge is lost while the sender has no REQ credits. The
        replay timer recovers with no duplicate delivered.

@@ -240,7 +240,71 @@ async def test_transfer_in_reset(dut):
     bench.check("test_transfer_in_reset")
 
 
-TEST_NAMES = ["test_undefined_bits", "test_transfer_in_reset"]
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def test_access_cut_by_reset(dut):
+    """An access cycle under way when rst_n falls on one bridge alone is held through the reset, completes at the
+    first working edge and takes effect."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    for socket in SOCKETS:
+        bench.release(socket)
+    await edges(bench, 8)
+    socket = 0
+    apb = bench.apb[socket]
+    ports = bench.ports[socket]
+    apb.busy = True
+
+    # Drive the setup cycle of a LINK_CTRL write
+    bench.info(f"socket {socket}: LINK_CTRL write with rst_n falling in its access cycle")
+    ports.apb_psel.value = 1
+    ports.apb_penable.value = 0
+    ports.apb_pwrite.value = 1
+    ports.apb_paddr.value = LINK_CTRL
+    ports.apb_pwdata.value = 1
+    await RisingEdge(bench.clk)
+
+    # Start the access cycle and reset this bridge alone before its first edge
+    ports.apb_penable.value = 1
+    bench.assert_reset(socket)
+    for edge in range(HOLD_EDGES):
+        await ReadOnly()
+        if int(ports.apb_pready.value):
+            bench.fail(f"socket {socket}: apb_pready high {edge} edges into the reset")
+        await RisingEdge(bench.clk)
+
+    # Release and count the edges to completion
+    bench.release(socket)
+    done_edge = None
+    slverr = None
+    for edge in range(1, COMPLETION_LIMIT + 1):
+        await ReadOnly()
+        if int(ports.apb_pready.value):
+            done_edge = edge
+            slverr = int(ports.apb_pslverr.value)
+            await RisingEdge(bench.clk)
+            break
+        await RisingEdge(bench.clk)
+    apb.idle()
+    apb.busy = False
+    bench.info(f"socket {socket}: write completed at edge {done_edge} after the release, pslverr {slverr}")
+    if done_edge != FIRST_WORKING_EDGE:
+        bench.fail(f"socket {socket}: write completed at edge {done_edge}, {FIRST_WORKING_EDGE} expected")
+    if slverr:
+        bench.fail(f"socket {socket}: write completed with pslverr")
+
+    # Check that the write took effect on the reset registers
+    await edges(bench, 2)
+    link_ctrl = await apb.read(LINK_CTRL)
+    socket_id = await apb.read(SOCKET)
+    bench.info(f"socket {socket}: LINK_CTRL {link_ctrl:#x}, SOCKET {socket_id:#x} after the release")
+    if link_ctrl != 1:
+        bench.fail(f"socket {socket}: LINK_CTRL reads {link_ctrl:#x}, so the held write did not take effect")
+    if socket_id != RESETS[SOCKET]:
+        bench.fail(f"socket {socket}: SOCKET reads {socket_id:#x}, {RESETS[SOCKET]:#x} after reset expected")
+    bench.check("test_access_cut_by_reset")
+
+
+TEST_NAMES = ["test_undefined_bits", "test_transfer_in_reset", "test_access_cut_by_reset"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_apb_reset = bridge_2s_cases(__name__, TEST_NAMES)
