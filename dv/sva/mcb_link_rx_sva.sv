@@ -192,7 +192,7 @@ module mcb_link_rx_sva #(
   a_wait_requests :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> replay_req);
 
-  // Follow how far ahead the last good sequenced flit since the last request was
+  // Follow how far ahead the last good sequenced flit of the wait was
   localparam [1:0] KindSeq = 2'd1;
 
   logic [SEQ_W-1:0] reach_q;

@@ -83,10 +83,10 @@ module mcb_link_rx_state #(
   wire waiting_next = fault_s2 || (waiting_q && !accept_s2);
 
   // Ask again while waiting when a replay has gone past the expected flit
-  // reach_q holds how far ahead the last good sequenced flit since the last request was, 0 for
-  // none. A flit no further ahead shows that the sender went back and its copy of the expected flit
-  // was lost. Without such a flit a bad CRC may be that copy, and it asks again once per wait, so
-  // that a run of corrupted idle flits cannot drive the sender to its replay limit.
+  // reach_q holds how far ahead the last good sequenced flit of the wait was, a toggling one
+  // included, and is 0 after a bad CRC that starts the wait. A flit no further ahead shows that
+  // the sender went back and lost its copy of the expected flit. With reach_q at 0 a bad CRC may be
+  // that copy, and it asks again once per wait so that corrupted idle flits cannot use up replays.
   wire went_back_s2 = seq_gap_s2 && (reach_q != {SEQ_W{1'b0}}) && (seq_diff_s2 <= reach_q);
   wire blind_crc_s2 = crc_fault_s2 && (reach_q == {SEQ_W{1'b0}}) && !blind_used_q;
   wire ask_s2 = waiting_q ? (went_back_s2 || blind_crc_s2) : fault_s2;
