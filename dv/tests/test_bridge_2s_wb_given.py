@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import CSR, SOCKETS, home_line  # noqa: E402
@@ -337,10 +337,14 @@ TEST_NAMES = ["test_snoop_after_die_gave_data", "test_snoop_before_die_comp"]
 
 # Cases that fail on the design today, each a strict expected failure
 KNOWN_FAILURES = {
-    "test_snoop_after_die_gave_data": "the tracker answers a second snoop from its writeback buffer with the old "
-                                      "data although the die has already given that data to the home",
-    "test_snoop_before_die_comp": "a snoop that arrives while the WriteBack's Comp waits on die_rsp_out goes to the "
-                                  "die, which answers with its old WriteBack data",
+    "test_snoop_after_die_gave_data": KnownFailure(
+        "the bridge answers the second snoop with SnpResp I, but at the end of the case the reference model finds "
+        "the line's last write lost (no modified copy, and memory differs)",
+        r"ERROR .* quiescence: \[lost_write\] lost_write: line 0xc0300: no modified copy and memory"),
+    "test_snoop_before_die_comp": KnownFailure(
+        "the bridge answers the snoop with SnpResp I, but at the end of the case the reference model finds the "
+        "line's last write lost (no modified copy, and memory differs)",
+        r"ERROR .* quiescence: \[lost_write\] lost_write: line 0xc0304: no modified copy and memory"),
 }
 
 # One pytest case per cocotb test, each run from the shared 2S build

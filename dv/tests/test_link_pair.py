@@ -2480,20 +2480,23 @@ def test_names_complete():
     assert sorted(defined) == sorted(TEST_NAMES), set(defined) ^ set(TEST_NAMES)
 
 
-# Cases that fail on the design today, with the reason
+# Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_replay_quiet_wait": "a wait that used its bad-CRC request on an idle flit leaves the next lost flit to "
-                              "the replay timer",
-    "test_replay_request_single_carrier": "two bad CRCs in a row toggle the epoch twice, so losing the one flit that "
-                                          "carries the first request leaves the flit to the replay timer",
+    "test_replay_quiet_wait": simbuild.KnownFailure(
+        "a wait that used its bad-CRC request on an idle flit leaves the next lost flit to the replay timer",
+        r"ERROR .* cycle 7919: first flit after a quiet wait: seq 19 next copy after 1025 cycles, bound 112$"),
+    "test_replay_request_single_carrier": simbuild.KnownFailure(
+        "two bad CRCs in a row toggle the epoch twice, so losing the one flit that carries the first request leaves "
+        "the flit to the replay timer",
+        r"ERROR .* cycle 2067: first request in one flit: seq 249 next copy after 1135 cycles, bound 112$"),
 }
 
 
 # Run each test in its own simulator so that an assertion stop fails only that test
-@pytest.mark.parametrize("name", [pytest.param(name, marks=simbuild.known_failure_marks(name, KNOWN_FAILURES))
-                                  for name in TEST_NAMES])
-def test_link_pair(name):
-    simbuild.run(link_pair_build(), "test_link_pair", name)
+@pytest.mark.parametrize("name,known_failure", [pytest.param(name, simbuild.known_failure_of(name, 1, KNOWN_FAILURES),
+                                                             id=name) for name in TEST_NAMES])
+def test_link_pair(name, known_failure):
+    simbuild.run(link_pair_build(), "test_link_pair", name, known_failure=known_failure)
 
 
 PYTEST_ONLY = ("test_flit_codec", "test_names_complete", "test_link_pair")
