@@ -722,8 +722,10 @@ the class (128 REQ, 64 SNP, 128 RSP and 128 DAT messages). The proxy and the
 remote-snoop table each take one message a cycle from all links, so a REQ or
 SNP message waits in its link's buffer until its consumer takes it, and no
 message sent within credits is ever dropped. Each consumer takes the heads of
-the links' buffers in rotating order, so a message waits for at most two
-messages of other links for each message ahead of it in its own buffer.
+the links' buffers in rotating order, so a message with k messages ahead of
+it in its own buffer waits for at most 2(k + 1) messages of other links. At the
+proxy it can also wait for the retry of a held request, at most one after every
+three new requests.
 
 A credit return that would raise a transmit counter above the class's largest
 size (128 for REQ, RSP and DAT, 64 for SNP) is dropped whole, that is every
