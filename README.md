@@ -113,15 +113,15 @@ and are never written into the RTL itself.
 Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it.
-- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, WriteBack with its data beat sent as soon as the data arrives, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer once, held behind a partly answered request, or sent to the die).
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written on every grant.
-- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. An allocation's victim presence leaves out what an update of that line still waiting in its slot clears.
-- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, remote phases that wait for a passed local-home snoop of their line and read U again as they enter the table, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
-- Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
-- Link: 576-bit flits with CRC-32, per-class credits, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
+- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue, so a request for a link that is DISABLED or in INIT waits in its entry without holding other links, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp or by a die SnpRespData for the line, held behind a partly answered request, or sent to the die). A WriteBack or Evict entry is held until the die takes its Comp.
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
+- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. An allocation's victim presence leaves out what an update of that line still waiting in its slot clears.
+- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, remote phases that wait for a passed local-home snoop of their line and read U again as they enter the table, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
+- Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
+- Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again when a replayed copy is lost, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds is built for both top levels with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -138,6 +138,8 @@ Built and tested in this release:
 | Replay, each corrupted copy of a flit to its next copy, L = 100, link pair | L + 12 = 112 | 110 cycles at worst over 29 copies (corrupted replayed copies included), 109 over the 22 single corrupted flits | `make test` (`test_link_pair.py::test_corruption`) |
 | Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (13 faults, 10,258 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
 | Corrupted replayed copies at the 2S top level, sequential reads, L = 100 | L + 12 = 112 per copy | 109 and 110 cycles with one corrupted replay, 109, 110 and 110 with two, no timer replay | `make test` (`test_bridge_2s_replay.py::test_replay_copy_corrupted`, `test_bridge_2s_replay_repeat.py`) |
+| Replay loop of one corrupted flit, L = 100, link pair | L + 10 = 110 | 109 cycles | `make test` (`test_link_pair.py::test_replay_compound`) |
+| Replay after two corrupted replayed copies, two corrupted originals, or corrupted copies around a toggle, L = 100, link pair | L + 12 = 112 | 111 cycles at worst over 8 copies, 2 replays per case | `make test` (`test_link_pair.py::test_replay_compound`) |
 | Sequential remote reads under that corruption, L = 100, 40-cycle home | 0.68 lines a cycle | 0.7525 (8 replays in a 30,000-cycle window) | `make test` (`test_bridge_2s_replay.py::test_replay_seq_read`) |
 | Filter proxy operations to different sets | 1 a cycle | 64 in 64 cycles | `make test` (`test_filter.py::test_throughput_with_frees`) |
 | REQ accepted to its slot at the PHY, idle link, 2S | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
@@ -153,7 +155,7 @@ Built and tested in this release:
 | Reads from one socket whose cache evicts its oldest line once it holds 8, L = 100, 40-cycle home | none stated | 0.427 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_reads_evicting`) |
 | Reads into four full filter sets (one per bank), each back-invalidating one line, L = 100 | none stated | 0.226 lines a cycle | `make test` (`test_bridge_2s_streaming.py::test_stream_into_full_filter`) |
 | Home side, remote REQ flit to die REQ valid, 4S, all 12 socket pairs | 8 cycles | 9 (missed, 12 before the lookup at accept) | `make test` (`test_bridge_4s.py::test_idle_latency`) |
-| Sequential reads from one socket to one home, 4S, default credit split (43), L = 100, 40-cycle home | none stated for 4S | 0.258 lines a cycle | `make test` (`test_bridge_4s.py::test_seq_read_per_home`) |
+| Sequential reads from one socket to one home, 4S, default credit split (43), L = 100, 40-cycle home | none stated for 4S | 0.249 lines a cycle | `make test` (`test_bridge_4s.py::test_seq_read_per_home`) |
 
 Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UNIT=<module>` on the 2S parameters:
 
@@ -238,13 +240,18 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- 400 MHz on the 2S top: not measured on this version. No unit of this version's changes was synthesized: the tracker's die-answer compare and per-link issue queues, the link receiver's REQ and SNP buffers (64 x 600 and 64 x 42 bits of RAM per link and class pair, about 2 x 64 x 600 bits per link), the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
+- 400 MHz on the 2S top, as measured before: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- WriteBacks for a link without REQ credit: the tracker's two-entry WriteBack send queue is shared by all links, so a WriteBack whose link has no REQ credit can hold WriteBacks for other links until that link's next credit returns. No test covers it, nor SNP at full rate from three links.
+- Requests for a link that is DISABLED or in INIT wait in their tracker entries, so once all 128 entries hold such requests, or a second die request for the line of such a request waits in the REQ input skid, `die_req_in` stalls for every link until that link is UP. The specification states the per-entry wait only. No test covers it.
+- 4S forwarding over a link that is not UP: a SnpUnique or SnpShared with fwd = 1 whose forward socket's link is in INIT holds the forwarder's answer, and so the home's remote phase and its line, until that link is UP. No test covers it.
+- A local-home snoop that waits for a grant's RELEASE can wait while up to 255 proxy filter requests are taken (the bound the specification states), because the RELEASE takes its turn in the proxy's rotating filter pick. Giving such a RELEASE priority is not built.
 - WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
 - The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
 - `make model`: three of the six runs do not finish within 300 s on a loaded machine and pass with a longer limit (see Measured results). They have not been timed on an idle machine.
 - `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s.
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
-- The 36 handshake-stability assertions, the slot checker and the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history` have not been shown to fire on a planted fault.
+- The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, and the three new U and RELEASE assertions have not been shown to fire on a planted fault.
 - CI time on a 2-core machine is not measured for this version. On this 8-core machine, with other jobs running, `make test TEST_JOBS=6` took 1,621 s with the 2S and 4S testbenches already built (276 passed, 9 expected failures, and 5 failures that were then marked as known failures), and on a clean clone `make elab` took 97 s, `make formal` 63 s and `make mutants MUTANTS_JOBS=3` 703 s (27 rows killed, M27 surviving under its waiver). The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
 
 Mutants and other weaknesses:
@@ -260,6 +267,11 @@ Mutants and other weaknesses:
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
+- A die that answers a remote snoop with its WriteBack's data while that WriteBack still waits in the fabric port's REQ path (tracker full, issue queue full or a same-line hold) is not seen by the tracker. The tracker takes the WriteBack later with its data not given away, so a second snoop of the line before the home's Comp gets the old data from the writeback buffer, and a snoop that reaches the die in that window gets it from the die (mesh rule 6). No test reaches it.
+- A home's Comp for a WriteBack that waits at the tracker's link RSP input, because the tracker's Comp queue to the die is full while `die_rsp_out_ready` is low, is not yet seen by a remote snoop of the line, which is then answered from the writeback buffer. No test reaches it.
+- At the end of a burst a waiting link receiver asks again after a bad CRC only once per wait, so a second corrupted replayed copy of the flit it waits for is recovered by the replay timer. The L + 12 replay bound also assumes that a flit carrying each request reaches the peer and that no more than two flits in a row are corrupted, and the single-flit loop of L + 10 is a measured figure, not a stage-by-stage budget.
+- An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
+- The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
