@@ -240,8 +240,8 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- 400 MHz on the 2S top: not measured on this version. No unit of this version's changes was synthesized: the tracker's die-answer compare and per-link issue queues, the link receiver's REQ and SNP buffers (64 x 600 and 64 x 42 bits of RAM per link and class pair, about 2 x 64 x 600 bits per link), the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
-- 400 MHz on the 2S top, as measured before: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- No unit of this version's changes was synthesized: the tracker's die-answer compare and per-link issue queues, the link receiver's REQ and SNP buffers (about 2 x 64 x 600 bits of RAM per link), the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
+- 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - WriteBacks for a link without REQ credit: the tracker's two-entry WriteBack send queue is shared by all links, so a WriteBack whose link has no REQ credit can hold WriteBacks for other links until that link's next credit returns. No test covers it, nor SNP at full rate from three links.
 - Requests for a link that is DISABLED or in INIT wait in their tracker entries, so once all 128 entries hold such requests, or a second die request for the line of such a request waits in the REQ input skid, `die_req_in` stalls for every link until that link is UP. The specification states the per-entry wait only. No test covers it.
 - 4S forwarding over a link that is not UP: a SnpUnique or SnpShared with fwd = 1 whose forward socket's link is in INIT holds the forwarder's answer, and so the home's remote phase and its line, until that link is UP. No test covers it.
