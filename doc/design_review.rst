@@ -518,3 +518,110 @@ reason, so WriteBacks keep the earlier presentation.
      - major
      - The WriteBack change was not merged.
      - Not applicable
+
+Review of the WriteBack hold, victim, grant-order, receive-buffer, replay and APB reset changes
+-----------------------------------------------------------------------------------------------
+
+Six later changes were reviewed the same way, in two passes, by reviewers who
+had no part in them and read only the requirements, the specification before
+the changes and the changes. The first pass (rows E1 to E5) took the tracker's
+WriteBack hold, the victim rules for active transactions, the order of a 4S
+grant's filter write and the per-link receive buffers and request waits. The
+second pass (rows E6 to E10) took the link receiver's repeated replay request
+and the APB hold through reset. The victim rules were changed after the first
+pass, from holding activations behind an allocation to the victim veto, and
+row E1 was checked against the rules as merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - E1
+     - An allocation is answered RETRY because a WriteBack of its set is
+       active and has sent no filter operation yet. A local-home snoop then
+       takes the WriteBack, which ends without a filter operation, and no
+       listed event wakes the allocation.
+     - critical
+     - Every WriteBack sends its sender lookup and is freed only after it is
+       answered, and the answer to an entry's first filter operation wakes
+       the allocations waiting after a RETRY.
+     - ``test_bridge_2s_victim_active.py``; no directed case of the taken
+       WriteBack
+   * - E2
+     - 4S, link 2 in INIT: 128 die requests for its socket fill the tracker,
+       or a second request for the line of one of them waits in the REQ input
+       skid, and requests for the UP links then wait at ``die_req_in``.
+     - critical
+     - No fix. The per-entry wait is stated, and the stall of the shared
+       input is listed in the README's known issues.
+     - ``test_bridge_4s_link_wait.py`` covers the single request only
+   * - E3
+     - 4S: a forwarding snoop whose forward socket's link is in INIT holds
+       the forwarder's answer, so the home's remote phase and its line wait
+       until that link is UP.
+     - critical
+     - No fix. Listed in the README's known issues.
+     - Not covered
+   * - E4
+     - A local-home snoop that meets an unanswered RELEASE waits while up to
+       255 proxy filter requests are taken ahead of it.
+     - major
+     - No fix. The bound is stated in the specification, and a priority for
+       such a RELEASE is listed in the README's known issues.
+     - ``test_bridge_4s_u_bit.py``, ``test_random_three_hop``
+   * - E5
+     - Three links each deliver one REQ in one cycle with empty buffers. The
+       third is taken after two messages of other links, while the stated
+       bound gave it none, and the proxy's retries were not counted.
+     - major
+     - The bound is 2(k + 1) messages of other links for a message with k
+       ahead of it in its own buffer, plus one held request's retry after
+       every three new requests.
+     - ``test_bridge_4s_req_fullrate.py``
+   * - E6
+     - On a quiet link two corrupted idle flits use the wait's one bad-CRC
+       request, so the corrupted first flit of the next burst is recovered
+       only by the replay timer, after about 1,030 cycles.
+     - major
+     - No fix. A receiver-side count of the loop latency is needed. The
+       specification lists the case outside the replay bound.
+     - ``test_link_pair.py::test_replay_quiet_wait`` (known failure)
+   * - E7
+     - With a corrupted replayed copy, or two corrupted flits in a row, the
+       next copy comes one or two cycles after the single-flit loop, which
+       the specification bounded only by L + 12.
+     - major
+     - The single-flit loop is bounded by L + 10 in the specification, which
+       leaves the two cycles, and it is measured at 109 cycles at L = 100.
+     - ``test_link_pair.py::test_replay_compound``
+   * - E8
+     - A bad CRC before the first good sequenced flit ahead of the expected
+       one toggles the epoch a second time, so the first request is carried
+       by one flit, and its loss leaves recovery to the replay timer.
+     - major
+     - No fix. The sentence that such flits leave the epoch alone was
+       removed, and the case is excluded from the bound by its condition that
+       a flit carrying each request reaches the peer.
+     - ``test_link_pair.py::test_replay_request_single_carrier`` (known
+       failure)
+   * - E9
+     - The text left open what the reach is set to by the flit that toggles
+       the epoch and by a sequence-error entry, and whether the bad CRC that
+       starts a wait uses its one further request.
+     - minor
+     - The specification states all three as the RTL, the checker and the
+       reference receiver do them.
+     - ``test_link_pair.py::test_replay_compound``
+   * - E10
+     - An APB access cycle under way when ``rst_n`` falls is held through the
+       reset and completes afterwards, so a LINK_CTRL write can enable a link
+       before SOCKET and the range table are programmed again.
+     - minor
+     - The specification states the outcome and tells software not to reset
+       the bridge alone during a LINK_CTRL write.
+     - ``test_bridge_2s_apb_reset.py::test_access_cut_by_reset``
