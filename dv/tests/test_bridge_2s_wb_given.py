@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import CSR, SOCKETS, home_line  # noqa: E402
@@ -229,7 +229,8 @@ async def answered_then_snooped(bench, kicker, line, delay):
             bench.fail(f"{label}: the die was snooped again at edge {event[0]}, before it took its WriteBack's Comp "
                        f"at edge {comp[0]}")
     bench.info(f"{label}: extra snoop at socket {REQUESTER} edge {arrived}, held Comp let go at edge {released}")
-    await bench.operate(HOME, "evict", line)
+    # Write the home core's modified line back, as mesh rule 4 asks
+    await bench.operate(HOME, "write_back", line)
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
@@ -306,7 +307,8 @@ async def snooped_before_die_comp(bench, kicker, line, offset):
         if comp is not None and event[0] <= comp[0]:
             bench.fail(f"{label}: the die was snooped at edge {event[0]}, before it took its WriteBack's Comp at "
                        f"edge {comp[0]}")
-    await bench.operate(HOME, "evict", line)
+    # Write the home core's modified line back, as mesh rule 4 asks
+    await bench.operate(HOME, "write_back", line)
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
@@ -335,17 +337,5 @@ async def test_snoop_before_die_comp(dut):
 
 TEST_NAMES = ["test_snoop_after_die_gave_data", "test_snoop_before_die_comp"]
 
-# Cases that fail on the design today, each a strict expected failure
-KNOWN_FAILURES = {
-    "test_snoop_after_die_gave_data": KnownFailure(
-        "the bridge answers the second snoop with SnpResp I, but at the end of the case the reference model finds "
-        "the line's last write lost (no modified copy, and memory differs)",
-        r"ERROR .* quiescence: \[lost_write\] lost_write: line 0xc0300: no modified copy and memory"),
-    "test_snoop_before_die_comp": KnownFailure(
-        "the bridge answers the snoop with SnpResp I, but at the end of the case the reference model finds the "
-        "line's last write lost (no modified copy, and memory differs)",
-        r"ERROR .* quiescence: \[lost_write\] lost_write: line 0xc0304: no modified copy and memory"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_wb_given = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_wb_given = bridge_2s_cases(__name__, TEST_NAMES)
