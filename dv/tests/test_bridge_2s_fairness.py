@@ -152,10 +152,10 @@ TEST_NAMES = ["test_fairness_saturated"]
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_fairness_saturated": KnownFailure(
-        "the handshake checker's a_data_stable fires on trk_dat_in at socket 1 (edge 1,821): the fabric port "
+        "the handshake checker's a_data_stable fires on trk_dat_in at socket 0 (edge 4,461): the fabric port "
         "changes the data offered to the tracker's DAT input while its valid is held",
-        r"^\[4553000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
-        r"mcb_bridge_2s_tb\.u_socket1\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
+        r"^\[11153000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
+        r"mcb_bridge_2s_tb\.u_socket0\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
 }
 
 # One pytest case per cocotb test, each run from the shared 2S build

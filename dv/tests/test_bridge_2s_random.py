@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_2s_cases  # noqa: E402
 from tlm.bench2s import SOCKETS, Bench, home_line  # noqa: E402
 from tlm.refmodel import SNP_SHARED  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, pulse_ready, random_traffic  # noqa: E402
@@ -149,19 +149,6 @@ async def test_backinv_writebacks_at_stalled_dat(dut):
 TEST_NAMES = ["test_random_crowded_sets", "test_random_crowded_sets_rsp_ready", "test_miss_answer_meets_held_rsp",
               "test_backinv_writebacks_at_stalled_dat"]
 SEEDS = {"test_random_crowded_sets": (3, 14, 27), "test_random_crowded_sets_rsp_ready": (3, 14)}
-# Seeds that fail on the design today, each with the failure it must end in
-STALE_WRITEBACK = ("the reference model's data check fails: bridge 0 presents a remote socket's WriteBack to its "
-                   "local home with data older than the line's last store")
-STALE_AT = r"ERROR .* at edge {edge}: \[data\] data: bridge 0 writes back stale data for line {line}$"
-KNOWN_FAILURES = {
-    "test_random_crowded_sets": {
-        3: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=6429, line="0x5e006")),
-        27: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=4031, line="0x54006")),
-    },
-    "test_random_crowded_sets_rsp_ready": {
-        3: KnownFailure(STALE_WRITEBACK, STALE_AT.format(edge=9428, line="0x5d006")),
-    },
-}
 
 # One pytest case per cocotb test and seed, each run from the shared 2S build
-test_bridge_2s_random = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)
+test_bridge_2s_random = bridge_2s_cases(__name__, TEST_NAMES, seeds=SEEDS)
