@@ -167,7 +167,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_csr` | 10,517 | 0 | +896.1 ps (hold +35.3 ps, recovery -3,304.8 ps and removal +2,731.2 ps before placement, with its 1,750 flops on one unbuffered reset net) |
 | `mcb_fabric_port` | 25,118 | 0 | +745.1 ps |
 | `mcb_link_tx` | 57,395 | 9 x fakeram7_128x64 | +1118.2 ps |
-| `mcb_link_rx` | 60,788 | 40 x fakeram7_64x28 | +728.1 ps |
+| `mcb_link_rx`, with REQ and SNP buffers for every credit | 79,129 (60,788 with four-entry REQ and SNP queues) | 84 x fakeram7_64x28 | +586.4 ps (hold +54.8 ps, recovery +1,236.6 ps and removal +408.9 ps before placement) |
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
 | `mcb_filter_top` (filter with its input slots), 256 sets, before the victim-presence mask | 80,088 | 88 x fakeram7_64x28 | +956.6 ps (hold +47.7 ps) |
@@ -240,7 +240,7 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- No unit of this version's changes was synthesized: the tracker's die-answer compare and per-link issue queues, the link receiver's REQ and SNP buffers (about 2 x 64 x 600 bits of RAM per link), the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
+- Of this version's changes only the link receiver's buffers were synthesized (`mcb_link_rx` in the unit table). The tracker's die-answer compare and per-link issue queues, the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - WriteBacks for a link without REQ credit: the tracker's two-entry WriteBack send queue is shared by all links, so a WriteBack whose link has no REQ credit can hold WriteBacks for other links until that link's next credit returns. No test covers it, nor SNP at full rate from three links.
 - Requests for a link that is DISABLED or in INIT wait in their tracker entries, so once all 128 entries hold such requests, or a second die request for the line of such a request waits in the REQ input skid, `die_req_in` stalls for every link until that link is UP. The specification states the per-entry wait only. No test covers it.
