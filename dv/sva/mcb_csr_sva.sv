@@ -60,7 +60,7 @@ module mcb_csr_sva #(
 
   // Keep only the error kind bits
   a_kind_bits :
-  assert property (@(posedge clk) ((irq_status_q | irq_enable_q | err_status_q) & ~KindBits) == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) ((irq_status_q | irq_enable_q | err_status_q) & ~KindBits) == 16'd0);
 
   // Keep the credit split legal
   a_credit_total :
