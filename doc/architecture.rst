@@ -53,7 +53,8 @@ Units
      - 1 / 1
      - APB registers, range table, link control, counters, error log, interrupt
    * - Outbound tracker
-     - ``mcb_out_tracker`` with ``_comp``, ``_wb``, ``_rsnp``, ``_rsnp_state``
+     - ``mcb_out_tracker`` with ``_comp``, ``_issue``, ``_wb``, ``_rsnp``,
+       ``_rsnp_state``
      - 1 / 1
      - 128 entries with a same-line CAM, 128-line buffer, 64-entry
        remote-snoop table per link
@@ -502,12 +503,12 @@ waits in the REQ skid. The free entry is chosen a cycle ahead by
 ``trk_req_ready``, so a request for a link that is not UP never holds the
 requests behind it.
 
-Requests without data leave through a four-entry issue queue per link. A new
-request goes straight into its link's queue when the queue has room and no
-older request of that link waits. Otherwise it waits in its entry, and a
-rotating ``mcb_rr_pick`` per link over the waiting entries loads the queue as
-it drains. Each link's queue and its WriteBacks are merged onto that link's
-own REQ output by a ``mcb_rr_merge``.
+Requests without data leave through a four-entry issue queue per link in
+``mcb_out_tracker_issue``. A new request goes straight into its link's queue
+when the queue has room and no older request of that link waits. Otherwise it
+waits in its entry, and a rotating ``mcb_rr_pick`` per link over the waiting
+entries loads the queue as it drains. Each link's queue and its WriteBacks are
+merged onto that link's own REQ output by a ``mcb_rr_merge``.
 
 A WriteBack waits for its WriteData, which is written to the 128 × 512-bit
 line buffer in the cycle it arrives, so the die DAT channel never waits on REQ

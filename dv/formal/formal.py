@@ -38,6 +38,7 @@ TRACKER_FILES = COMMON_FILES + [
     "rtl/tracker/mcb_out_tracker_rsnp.v",
     "rtl/tracker/mcb_out_tracker_wb.v",
     "rtl/tracker/mcb_out_tracker_comp.v",
+    "rtl/tracker/mcb_out_tracker_issue.v",
     "rtl/tracker/mcb_out_tracker.v",
     "dv/formal/mcb_out_tracker_formal.sv",
 ]

@@ -144,23 +144,8 @@ module mcb_out_tracker #(
   localparam integer TXNID_W = MCB_TXNID_W;
   localparam integer EW = $clog2(ENTRIES);
   localparam integer RETIRES = 4;
-  localparam integer ISSUE_W = 3 + LINE_W + EW;
   localparam integer ISSUE_DEPTH = 4;
   localparam integer REQ_W = HDR_W + DATA_W + 2;
-
-  // Link opcode of a die request
-  function automatic [4:0] req_lop;
-    input [2:0] opcode;
-    begin
-      case (opcode)
-        MCB_DREQ_READ_SHARED: req_lop = MCB_LOP_READ_SHARED;
-        MCB_DREQ_READ_UNIQUE: req_lop = MCB_LOP_READ_UNIQUE;
-        MCB_DREQ_CLEAN_UNIQUE: req_lop = MCB_LOP_CLEAN_UNIQUE;
-        MCB_DREQ_WRITE_BACK: req_lop = MCB_LOP_WRITE_BACK;
-        default: req_lop = MCB_LOP_EVICT;
-      endcase
-    end
-  endfunction
 
   // Entry table
   reg [        ENTRIES-1:0] ent_valid_q;
@@ -268,131 +253,6 @@ module mcb_out_tracker #(
     end
   end
 
-  // Issue requests without data, separately for each link, so that a link that is not UP or has
-  // no REQ credit holds only its own requests
-  wire [NUM_LINKS-1:0] issue_direct;
-  wire [NUM_LINKS-1:0] issue_load;
-  wire [NUM_LINKS*EW-1:0] issue_load_idx;
-  wire [NUM_LINKS-1:0] issue_valid;
-  wire [NUM_LINKS-1:0] issue_pop;
-  wire [NUM_LINKS-1:0] issue_sent;
-  wire [NUM_LINKS*EW-1:0] issue_idx;
-  wire [NUM_LINKS*HDR_W-1:0] issue_hdr;
-
-  genvar k;
-  generate
-    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_issue
-      localparam [1:0] Link = k;
-
-      // Entries of this link that wait for the issue queue
-      reg [ENTRIES-1:0] waiting;
-
-      always @* begin : waiting_scan
-        integer e;
-        for (e = 0; e < ENTRIES; e = e + 1) begin
-          waiting[e] = ent_valid_q[e] && ent_issue_q[e] && (ent_link_q[e*2+:2] == Link);
-        end
-      end
-
-      // Pick a waiting entry in rotating order. An entry completed by a link-down stops waiting
-      // without a take, so the held pick is checked again.
-      wire               pick_held;
-      wire [     EW-1:0] pick_idx;
-      wire               pick_live = pick_held && waiting[pick_idx];
-      wire [ENTRIES-1:0] pick_sel;
-      wire [ LINE_W+2:0] pick_fields;
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The load outputs are for callers that act in the pick cycle
-      mcb_rr_pick #(
-          .N      (ENTRIES),
-          .INDEX_W(EW),
-          .RECHECK(1)
-      ) u_pick (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .request   (waiting),
-          .take      (issue_load[k]),
-          .load      (),
-          .load_index(),
-          .pick_valid(pick_held),
-          .pick_index(pick_idx)
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      mcb_decode #(
-          .N      (ENTRIES),
-          .INDEX_W(EW)
-      ) u_pick_decode (
-          .index (pick_idx),
-          .onehot(pick_sel)
-      );
-
-      mcb_onehot_mux #(
-          .N    (ENTRIES),
-          .WIDTH(3 + LINE_W)
-      ) u_pick_mux (
-          .select  (pick_sel),
-          .in_data (issue_view),
-          .out_data(pick_fields)
-      );
-
-      // Queue a new request at once while no older one of this link waits
-      wire room;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // The level is not needed here
-      wire [2:0] queue_count;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign issue_direct[k] = alloc_fire && !req_is_wb && (trk_req_link == Link) && room &&
-          !pick_held;
-      assign issue_load[k] = pick_live && room;
-      assign issue_load_idx[k*EW+:EW] = pick_idx;
-
-      wire [ISSUE_W-1:0] queue_out;
-      wire [2:0] queue_op;
-      wire [LINE_W-1:0] queue_line;
-      wire [EW-1:0] queue_idx;
-
-      mcb_fifo #(
-          .WIDTH(ISSUE_W),
-          .DEPTH(ISSUE_DEPTH)
-      ) u_issue_q (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(issue_direct[k] || issue_load[k]),
-          .in_ready(room),
-          .in_data  (issue_direct[k] ? {trk_req_opcode, req_line, free_idx} : {pick_fields, pick_idx}),
-          .out_valid(issue_valid[k]),
-          .out_ready(issue_pop[k]),
-          .out_data(queue_out),
-          .count(queue_count)
-      );
-
-      assign {queue_op, queue_line, queue_idx} = queue_out;
-      assign issue_idx[k*EW+:EW] = queue_idx;
-
-      // Mark a request sent only while its link is up. A request popped after its link went
-      // DOWN is discarded by the transmitter, and its entry may already have been completed and
-      // reused.
-      assign issue_sent[k] = issue_pop[k] && !link_down[k];
-
-      assign issue_hdr[k*HDR_W+:HDR_W] = tracker_hdr(
-          req_lop(
-              queue_op
-          ),
-          MCB_STATE_I,
-          1'b0,
-          1'b0,
-          cfg_socket_id,
-          {
-            {(TXNID_W - EW) {1'b0}}, queue_idx
-          },
-          queue_line
-      );
-    end
-  endgenerate
-
   // Match WriteData to its WriteBack
   wire in_wd = (trk_dat_in_opcode == MCB_DDAT_WRITE_DATA);
   wire in_srd = (trk_dat_in_opcode == MCB_DDAT_SNP_RESP_DATA);
@@ -461,40 +321,43 @@ module mcb_out_tracker #(
       .send_data    (wb_send_data)
   );
 
-  // Merge each link's requests with the WriteBacks for it
-  wire [NUM_LINKS-1:0] wb_send_take;
-  wire [1:0] wb_send_link = wb_send_data[REQ_W-1-:2];
+  // REQ issue queues and outputs
+  wire               issue_queued;
+  wire [ENTRIES-1:0] issue_sent_match;
+  wire [ENTRIES-1:0] issue_load_match;
 
-  generate
-    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_req_out
-      localparam [1:0] Link = k;
-      wire [1:0] merge_ready;
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The source index is not needed once merged
-      mcb_rr_merge #(
-          .N    (2),
-          .WIDTH(HDR_W + DATA_W),
-          .SEL_W(1)
-      ) u_req_merge (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid({wb_send_valid && (wb_send_link == Link), issue_valid[k]}),
-          .in_ready(merge_ready),
-          .in_data({wb_send_data[0+:HDR_W+DATA_W], {DATA_W{1'b0}}, issue_hdr[k*HDR_W+:HDR_W]}),
-          .out_valid(ltx_req_valid[k]),
-          .out_ready(ltx_req_ready[k]),
-          .out_data({ltx_req_data[k*DATA_W+:DATA_W], ltx_req_hdr[k*HDR_W+:HDR_W]}),
-          .out_source()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      assign issue_pop[k] = merge_ready[0] && issue_valid[k];
-      assign wb_send_take[k] = merge_ready[1] && (wb_send_link == Link);
-    end
-  endgenerate
-
-  assign wb_send_pop = |wb_send_take;
+  mcb_out_tracker_issue #(
+      .NUM_LINKS  (NUM_LINKS),
+      .ENTRIES    (ENTRIES),
+      .LINE_W     (LINE_W),
+      .DATA_W     (DATA_W),
+      .HDR_W      (HDR_W),
+      .ISSUE_DEPTH(ISSUE_DEPTH)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_socket_id(cfg_socket_id),
+      .link_down    (link_down),
+      .ent_valid    (ent_valid_q),
+      .ent_issue    (ent_issue_q),
+      .ent_link     (ent_link_q),
+      .ent_fields   (issue_view),
+      .new_valid    (alloc_fire && !req_is_wb),
+      .new_opcode   (trk_req_opcode),
+      .new_line     (req_line),
+      .new_link     (trk_req_link),
+      .new_idx      (free_idx),
+      .new_queued   (issue_queued),
+      .sent_match   (issue_sent_match),
+      .load_match   (issue_load_match),
+      .wb_send_valid(wb_send_valid),
+      .wb_send_ready(wb_send_pop),
+      .wb_send_data (wb_send_data),
+      .ltx_req_valid(ltx_req_valid),
+      .ltx_req_ready(ltx_req_ready),
+      .ltx_req_hdr  (ltx_req_hdr),
+      .ltx_req_data (ltx_req_data)
+  );
 
   // Link-down completion needs
   // A read that has the home's Comp needs only the forwarder's link, which the Comp names.
@@ -627,25 +490,6 @@ module mcb_out_tracker #(
       .ack_bad           (ack_bad)
   );
 
-  // Entries leaving a link's issue queue or loaded into it
-  reg [ENTRIES-1:0] issue_sent_match;
-  reg [ENTRIES-1:0] issue_load_match;
-
-  always @* begin : issue_match
-    integer e;
-    integer l;
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      issue_sent_match[e] = 1'b0;
-      issue_load_match[e] = 1'b0;
-      for (l = 0; l < NUM_LINKS; l = l + 1) begin
-        issue_sent_match[e] = issue_sent_match[e] ||
-            (issue_sent[l] && (issue_idx[l*EW+:EW] == e[EW-1:0]));
-        issue_load_match[e] = issue_load_match[e] ||
-            (issue_load[l] && (issue_load_idx[l*EW+:EW] == e[EW-1:0]));
-      end
-    end
-  end
-
   // Entry flags
   always @(posedge clk or negedge rst_n) begin : flags
     integer e;
@@ -671,7 +515,7 @@ module mcb_out_tracker #(
           ent_fwd_q[e]   <= 1'b0;
           ent_ack_q[e]   <= 1'b0;
           ent_answered_q[e] <= 1'b0;
-          ent_issue_q[e] <= !req_is_wb && !(|issue_direct);
+          ent_issue_q[e] <= !req_is_wb && !issue_queued;
         end else begin
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
