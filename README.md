@@ -276,4 +276,4 @@ Mutants and other weaknesses:
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
-- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 785, `mcb_out_tracker.v` 627 and `mcb_in_proxy_state.v` 615. `mcb_in_proxy.v` (943) and `mcb_bridge.v` (1,213) are mostly port lists and instance wiring. None was split.
+- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 805, `mcb_in_proxy_state.v` 636, `mcb_out_tracker.v` 620 (its REQ issue path is now `mcb_out_tracker_issue.v`, 193) and `mcb_out_tracker_rsnp.v` 604. `mcb_in_proxy.v` (989) and `mcb_bridge.v` (1,247) are mostly port lists and instance wiring.
