@@ -101,6 +101,64 @@ async def test_evict_leaves_unique_bit(dut):
     await finish(bench, "test_evict_leaves_unique_bit")
 
 
+async def downgrade_sweep(dut, test_name, first_line, offsets, home_latency, anchor_name, anchor):
+    """Socket 3's ReadUnique and socket 2's ReadShared of one line, then the home core's ReadShared offset edges
+    after anchor, once per offset and line."""
+    owner, reader = 3, 2
+    lines = {HOME: [home_line(HOME, first_line + k) for k in range(len(offsets))]}
+    bench = await protocol_bench(dut, lines=lines, home_latency=home_latency)
+    world = bench.world
+    outcomes = {}
+
+    for offset, line in zip(offsets, lines[HOME]):
+        label = f"line {line:#x}, local ReadShared {offset} edges after {anchor_name}"
+        core = world.agent(HOME, line)
+        bench.info(f"{label}: socket {owner} ReadUnique, socket {reader} ReadShared 6 edges later")
+        start_probe(bench)
+        begin = bench.edge_now()
+        world.agent(owner, line).operate("read_unique", line)
+        await bench.cycles(6)
+        world.agent(reader, line).operate("read_shared", line)
+        await bench.wait_until(lambda: anchor(bench, begin), 2000, f"{label}: {anchor_name}")
+        await bench.cycles(offset)
+        core.operate("read_shared", line)
+        await bench.wait_until(world.idle, 3000, f"{label}: every request to complete")
+        await bench.cycles(4 * bench.half_delay + 40)
+
+        # Order the local snoop's answer against socket 2's remote-phase snoop of socket 3
+        shared = read_request(bench, reader, line, fl.OP_READ_SHARED)
+        snoop, answer = local_answer(bench, line, begin)
+        owner_data = first(die_events(bench, owner, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
+        reader_data = first(die_events(bench, reader, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
+        if shared is None or reader_data is None or owner_data is None:
+            bench.fail(f"{label}: socket {owner}'s ReadUnique or socket {reader}'s ReadShared left no trace")
+            bench.check(label)
+        to_owner = snoops_for(bench, owner, line, shared)
+        granted = reader_data[3].state
+        phase = to_owner[0][0] if to_owner else None
+        downgraded = answer[0] if answer else None
+        outcomes[offset] = (downgraded, phase, [(h.opcode, h.fwd) for _, h in to_owner], name(granted))
+        bench.info(f"{label}: socket {owner} granted {name(owner_data[3].state)}; local snoop "
+                   f"{snoop and snoop[3].op} taken at edge {snoop and snoop[0]}, answered at edge {downgraded}; socket "
+                   f"{reader}'s read snooped socket {owner} with {[(stamp, h.opcode, h.fwd) for stamp, h in to_owner]} "
+                   f"and was granted {name(granted)} at edge {reader_data[0]}; home core holds "
+                   f"{name(core.state.get(line, I))}")
+        if snoop is None or snoop[3].op != SNP_SHARED or answer is None:
+            bench.fail(f"{label}: the home core's ReadShared did not downgrade CA-B with an answered SnpShared")
+        elif phase is not None and phase > downgraded:
+            late = [h.opcode for stamp, h in to_owner if stamp > downgraded and h.opcode == fl.OP_SNP_UNIQUE]
+            if late or granted != S:
+                bench.fail(f"{label}: the local SnpShared was answered at edge {downgraded}, so U = 0 when socket "
+                           f"{reader}'s remote phase snooped socket {owner} at edge {phase}; a forwarding SnpShared and "
+                           f"a grant of S expected, saw {[(h.opcode, h.fwd) for _, h in to_owner]} and {name(granted)}")
+        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
+        if holders and core.state.get(line, I) != I:
+            bench.fail(f"{label}: sockets {holders} hold the line unique while the home core holds it")
+        bench.check(label)
+    bench.info(f"outcomes per offset (local answer edge, remote snoop edge, snoops, grant): {outcomes}")
+    await finish(bench, test_name)
+
+
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_downgrade_before_release(dut):
     """A local downgrade that follows a unique grant leaves U clear for the next remote read.
@@ -112,61 +170,8 @@ async def test_downgrade_before_release(dut):
     right. The home core's ReadShared is issued 0 to 39 edges after the bridge's CA-B CompAck, so
     the local snoop meets the end of socket 3's proxy transaction at every point.
     """
-    owner, reader = 3, 2
-    offsets = list(range(0, 40, 3))
-    lines = {HOME: [home_line(HOME, 0x380 + k) for k in range(len(offsets))]}
-    bench = await protocol_bench(dut, lines=lines, home_latency=10)
-    world = bench.world
-    outcomes = {}
-
-    for offset, line in zip(offsets, lines[HOME]):
-        label = f"line {line:#x}, local ReadShared {offset} edges after the CA-B CompAck"
-        core = world.agent(HOME, line)
-        bench.info(f"{label}: socket {owner} ReadUnique, socket {reader} ReadShared 6 edges later")
-        start_probe(bench)
-        begin = bench.edge_now()
-        world.agent(owner, line).operate("read_unique", line)
-        await bench.cycles(6)
-        world.agent(reader, line).operate("read_shared", line)
-        await bench.wait_until(lambda: die_events(bench, HOME, "rsp_out", lambda m: m.op == COMP_ACK, begin), 2000,
-                               f"{label}: the CA-B CompAck")
-        await bench.cycles(offset)
-        core.operate("read_shared", line)
-        await bench.wait_until(world.idle, 3000, f"{label}: every request to complete")
-        await bench.cycles(4 * bench.half_delay + 40)
-
-        # Order the local snoop's answer against socket 2's remote-phase snoop of socket 3
-        shared = read_request(bench, reader, line, fl.OP_READ_SHARED)
-        snoop, answer = local_answer(bench, line, begin)
-        owner_data = first(die_events(bench, owner, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
-        reader_data = first(die_events(bench, reader, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
-        if shared is None or reader_data is None or owner_data is None:
-            bench.fail(f"{label}: socket {owner}'s ReadUnique or socket {reader}'s ReadShared left no trace")
-            bench.check(label)
-        to_owner = snoops_for(bench, owner, line, shared)
-        granted = reader_data[3].state
-        phase = to_owner[0][0] if to_owner else None
-        downgraded = answer[0] if answer else None
-        outcomes[offset] = (downgraded, phase, [(h.opcode, h.fwd) for _, h in to_owner], name(granted))
-        bench.info(f"{label}: socket {owner} granted {name(owner_data[3].state)}; local snoop "
-                   f"{snoop and snoop[3].op} taken at edge {snoop and snoop[0]}, answered at edge {downgraded}; socket "
-                   f"{reader}'s read snooped socket {owner} with {[(stamp, h.opcode, h.fwd) for stamp, h in to_owner]} "
-                   f"and was granted {name(granted)} at edge {reader_data[0]}; home core holds "
-                   f"{name(core.state.get(line, I))}")
-        if snoop is None or snoop[3].op != SNP_SHARED or answer is None:
-            bench.fail(f"{label}: the home core's ReadShared did not downgrade CA-B with an answered SnpShared")
-        elif phase is not None and phase > downgraded:
-            late = [h.opcode for stamp, h in to_owner if stamp > downgraded and h.opcode == fl.OP_SNP_UNIQUE]
-            if late or granted != S:
-                bench.fail(f"{label}: the local SnpShared was answered at edge {downgraded}, so U = 0 when socket "
-                           f"{reader}'s remote phase snooped socket {owner} at edge {phase}; a forwarding SnpShared and "
-                           f"a grant of S expected, saw {[(h.opcode, h.fwd) for _, h in to_owner]} and {name(granted)}")
-        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
-        if holders and core.state.get(line, I) != I:
-            bench.fail(f"{label}: sockets {holders} hold the line unique while the home core holds it")
-        bench.check(label)
-    bench.info(f"outcomes per offset (local answer edge, remote snoop edge, snoops, grant): {outcomes}")
-    await finish(bench, "test_downgrade_before_release")
+    await downgrade_sweep(dut, "test_downgrade_before_release", 0x380, list(range(0, 40, 3)), 10, "the CA-B CompAck",
+                          lambda bench, begin: die_events(bench, HOME, "rsp_out", lambda m: m.op == COMP_ACK, begin))
 
 
 @cocotb.test(timeout_time=12, timeout_unit="ms")
@@ -177,61 +182,8 @@ async def test_downgrade_at_compack(dut):
     the local home's CompData to CA-B, so from the first steps on it waits at the local home for
     the CA-B CompAck and its SnpShared follows that CompAck by a cycle or two.
     """
-    owner, reader = 3, 2
-    offsets = list(range(0, 30, 2))
-    lines = {HOME: [home_line(HOME, 0x3C0 + k) for k in range(len(offsets))]}
-    bench = await protocol_bench(dut, lines=lines, home_latency=1)
-    world = bench.world
-    outcomes = {}
-
-    for offset, line in zip(offsets, lines[HOME]):
-        label = f"line {line:#x}, local ReadShared {offset} edges after the CompData to CA-B"
-        core = world.agent(HOME, line)
-        bench.info(f"{label}: socket {owner} ReadUnique, socket {reader} ReadShared 6 edges later")
-        start_probe(bench)
-        begin = bench.edge_now()
-        world.agent(owner, line).operate("read_unique", line)
-        await bench.cycles(6)
-        world.agent(reader, line).operate("read_shared", line)
-        await bench.wait_until(lambda: die_events(bench, HOME, "dat_in", lambda m: m.op == COMP_DATA, begin), 2000,
-                               f"{label}: the CompData to CA-B")
-        await bench.cycles(offset)
-        core.operate("read_shared", line)
-        await bench.wait_until(world.idle, 3000, f"{label}: every request to complete")
-        await bench.cycles(4 * bench.half_delay + 40)
-
-        # Order the local snoop's answer against socket 2's remote-phase snoop of socket 3
-        shared = read_request(bench, reader, line, fl.OP_READ_SHARED)
-        snoop, answer = local_answer(bench, line, begin)
-        owner_data = first(die_events(bench, owner, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
-        reader_data = first(die_events(bench, reader, "dat_out", lambda m: m.op == COMP_DATA), lambda e: True)
-        if shared is None or reader_data is None or owner_data is None:
-            bench.fail(f"{label}: socket {owner}'s ReadUnique or socket {reader}'s ReadShared left no trace")
-            bench.check(label)
-        to_owner = snoops_for(bench, owner, line, shared)
-        granted = reader_data[3].state
-        phase = to_owner[0][0] if to_owner else None
-        downgraded = answer[0] if answer else None
-        outcomes[offset] = (downgraded, phase, [(h.opcode, h.fwd) for _, h in to_owner], name(granted))
-        bench.info(f"{label}: socket {owner} granted {name(owner_data[3].state)}; local snoop "
-                   f"{snoop and snoop[3].op} taken at edge {snoop and snoop[0]}, answered at edge {downgraded}; socket "
-                   f"{reader}'s read snooped socket {owner} with {[(stamp, h.opcode, h.fwd) for stamp, h in to_owner]} "
-                   f"and was granted {name(granted)} at edge {reader_data[0]}; home core holds "
-                   f"{name(core.state.get(line, I))}")
-        if snoop is None or snoop[3].op != SNP_SHARED or answer is None:
-            bench.fail(f"{label}: the home core's ReadShared did not downgrade CA-B with an answered SnpShared")
-        elif phase is not None and phase > downgraded:
-            late = [h.opcode for stamp, h in to_owner if stamp > downgraded and h.opcode == fl.OP_SNP_UNIQUE]
-            if late or granted != S:
-                bench.fail(f"{label}: the local SnpShared was answered at edge {downgraded}, so U = 0 when socket "
-                           f"{reader}'s remote phase snooped socket {owner} at edge {phase}; a forwarding SnpShared and "
-                           f"a grant of S expected, saw {[(h.opcode, h.fwd) for _, h in to_owner]} and {name(granted)}")
-        holders = [socket for socket in SOCKETS if socket != HOME and bench.state_of(socket, line) in (E, M)]
-        if holders and core.state.get(line, I) != I:
-            bench.fail(f"{label}: sockets {holders} hold the line unique while the home core holds it")
-        bench.check(label)
-    bench.info(f"outcomes per offset (local answer edge, remote snoop edge, snoops, grant): {outcomes}")
-    await finish(bench, "test_downgrade_at_compack")
+    await downgrade_sweep(dut, "test_downgrade_at_compack", 0x3C0, list(range(0, 30, 2)), 1, "the CompData to CA-B",
+                          lambda bench, begin: die_events(bench, HOME, "dat_in", lambda m: m.op == COMP_DATA, begin))
 
 
 TEST_NAMES = ["test_evict_leaves_unique_bit", "test_downgrade_before_release", "test_downgrade_at_compack"]
