@@ -222,13 +222,14 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as strict expected failures. This version is not a release: its timing at 400 MHz is not shown to be met, the random stress cases still find a back-invalidation that snoops a cleared socket (2S and 4S) and a single-writer violation (4S), one malformed-flit case loses a REQ credit, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, the 4S link-loss case ends in a grant of S with the only up-to-date copy, one malformed-flit case loses a REQ credit, two link cases recover a lost replay only by the replay timer, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_bridge_2s_random.py::test_random_crowded_sets` (seeds 3, 14 and 27) and `test_random_crowded_sets_rsp_ready` (seeds 3 and 14): the back-invalidation checker's `a_back_inv_presence` fires, because a SnpBackInv goes to a socket whose presence was cleared after its victim was chosen. The directed cases of the known shapes pass (`test_bridge_2s_stale_presence.py`), so a further path remains. The clear behind it is not yet identified. The checker counts the proxy's WriteBack and Evict clears as well as the clears of leaving local-home snoops, and only the latter are applied to back-invalidations. On the RTL before this version's fixes, seed 14 ended in a CA-B WriteBack of stale data over a newer value at the home, so this can corrupt data.
+- `test_link_pair.py::test_replay_quiet_wait`: a link receiver whose wait began on a corrupted idle flit on a quiet link, and which used its bad-CRC request on a second corrupted idle flit, does not ask again when the first flit of the next burst is corrupted. The replay timer recovers that flit after 1,025 cycles at L = 100, against L + 12. Mending it needs a receiver-side count of the loop latency, and the specification lists the case outside the replay bound.
+- `test_link_pair.py::test_replay_request_single_carrier`: a second bad CRC before the first good sequenced flit ahead of the expected one toggles the epoch again, so the first replay request can be carried by one flit only. When that flit is lost the sender ignores both requests, and the replay timer recovers after 1,135 cycles at L = 100.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
-- `test_bridge_2s_fairness.py::test_fairness_saturated`: the new handshake checker fires on `trk_dat_in` at socket 1, because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
+- `test_bridge_2s_fairness.py::test_fairness_saturated`: the handshake checker fires on `trk_dat_in` at socket 0 (edge 4,461), because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
 - `test_bridge_4s_linkdown_proxy.py::test_lost_requester_in_proxy`: the back-invalidation checker's `a_back_inv_presence` fires at socket 0 during the link loss, the same symptom as the 2S stress cases.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
