@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import SOCKETS, Bench4, home_line, link_of  # noqa: E402
 from tlm.refmodel import (READ_SHARED, READ_UNIQUE, SNP_BACK_INV, SNP_SHARED, SNP_UNIQUE, WRITE_BACK,  # noqa: E402
                           I)
@@ -246,13 +246,5 @@ async def test_backinv_victim_of_lost_socket(dut):
 
 TEST_NAMES = ["test_lost_requester_in_proxy", "test_backinv_victim_of_lost_socket"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_lost_requester_in_proxy": KnownFailure(
-        "the reference model's grant check fails at socket 2 (edge 6,129): it is granted S for line 0x47007 "
-        "although the copy it receives is the only up-to-date one",
-        r"ERROR .* at edge 6129: \[grant\] grant: socket 2 granted S for line 0x47007 whose only up-to-date copy"),
-}
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_4s_linkdown_proxy = bridge_4s_cases(__name__, TEST_NAMES)

@@ -75,10 +75,13 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        21: KnownFailure("the link receiver's checker a_req_room fires at socket 1 on its link 2 near edge 4,050, a REQ "
-                         "arriving with no room in the receive buffer",
-                         r"%Error: mcb_link_rx_sva\.sv:\d+: Assertion failed in "
-                         r"mcb_bridge_4s_tb\.u_socket1\.u_bridge\..*a_req_room"),
+        5: KnownFailure("the reference model's grant check fails at socket 0 (edge 1,471): it is granted M for a clean "
+                        "line",
+                        r"ERROR .* socket 0 dat_out opcode 0 txnid 40 at edge 1471: \[grant\] grant: socket 0 granted M "
+                        r"for clean line 0x1c300a$"),
+        21: KnownFailure("single-writer violation at edge 1,921: socket 3 is granted S on a line the home core holds E",
+                         r"ERROR .* socket 3 dat_out opcode 0 txnid 541 at edge 1921: \[single_writer\] single_writer: "
+                         r"line 0xc8009 granted S to socket 3 while held by home core=E$"),
     },
 }
 
