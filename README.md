@@ -121,7 +121,7 @@ Built and tested in this release:
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again when a replayed copy is lost, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds is built for both top levels with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop at coherence checks, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -222,7 +222,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, the 4S link-loss case ends in a grant of S with the only up-to-date copy, one malformed-flit case loses a REQ credit, two link cases recover a lost replay only by the replay timer, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop at coherence checks (a grant of M for a clean line, and a single-writer violation), one malformed-flit case loses a REQ credit, two link cases recover a lost replay only by the replay timer, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
@@ -230,10 +230,9 @@ Failing tests:
 - `test_link_pair.py::test_replay_request_single_carrier`: a second bad CRC before the first good sequenced flit ahead of the expected one toggles the epoch again, so the first replay request can be carried by one flit only. When that flit is lost the sender ignores both requests, and the replay timer recovers after 1,135 cycles at L = 100.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_fairness.py::test_fairness_saturated`: the handshake checker fires on `trk_dat_in` at socket 0 (edge 4,461), because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
-- `test_bridge_4s_linkdown_proxy.py::test_lost_requester_in_proxy`: the back-invalidation checker's `a_back_inv_presence` fires at socket 0 during the link loss, the same symptom as the 2S stress cases.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 ends in a single-writer violation (socket 1 granted E on a line the home core holds shared), so a 4S coherence fault remains after the U re-read at remote-phase entry, and seed 21 stops at the handshake checker on `trk_dat_in` (socket 3), the symptom of the fairness case.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 1,471 (socket 0 granted M for a clean line) and seed 21 at a single-writer violation at edge 1,921 (socket 3 granted S on a line the home core holds E), so 4S coherence faults remain. On their own, the U and RELEASE mend let seed 5 run to its end and the receive buffers removed seed 21's REQ overflow; the causes on the merged design are not yet found. The 4S random stress is a coherence failure, so this version is not a release.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
