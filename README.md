@@ -252,11 +252,11 @@ Targets and checks not met or not measured:
 - `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s.
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, and the three new U and RELEASE assertions have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. On this 8-core machine, with a mutant run beside it, `.ci/run` on a clone of this version took 58 s for `make lint` and 2,282 s for `make test` with every testbench built from scratch (302 passed, 8 expected failures, and 3 failures whose known-failure entries were then corrected and the cases run again), and `make formal` took 62 s on its own. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
+- CI time on a 2-core machine is not measured for this version. On this 8-core machine, with a mutant run beside it, `.ci/run` on a clone of this version took 58 s for `make lint` and 2,282 s for `make test` with every testbench built from scratch (302 passed, 8 expected failures, and 3 failures whose known-failure entries were then corrected and the cases run again), `make formal` took 62 s and `make elab` passed on their own, and `make mutants MUTANTS_JOBS=3` killed 27 rows, with M27 surviving under its waiver and no error. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
 
 Mutants and other weaknesses:
 
-- Mutant rows: rows whose lines moved were moved with them, and M03 was rewritten for the FIFO's new store. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
+- Mutant rows: rows whose lines moved were moved with them, M03 was rewritten for the FIFO's new store, and M01 for the tracker's per-link REQ output, whose old line is gone. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
 - 4S remote phase with a taken WriteBack: R writes L back while Q's read of L is active, a local-home SnpUnique takes R's unpresented WriteBack from the proxy and clears R, and the WriteBack's Comp waits for RSP credit. Q's remote phase can still snoop R, which answers from its writeback buffer, so Q can get R's old data in M. The remote phase re-reads U as it enters the snoop table but not the presence. No test reaches it.
 - Unit boundaries that still break the rule: the snoop engine's lookup runs from the fabric port or the proxy through the snoop engine into the filter's admission (registering it would cost a cycle of the 4-cycle filter-miss answer), `se_req_ready` depends on the fabric port's SNP valid, the snoop-table check address runs combinationally from the link's REQ header through the proxy into the snoop engine, the enable of the proxy's 4S lookup register depends on the filter's ready, and several readies depend on the opcode or ID of what they take.
 - A snoop-engine update waiting in the filter's slot is not seen by lookups until it is issued, so presence can name a socket that the update clears and a remote snoop can be sent that was not needed.
