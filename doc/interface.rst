@@ -379,7 +379,9 @@ caching agents and home node must obey them too.
    SnpShared it keeps S or I.
 #. An agent whose WriteBack for the line is issued but not yet completed
    answers a snoop of that line with SnpRespData (I, ``dirty`` = 1) and still
-   sends the WriteData beat.
+   sends the WriteData beat. A WriteBack is issued from the cycle its
+   ``die_req_in_valid`` rises, and the agent must not transfer such an answer
+   on ``die_dat_in`` before that cycle.
 #. An agent that receives CompData installs the line in the granted state,
    and then sends CompAck. A ReadShared may be granted S, E or M (E and M occur
    in 4S when the line was held exclusively elsewhere). A CleanUnique may be
@@ -1200,13 +1202,23 @@ its Comp it still answers a snoop of the line with the WriteBack's data (mesh
 rule 6).
 
 A WriteBack's data is given away when the writeback buffer answers a snoop
-with it, when the home's Comp for the WriteBack arrives, or when the die
-answers a remote snoop of the line with SnpRespData while the tracker holds
-the WriteBack. In the last case, the WriteBack must have been taken by the
-tracker no later than the cycle in which the die's answer is taken, and the
-data counts as given away for snoops decided from the second cycle after that
-answer is taken. A second snoop of the line cannot be decided sooner, because
-the home sends it only after it has the first answer.
+with it, when the tracker takes the home's Comp for the WriteBack, or when the
+tracker takes a die SnpRespData that answers a remote snoop of the line after
+the die issued the WriteBack (mesh rule 6). The die's answer gives the data
+away wherever the WriteBack then is: offered on ``die_req_in``, in the REQ
+input skid or in the tracker. A WriteBack that enters the tracker after such
+an answer enters with its data given away. A die answer counts for snoops
+decided from the second cycle after the tracker takes it. A second snoop of
+the line cannot be decided sooner, because the home sends it only after it
+has the first answer.
+
+The tracker takes every Comp from the link in the cycle the receive routing
+offers it, whatever the state of ``die_rsp_out``, and records it in its
+entry. The die's Comp for a WriteBack or Evict is sent from the entry when the
+tracker's die output has room. The receive routing offers a link's Comp no
+more than ``NUM_LINKS`` − 1 cycles after the link's receiver does, so a
+snoop's decision counts every Comp that its link's receiver offered no later
+than the snoop.
 
 .. list-table::
    :header-rows: 1
@@ -1495,11 +1507,17 @@ Meetings on one line or one resource
    * - Remote snoop after the home's Comp for our WriteBack or Evict, before
        the die takes its Comp
      - Answered SnpResp I at once. The die is not snooped.
-   * - Remote snoop answered by the die with SnpRespData while the tracker
-       holds our WriteBack of the line, or takes it by the cycle of that answer
+   * - Remote snoop answered by the die with SnpRespData after it issued its
+       WriteBack of the line, with the WriteBack in the tracker, in the REQ
+       input skid or still offered on ``die_req_in``
      - The answer goes to the home, and the WriteBack's data counts as given
-       away. A later snoop of the line is answered SnpResp I until the die
-       takes the WriteBack's Comp.
+       away, also for a WriteBack that the tracker takes later. A later snoop
+       of the line is answered SnpResp I until the die takes the WriteBack's
+       Comp.
+   * - Home's Comp for our WriteBack or Evict while ``die_rsp_out`` does not
+       take Comps
+     - The tracker takes the Comp at once, and the die's Comp waits in the
+       entry. A remote snoop of the line is answered SnpResp I.
    * - Remote snoop and our Evict of the line
      - Answered SnpResp I at once. The Evict later gets Comp.
    * - WriteBack from socket A crossing a local-home snoop, snoop first at
