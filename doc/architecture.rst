@@ -224,8 +224,9 @@ The following boundaries do not yet follow the rules.
   takes a die snoop, so it depends on the fabric port's SNP valid.
 * Several readies depend on the opcode or ID of the message they take:
   ``trk_rsp_in_ready`` and ``trk_dat_in_ready`` on the opcode, the tracker's
-  ``lrx_rsp_ready``, ``lrx_dat_ready`` and ``lrx_snp_ready`` on the header
-  checks, and the receive routing's readies on the opcode it routes by.
+  ``lrx_dat_ready`` and ``lrx_snp_ready`` on the header checks, and the
+  receive routing's readies on the opcode it routes by. The tracker's
+  ``lrx_rsp_ready`` is always high.
 
 The slots and the early same-line compare add no cycle to a request that
 does not wait, so none of the latencies below changes.
@@ -527,8 +528,15 @@ Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.
 CompData and Comp from the link go to the die through output registers, and
 the die's CompAck retires a read entry and queues a CompAck for the home. A
-WriteBack or Evict entry records the home's Comp and stays live until the die
-takes its Comp. The top registers each Comp taken on ``die_rsp_out`` into the
+Comp from the link is taken in the cycle it is offered and recorded in its
+entry. A read whose Comp follows the die's CompAck (4S) then owes the home a
+CompAck, and a rotating pick over such entries loads the CompAck queue and
+retires the entry. A WriteBack or Evict entry records the home's Comp and
+stays live until the die takes its Comp. The home's Comp goes to the die
+output register in the cycle it arrives when the register has room and no
+earlier Comp waits. Otherwise the entry keeps it, with its ``err`` bit, and a
+rotating pick over the waiting entries loads the register, ahead of link-down
+completions. The top registers each Comp taken on ``die_rsp_out`` into the
 tracker (``trk_die_comp_valid`` and ``trk_die_comp_dbid``, whose DBID is the
 entry index), and the entry retires in the next cycle.
 

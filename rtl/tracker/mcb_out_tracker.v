@@ -555,7 +555,7 @@ module mcb_out_tracker #(
             ent_hold_q[e] <= 1'b0;
           end
           if ((retire_valid[0] && (ack_idx == e[EW-1:0])) ||
-              (retire_valid[1] && (lrsp_idx == e[EW-1:0])) ||
+              (retire_valid[1] && (retire_idx[EW+:EW] == e[EW-1:0])) ||
               (retire_valid[2] && (down_idx == e[EW-1:0])) ||
               (retire_valid[3] && (retire_idx[3*EW+:EW] == e[EW-1:0]))) begin
             ent_valid_q[e] <= 1'b0;

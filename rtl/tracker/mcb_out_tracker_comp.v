@@ -276,14 +276,13 @@ module mcb_out_tracker_comp #(
       (!(|(ent_read & lrsp_sel)) && !(|(ent_wb & lrsp_sel))));
   wire lrsp_ok = (lrsp_op == MCB_LOP_COMP) && ({1'b0, lrsp_txnid} < ENTRIES_ID) &&
       (|(ent_valid & lrsp_sel)) && (lrsp_read_ok || lrsp_wbev_ok);
-  wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok && cmp_in_ready && ackb_in_ready;
+  // Take every Comp at once and record it in its entry, so a remote snoop never meets a Comp
+  // that waits at this input
+  wire lrsp_fire = lrx_rsp_valid && !lrsp_drop && lrsp_ok;
   assign lrsp_bad = lrx_rsp_valid && !lrsp_drop && !lrsp_ok;
-  assign lrx_rsp_ready = lrsp_drop || !lrsp_ok || (cmp_in_ready && ackb_in_ready);
+  assign lrx_rsp_ready = 1'b1;
   assign comp_read = lrsp_fire && (|(ent_read & lrsp_sel));
   assign comp_wbev = lrsp_fire && !(|(ent_read & lrsp_sel));
-
-  // The die CompAck path retires an entry whose Comp arrives in the same cycle
-  wire comp_retire = comp_read && (|(ent_ack & lrsp_sel));
 
   // Die CompAck
   wire acka_in_ready;
@@ -297,7 +296,6 @@ module mcb_out_tracker_comp #(
   wire ack_retire = ack_fire && (!(|(ent_fwd & ack_sel)) || (|(ent_comp & ack_sel)) || comp_same);
   wire [1:0] ack_link;
   wire [TXNID_W-1:0] ack_dbid_q;
-  wire [1:0] lrsp_link;
   reg [ENTRIES*(TXNID_W+2)-1:0] ack_view;
 
   always @* begin : ack_fields
@@ -316,24 +314,58 @@ module mcb_out_tracker_comp #(
       .out_data({ack_link, ack_dbid_q})
   );
 
-  mcb_onehot_mux #(
-      .N    (ENTRIES),
-      .WIDTH(2)
-  ) u_lrsp_link_mux (
-      .select  (lrsp_sel),
-      .in_data (ent_link),
-      .out_data(lrsp_link)
-  );
-
   wire [TXNID_W-1:0] ack_dbid = comp_same ? lrsp_dbid : ack_dbid_q;
 
+  // Reads whose Comp came after the die's CompAck owe the home a CompAck
+  wire [ENTRIES-1:0] owe_ack = ent_valid & ent_read & ent_ack & ent_comp;
+  wire               owe_ack_valid;
+  wire [     EW-1:0] owe_ack_idx;
+  wire [ENTRIES-1:0] owe_ack_sel;
+  wire               owe_ack_take = owe_ack_valid && ackb_in_ready;
+  wire [        1:0] owe_ack_link;
+  wire [TXNID_W-1:0] owe_ack_dbid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_owe_ack_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (owe_ack),
+      .take      (owe_ack_take),
+      .load      (),
+      .load_index(),
+      .pick_valid(owe_ack_valid),
+      .pick_index(owe_ack_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_owe_ack_decode (
+      .index (owe_ack_idx),
+      .onehot(owe_ack_sel)
+  );
+
+  mcb_onehot_mux #(
+      .N    (ENTRIES),
+      .WIDTH(TXNID_W + 2)
+  ) u_owe_ack_mux (
+      .select  (owe_ack_sel),
+      .in_data (ack_view),
+      .out_data({owe_ack_link, owe_ack_dbid})
+  );
+
   // CompAck queues to the homes
-  wire [  ACK_W-1:0] acka_data;
-  wire [  ACK_W-1:0] ackb_data;
+  wire [ACK_W-1:0] acka_data;
+  wire [ACK_W-1:0] ackb_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue levels are watched by the bound checker only
-  wire [        2:0] acka_count;
-  wire [        2:0] ackb_count;
+  wire [      2:0] acka_count;
+  wire [      2:0] ackb_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mcb_fifo #(
@@ -357,9 +389,9 @@ module mcb_out_tracker_comp #(
   ) u_ackb_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (comp_retire),
+      .in_valid (owe_ack_take),
       .in_ready (ackb_in_ready),
-      .in_data  ({lrsp_link, lrsp_dbid}),
+      .in_data  ({owe_ack_link, owe_ack_dbid}),
       .out_valid(ackb_valid),
       .out_ready(ackb_ready),
       .out_data (ackb_data),
@@ -386,8 +418,9 @@ module mcb_out_tracker_comp #(
   // Link-down completion. Other events can finish a picked entry, so the held pick is checked again.
   wire down_held;
   wire down_valid = down_held && (|(down_need & down_sel));
-  wire down_take = down_valid && !ldat_fire && !lrsp_fire && cdat_in_ready && cmp_in_ready &&
-      !(ack_fire && (ack_idx == down_idx));
+  wire owe_comp_take;
+  wire down_take = down_valid && !ldat_fire && !lrsp_fire && !owe_comp_take && cdat_in_ready &&
+      cmp_in_ready && !(ack_fire && (ack_idx == down_idx));
   wire down_read_data = down_take && (|(ent_read & down_sel)) && !(|(ent_data & down_sel));
   wire down_read_fwd = down_take && (|(ent_read & down_sel)) && (|(ent_data & down_sel));
   assign down_comp = down_take && !(|(ent_read & down_sel));
@@ -413,11 +446,74 @@ module mcb_out_tracker_comp #(
 
   assign down_data = down_read_data || down_read_fwd;
 
-  // One txnid select serves each die output, because its two sources never share a cycle
-  wire [     EW-1:0] cdat_idx = ldat_fire ? ldat_idx : down_idx;
-  wire [     EW-1:0] cmp_idx = comp_wbev ? lrsp_idx : down_idx;
+  // Keep each home Comp for a WriteBack or Evict in its entry while the die output is busy
+  reg  [ENTRIES-1:0] owe_comp_q;
+  reg  [ENTRIES-1:0] owe_err_q;
+  wire               owe_comp_valid;
+  wire [     EW-1:0] owe_comp_idx;
+  wire [ENTRIES-1:0] owe_comp_sel;
+  wire               lrsp_err = lrx_rsp_hdr[MCB_HDR_ERR_BIT];
+
+  // Send a new Comp straight on only when no kept Comp waits
+  assign owe_comp_take = owe_comp_valid && cmp_in_ready;
+  wire comp_direct = comp_wbev && cmp_in_ready && !owe_comp_valid;
+  wire comp_keep = comp_wbev && !comp_direct;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_owe_comp_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (owe_comp_q),
+      .take      (owe_comp_take),
+      .load      (),
+      .load_index(),
+      .pick_valid(owe_comp_valid),
+      .pick_index(owe_comp_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_owe_comp_decode (
+      .index (owe_comp_idx),
+      .onehot(owe_comp_sel)
+  );
+
+  always @(posedge clk or negedge rst_n) begin : owe_flags
+    integer e;
+    if (!rst_n) begin
+      owe_comp_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (comp_keep && lrsp_sel[e]) begin
+          owe_comp_q[e] <= 1'b1;
+        end else if (owe_comp_take && owe_comp_sel[e]) begin
+          owe_comp_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : owe_errs
+    integer e;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      if (comp_keep && lrsp_sel[e]) begin
+        owe_err_q[e] <= lrsp_err;
+      end
+    end
+  end
+
+  // One txnid select serves each die output, because its sources never share a cycle
+  wire [EW-1:0] cdat_idx = ldat_fire ? ldat_idx : down_idx;
+  wire [EW-1:0] cmp_idx = owe_comp_take ? owe_comp_idx : comp_direct ? lrsp_idx : down_idx;
   wire [ENTRIES-1:0] cdat_sel = ldat_fire ? ldat_sel : down_sel;
-  wire [ENTRIES-1:0] cmp_sel = comp_wbev ? lrsp_sel : down_sel;
+  wire [ENTRIES-1:0] cmp_sel = owe_comp_take ? owe_comp_sel : comp_direct ? lrsp_sel : down_sel;
+  wire cmp_err = owe_comp_take ? (|(owe_err_q & owe_comp_sel)) : comp_direct ? lrsp_err : 1'b1;
   wire [TXNID_W-1:0] cdat_txnid;
   wire [TXNID_W-1:0] cmp_txnid;
 
@@ -452,13 +548,9 @@ module mcb_out_tracker_comp #(
   };
 
   // Comp to the die for WriteBack and Evict
-  assign cmp_in_valid = comp_wbev || down_comp;
+  assign cmp_in_valid = owe_comp_take || comp_direct || down_comp;
   assign cmp_in_data = {
-    MCB_DRSP_COMP,
-    cmp_txnid,
-    {{(TXNID_W - EW) {1'b0}}, cmp_idx},
-    MCB_STATE_I,
-    comp_wbev ? lrx_rsp_hdr[MCB_HDR_ERR_BIT] : 1'b1
+    MCB_DRSP_COMP, cmp_txnid, {{(TXNID_W - EW) {1'b0}}, cmp_idx}, MCB_STATE_I, cmp_err
   };
 
   // Register the die's take of a WriteBack or Evict Comp
@@ -490,8 +582,8 @@ module mcb_out_tracker_comp #(
   wire done_retire = done_valid_q && (|(ent_valid & ~ent_read & ent_comp & done_sel));
 
   // Retire events
-  assign retire_valid = {done_retire, down_retire, comp_retire, ack_retire};
-  assign retire_idx   = {done_idx_q, down_idx, lrsp_idx, ack_idx};
+  assign retire_valid = {done_retire, down_retire, owe_ack_take, ack_retire};
+  assign retire_idx   = {done_idx_q, down_idx, owe_ack_idx, ack_idx};
 
   // Keep each read's DBID for its CompAck
   always @(posedge clk) begin : dbids
