@@ -461,7 +461,17 @@ range, or whose home has no link in the build, is a decode error.
 a two-entry shadow of the WriteBacks inside the REQ skid, a four-entry table
 of WriteBacks waiting for their WriteData, and a two-entry buffer for WriteData
 that arrives before its WriteBack, then queues the completions in four-entry
-FIFOs. RSP and DAT inputs are routed by opcode. These input paths are
+FIFOs. The shadow also holds each WriteBack's line and a given flag. The
+tracker sends the line of each die SnpRespData it takes in the next cycle
+(``trk_give_valid``, ``trk_give_addr``), and the flag is set in every shadow
+entry of that line and in a register for a WriteBack still offered on
+``die_req_in``, which passes to the shadow with the request. The head's flag
+reaches the tracker as ``trk_req_given``. It can rise while the request waits,
+and the tracker reads it in the cycle it takes the request. The given
+WriteBacks of the shadow and the port, with their lines, are reported to the
+tracker's remote-snoop table.
+
+RSP and DAT inputs are routed by opcode. These input paths are
 ``mcb_fabric_die_in``. In ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances
 merge the tracker, snoop engine, proxy and error completions onto the RSP and
 DAT output skids. Filter-miss answers come from the snoop engine on a port of
@@ -551,14 +561,18 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
    * - Intake
      - The snoop takes a free entry of its link.
    * - ``s1``
-     - CAM of the snoop line against every tracker entry.
+     - CAM of the snoop line against every tracker entry and the request
+       taken in this cycle.
    * - ``s2``
      - Decision from the live entry. A WriteBack with its data is answered from
        the line buffer, one without data waits for it, and a WriteBack whose
        data has been given away is answered I. An Evict is answered
        I. A read that has received its data or Comp but not yet retired
-       holds the snoop until it retires. Any other snoop goes to the die,
-       including one that meets a read still waiting for its data.
+       holds the snoop until it retires. With no live entry, a snoop whose
+       line matches a given WriteBack that the fabric port reports
+       (``trk_held_given``, ``trk_held_line``) is answered I. Any other snoop
+       goes to the die, including one that meets a read still waiting for its
+       data.
 
 An entry frees, and its SNP credit returns, when its
 answer leaves. If a link goes DOWN, the tracker completes every entry that
@@ -568,8 +582,12 @@ A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
 home's Comp, and by a die SnpRespData for the line. The die answer's line is
 registered with the answer and compared with every live WriteBack in the next
 cycle, and the registered hits (``ent_given``) set the flag one cycle later.
-``s2`` also reads the hits and the home's Comp of its own cycle. The compare
-has its own register stage, so it stays off the WriteData match path.
+In that compare cycle the line is also compared with a WriteBack being taken,
+and the fabric port compares it with the WriteBacks in its REQ skid and on
+``die_req_in``. A WriteBack taken with a hit or with ``trk_req_given`` starts
+with the flag set. ``s2`` also reads the hits and the home's Comp of its own
+cycle. The compare has its own register stage, so it stays off the WriteData
+match path.
 
 Inbound proxy
 =============

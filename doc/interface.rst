@@ -1228,6 +1228,10 @@ than the snoop.
      - Outcome
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
+   * - No entry, and a WriteBack of the line whose data has been given away
+       is in the REQ input skid or offered on ``die_req_in``
+     - Answered SnpResp I without data. The die is not snooped, because it
+       would answer with the WriteBack's data again (mesh rule 6).
    * - WriteBack, WriteData beat received, data not given away
      - Answered from the writeback buffer with SnpRespData (I, ``dirty`` = 1).
        The die is not snooped.

@@ -281,6 +281,11 @@ module mcb_bridge #(
   wire [  9:0] trk_req_txnid;
   wire [  1:0] trk_req_link;
   wire [ 47:0] trk_req_next_addr;
+  wire         trk_req_given;
+  wire [  2:0] trk_held_given;
+  wire [125:0] trk_held_line;
+  wire         trk_give_valid;
+  wire [ 47:0] trk_give_addr;
 
   wire         trk_rsp_in_valid;
   wire         trk_rsp_in_ready;
@@ -472,6 +477,11 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_given     (trk_req_given),
+      .trk_held_given    (trk_held_given),
+      .trk_held_line     (trk_held_line),
+      .trk_give_valid    (trk_give_valid),
+      .trk_give_addr     (trk_give_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -872,6 +882,11 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_given     (trk_req_given),
+      .trk_held_given    (trk_held_given),
+      .trk_held_line     (trk_held_line),
+      .trk_give_valid    (trk_give_valid),
+      .trk_give_addr     (trk_give_addr),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),

@@ -66,6 +66,7 @@ module mcb_out_tracker_sva #(
     input logic [        ENTRIES-1:0] ent_answered,
     input logic                       comp_wbev,
     input logic [        ENTRIES-1:0] ent_given,
+    input logic                       alloc_given,
     input logic                       die_comp_valid,
     input logic [                9:0] die_comp_dbid,
 
@@ -135,7 +136,7 @@ module mcb_out_tracker_sva #(
       given_seen <= '0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
-        if (alloc_fire && (int'(free_idx) == e)) given_seen[e] <= 1'b0;
+        if (alloc_fire && (int'(free_idx) == e)) given_seen[e] <= alloc_given;
         else if ((lb_rd_grant && (int'(lb_rd_idx) == e)) || (comp_wbev && (int'(lrsp_idx) == e)) ||
                  ent_given[e])
           given_seen[e] <= 1'b1;
@@ -423,6 +424,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ent_answered(ent_answered_q),
     .comp_wbev(comp_wbev),
     .ent_given(ent_given),
+    .alloc_given(alloc_given),
     .die_comp_valid(trk_die_comp_valid),
     .die_comp_dbid(trk_die_comp_dbid),
     .ent_read(ent_read),

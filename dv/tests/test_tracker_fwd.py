@@ -66,8 +66,9 @@ class Tracker:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
                 "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
-                "trk_req_next_addr", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
-                "trk_rsp_in_state", "trk_dat_in_opcode", "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
+                "trk_req_next_addr", "trk_req_given", "trk_held_given", "trk_held_line", "trk_rsp_in_opcode",
+                "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err", "trk_rsp_in_state", "trk_dat_in_opcode",
+                "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
                 "lrx_dat_hdr", "lrx_dat_data", "lrx_dat_link", "lrx_snp_hdr", "lrx_snp_link", "link_down",
                 "cfg_socket_id", "trk_die_comp_valid", "trk_die_comp_dbid"]

@@ -4,13 +4,22 @@ module mcb_fabric_error (
     input wire clk,
     input wire rst_n,
 
-    input wire       die_req_push,
-    input wire [2:0] die_req_push_opcode,
-    input wire [9:0] die_req_push_txnid,
-    input wire       req_pop_s1,
-    input wire       req_pop_remote_s1,
-    input wire [2:0] req_opcode_s1,
-    input wire [9:0] req_txnid_s1,
+    input wire        die_req_push,
+    input wire [ 2:0] die_req_push_opcode,
+    input wire [ 9:0] die_req_push_txnid,
+    input wire [41:0] die_req_push_line,
+    input wire        die_req_push_given,
+    input wire        req_pop_s1,
+    input wire        req_pop_remote_s1,
+    input wire [ 2:0] req_opcode_s1,
+    input wire [ 9:0] req_txnid_s1,
+
+    // WriteBacks in the REQ skid whose data the die has given away
+    input  wire        give_valid,
+    input  wire [41:0] give_line,
+    output wire        req_given_s1,
+    output wire [ 1:0] held_given,
+    output wire [83:0] held_line,
 
     input  wire err_req_valid_s1,
     output reg  err_req_ready_s1,
@@ -48,6 +57,7 @@ module mcb_fabric_error (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TXNID_W = MCB_TXNID_W;
+  localparam integer LINE_ADDR_W = MCB_LINE_ADDR_W;
   localparam integer LINE_W = MCB_LINE_W;
   localparam integer SHADOW_ENTRIES = 2;
   localparam integer EARLY_ENTRIES = 2;
@@ -59,6 +69,8 @@ module mcb_fabric_error (
   reg  [SHADOW_ENTRIES-1:0] shadow_valid_q;
   reg  [SHADOW_ENTRIES-1:0] shadow_wb_q;
   reg  [       TXNID_W-1:0] shadow_txnid_q     [0:SHADOW_ENTRIES-1];
+  reg  [   LINE_ADDR_W-1:0] shadow_line_q      [0:SHADOW_ENTRIES-1];
+  reg  [SHADOW_ENTRIES-1:0] shadow_given_q;
   reg                       shadow_head_q;
   reg                       shadow_tail_q;
 
@@ -256,14 +268,31 @@ module mcb_fabric_error (
   assign rel_err   = rel_err_mux;
   assign rel_data  = rel_data_mux;
 
+  // Mark the WriteBacks in the skid whose line the die has just answered with data
+  reg [SHADOW_ENTRIES-1:0] shadow_give;
+
+  always @* begin : give_match
+    integer i;
+    for (i = 0; i < SHADOW_ENTRIES; i = i + 1) begin
+      shadow_give[i] = give_valid && shadow_valid_q[i] && shadow_wb_q[i] &&
+          (shadow_line_q[i] == give_line);
+    end
+  end
+
+  assign req_given_s1 = shadow_given_q[shadow_head_q];
+  assign held_given = shadow_valid_q & shadow_wb_q & shadow_given_q;
+  assign held_line = {shadow_line_q[1], shadow_line_q[0]};
+
   // Track WriteBacks inside the REQ skid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_valid_q <= {SHADOW_ENTRIES{1'b0}};
       shadow_wb_q <= {SHADOW_ENTRIES{1'b0}};
+      shadow_given_q <= {SHADOW_ENTRIES{1'b0}};
       shadow_head_q <= 1'b0;
       shadow_tail_q <= 1'b0;
     end else begin
+      shadow_given_q <= shadow_given_q | shadow_give;
       if (req_pop_s1) begin
         shadow_valid_q[shadow_head_q] <= 1'b0;
         shadow_head_q <= !shadow_head_q;
@@ -271,6 +300,7 @@ module mcb_fabric_error (
       if (die_req_push) begin
         shadow_valid_q[shadow_tail_q] <= 1'b1;
         shadow_wb_q[shadow_tail_q] <= (die_req_push_opcode == MCB_DREQ_WRITE_BACK);
+        shadow_given_q[shadow_tail_q] <= die_req_push_given;
         shadow_tail_q <= !shadow_tail_q;
       end
     end
@@ -279,6 +309,7 @@ module mcb_fabric_error (
   always @(posedge clk) begin
     if (die_req_push) begin
       shadow_txnid_q[shadow_tail_q] <= die_req_push_txnid;
+      shadow_line_q[shadow_tail_q]  <= die_req_push_line;
     end
   end
 

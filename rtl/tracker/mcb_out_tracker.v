@@ -21,12 +21,21 @@ module mcb_out_tracker #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 9:0] trk_req_txnid,
     input  wire [ 1:0] trk_req_link,
+    input  wire        trk_req_given,
+
+    // WriteBacks in the fabric port whose data the die has given away
+    input wire [  2:0] trk_held_given,
+    input wire [125:0] trk_held_line,
 
     // Line of the next request at the tracker input
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [47:0] trk_req_next_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Line of a die SnpRespData just taken, whose WriteBack may still be on its way in
+    output wire        trk_give_valid,
+    output wire [47:0] trk_give_addr,
 
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
@@ -241,10 +250,20 @@ module mcb_out_tracker #(
   // Take a request whose line is not tracked
   assign trk_req_ready = free_valid && !line_hit_q;
   assign alloc_fire = trk_req_valid && trk_req_ready;
-  wire                          req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
+  wire req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
+
+  // A WriteBack enters with its data given away when the die has answered a snoop of its line
+  // with that data. The fabric port marks one that was on its way in, and the answer line of
+  // this cycle is compared here.
+  wire give_valid;
+  wire [LINE_W-1:0] give_line;
+  wire alloc_given = req_is_wb && (trk_req_given || (give_valid && (give_line == req_line)));
+
+  assign trk_give_valid = give_valid;
+  assign trk_give_addr  = {give_line, {OFFSET_W{1'b0}}};
 
   // Entry fields seen by the issue picks
-  reg  [ENTRIES*(3+LINE_W)-1:0] issue_view;
+  reg [ENTRIES*(3+LINE_W)-1:0] issue_view;
 
   always @* begin : issue_fields
     integer e;
@@ -514,7 +533,7 @@ module mcb_out_tracker #(
           ent_comp_q[e]  <= 1'b0;
           ent_fwd_q[e]   <= 1'b0;
           ent_ack_q[e]   <= 1'b0;
-          ent_answered_q[e] <= 1'b0;
+          ent_answered_q[e] <= alloc_given;
           ent_issue_q[e] <= !req_is_wb && !issue_queued;
         end else begin
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
@@ -613,7 +632,14 @@ module mcb_out_tracker #(
       .ent_wd            (ent_wd_q),
       .ent_partial       (ent_partial),
       .ent_answered      (ent_answered_q),
+      .new_valid         (alloc_fire),
+      .new_idx           (free_idx),
+      .new_line          (req_line),
+      .held_given        (trk_held_given),
+      .held_line         (trk_held_line),
       .ent_given         (ent_given),
+      .give_valid        (give_valid),
+      .give_line         (give_line),
       .home_comp_valid   (comp_wbev),
       .home_comp_idx     (lrsp_idx),
       .wd_event_valid    (wd_fire),

@@ -24,6 +24,11 @@ module mcb_out_tracker_rsnp #(
     input wire [                ENTRIES-1:0] ent_wd,
     input wire [                ENTRIES-1:0] ent_partial,
     input wire [                ENTRIES-1:0] ent_answered,
+    input wire                               new_valid,
+    input wire [        $clog2(ENTRIES)-1:0] new_idx,
+    input wire [                       41:0] new_line,
+    input wire [                        2:0] held_given,
+    input wire [                      125:0] held_line,
     input wire                               home_comp_valid,
     input wire [        $clog2(ENTRIES)-1:0] home_comp_idx,
     input wire                               wd_event_valid,
@@ -33,6 +38,8 @@ module mcb_out_tracker_rsnp #(
 
     // WriteBacks whose data the die has given away
     output wire [ENTRIES-1:0] ent_given,
+    output wire               give_valid,
+    output wire [       41:0] give_line,
 
     // Remote snoops to the die
     output reg         trk_snp_out_valid,
@@ -257,6 +264,11 @@ module mcb_out_tracker_rsnp #(
       .ent_wd          (ent_wd),
       .ent_partial     (ent_partial),
       .ent_answered    (ent_answered),
+      .new_valid       (new_valid),
+      .new_idx         (new_idx),
+      .new_line        (new_line),
+      .held_given      (held_given),
+      .held_line       (held_line),
       .ent_given       (ent_given),
       .home_comp_valid (home_comp_valid),
       .home_comp_idx   (home_comp_idx),
@@ -280,7 +292,9 @@ module mcb_out_tracker_rsnp #(
       .dat_take        (dat_take),
       .dat_flat        (dat_flat),
       .dat_sel         (dat_sel),
-      .rs_line         (rs_line_q)
+      .rs_line         (rs_line_q),
+      .give_valid_q    (give_valid),
+      .give_line_q     (give_line)
   );
 
   // Send snoops to the die

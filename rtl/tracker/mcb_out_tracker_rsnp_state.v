@@ -30,6 +30,11 @@ module mcb_out_tracker_rsnp_state #(
     input wire [       ENTRIES-1:0] ent_wd,
     input wire [       ENTRIES-1:0] ent_partial,
     input wire [       ENTRIES-1:0] ent_answered,
+    input wire                      new_valid,
+    input wire [            EW-1:0] new_idx,
+    input wire [        LINE_W-1:0] new_line,
+    input wire [               2:0] held_given,
+    input wire [      3*LINE_W-1:0] held_line,
     input wire                      home_comp_valid,
     input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
@@ -59,7 +64,9 @@ module mcb_out_tracker_rsnp_state #(
     // Die answers with data, and the WriteBacks they give away
     input  wire [       TOTAL-1:0] dat_sel,
     input  wire [TOTAL*LINE_W-1:0] rs_line,
-    output reg  [     ENTRIES-1:0] ent_given
+    output reg  [     ENTRIES-1:0] ent_given,
+    output reg                     give_valid_q,
+    output reg  [      LINE_W-1:0] give_line_q
 );
 
   // Entry states
@@ -117,8 +124,8 @@ module mcb_out_tracker_rsnp_state #(
 
   // Mark a WriteBack of the line given away when the die answers with data. The die sends the
   // WriteBack's own data while its Comp is outstanding, so the buffer must not send it again.
-  reg               give_valid_q;
-  reg  [LINE_W-1:0] give_line_q;
+  // The registered line also goes to the fabric port, which marks a WriteBack still on its way
+  // in.
   wire [LINE_W-1:0] dat_line;
 
   mcb_onehot_mux #(
@@ -163,16 +170,19 @@ module mcb_out_tracker_rsnp_state #(
   reg [ LINE_W-1:0] s1_line_q;
   reg [ENTRIES-1:0] s1_hit;
 
+  // The request taken in this cycle counts as a live entry
   always @* begin : cam
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      s1_hit[e] = ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == s1_line_q);
+      s1_hit[e] = (ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == s1_line_q)) ||
+          (new_valid && (new_idx == e[EW-1:0]) && (new_line == s1_line_q));
     end
   end
 
   // Stage 2, decide from the live entry
   reg               s2_valid_q;
   reg [     FW-1:0] s2_flat_q;
+  reg [ LINE_W-1:0] s2_line_q;
   reg [ENTRIES-1:0] s2_hit_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -189,6 +199,7 @@ module mcb_out_tracker_rsnp_state #(
     s1_flat_q <= alloc_flat;
     s1_line_q <= alloc_line;
     s2_flat_q <= s1_flat_q;
+    s2_line_q <= s1_line_q;
     s2_hit_q  <= s1_hit;
   end
 
@@ -216,6 +227,17 @@ module mcb_out_tracker_rsnp_state #(
     end
   end
 
+  // A WriteBack still in the fabric port whose data the die has given away
+  reg s2_held_given;
+
+  always @* begin : held_match
+    integer h;
+    s2_held_given = 1'b0;
+    for (h = 0; h < 3; h = h + 1) begin
+      s2_held_given = s2_held_given || (held_given[h] && (held_line[h*LINE_W+:LINE_W] == s2_line_q));
+    end
+  end
+
   wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
   wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
   wire       s2_home_comp_now = home_comp_valid && (home_comp_idx == s2_idx);
@@ -223,7 +245,7 @@ module mcb_out_tracker_rsnp_state #(
 
   always @* begin
     if (!s2_any) begin
-      s2_state = ST_DIE;
+      s2_state = s2_held_given ? ST_ANS_I : ST_DIE;
     end else if (s2_wb && (s2_answered || s2_given || s2_answered_now || s2_home_comp_now)) begin
       s2_state = ST_ANS_I;
     end else if (s2_wb) begin
