@@ -1,0 +1,280 @@
+# Two-socket WriteBack paths that give the line to the home before the tracker sees it
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from test_bridge_2s import finish, first, home_snoop_answer, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s_wb_given import (ExtraSnoop, Kicker, check_error_log, die_snoops, restore, rx_edge,  # noqa: E402
+                                     set_aside)
+from tlm import flit as fl  # noqa: E402
+from tlm.agents import new_id  # noqa: E402
+from tlm.bench2s import home_line  # noqa: E402
+from tlm.inject import FlitEditor  # noqa: E402
+from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
+                          WRITE_DATA, I, Msg)
+
+REQUESTER = 0
+HOME = 1
+HALF_DELAY = 16
+TRACKER_ENTRIES = DEFS["TRACKER_ENTRIES"]
+KICK_LINES = 400
+
+# Case A: die answer delays after the WriteBack's REQ transfer
+ANSWER_DELAYS = (1, 3, 10, 40)
+# Case B: completions queued ahead of the WriteBack's Comp, and snoop offsets after that Comp
+FILLERS = (0, 2, 4, 8, 16, 32)
+SNOOP_OFFSETS = (0, 40)
+
+FILL_BASE = 0x1000
+FILL_STRIDE = 0x100
+VICTIM_BASE = 0x300
+
+
+def world_lines():
+    fill_lines = [home_line(HOME, FILL_BASE + FILL_STRIDE * point + k)
+                  for point in range(max(len(ANSWER_DELAYS), len(FILLERS) * len(SNOOP_OFFSETS)))
+                  for k in range(max(TRACKER_ENTRIES, max(FILLERS)))]
+    return {REQUESTER: [home_line(REQUESTER, 0x200 + k) for k in range(KICK_LINES)],
+            HOME: [home_line(HOME, VICTIM_BASE + k) for k in range(16)] + fill_lines}
+
+
+def fill_lines(point, count):
+    return [home_line(HOME, FILL_BASE + FILL_STRIDE * point + k) for k in range(count)]
+
+
+def new_kicker(bench):
+    kicker = Kicker(bench)
+    kicker.lines = iter(bench.world.lines[REQUESTER][:KICK_LINES])
+    return kicker
+
+
+def handshakes_of(bench, socket, channel, op, lines=None):
+    return [event for event in bench.events if event[1] == socket and event[2] == channel and event[3].op == op
+            and (lines is None or event[3].line in lines)]
+
+
+def answer_problem(answer):
+    """Why the requesting bridge's answer to the extra snoop breaks the rule, or None."""
+    if answer is None:
+        return "the extra SnpShared got no answer"
+    header = answer[1]
+    if header.opcode != fl.OP_SNP_RESP or header.state != I:
+        return (f"the extra SnpShared was answered opcode {header.opcode} state {header.state} dirty {header.dirty}; "
+                f"expected SnpResp I without data, because the WriteBack's data is already at the home")
+    return None
+
+
+async def write_home_line_back(bench, line, newer, label):
+    """Write the home core's modified line back (mesh rule 4) and check that memory holds its newer value."""
+    await bench.operate(HOME, "write_back", line)
+    memory = bench.world.homes[HOME].memory.get(line)
+    golden = bench.world.model.golden.get(line)
+    if memory != newer or golden != newer:
+        bench.fail(f"{label}: after the home core's WriteBack memory holds {memory:#x} and golden memory "
+                   f"{golden:#x}, not the home core's newer value {newer:#x}")
+
+
+# Case A: the die answers while its WriteBack waits before the tracker
+def let_one_through(bench, driver):
+    """Let the held CompData driver of the home die send one beat, then hold it again.
+
+    Returns the listener, which the caller removes.
+    """
+    sent = []
+
+    def listen(edge, socket, channel, msg):
+        if (socket, channel) == (HOME, "dat_in") and not sent:
+            sent.append(edge)
+            driver.gap = 1.0
+
+    bench.listeners.append(listen)
+    driver.gap = 0.0
+    return listen
+
+
+def answer_behind_write_back(bench, line, delay, log):
+    """Replace the requester die's snoop handling for line with mesh rule 6 on a WriteBack issued on the snoop.
+
+    The WriteBack's REQ goes first. delay cycles after its transfer the die answers SnpRespData
+    (I, dirty = 1) with the WriteBack's data, and the WriteData beat follows the answer on die_dat_in.
+    """
+    agent = bench.world.agent(REQUESTER, line)
+    plain = agent._remote_snoop
+    env = agent.env
+
+    def snoop(msg):
+        if msg.line != line:
+            return plain(msg)
+        agent._remote_snoop = plain
+        if agent.busy(line) or agent.state.get(line, I) == I:
+            bench.fail(f"line {line:#x}: the die does not hold the line it should write back on the snoop")
+            return plain(msg)
+
+        # Issue the WriteBack as the agent does, holding its beat back
+        value = agent.data[line]
+        txnid = new_id(agent.by_txnid, agent.next_txnid, *agent.txnids)
+        agent.next_txnid = txnid + 1
+        agent.pending[line] = WRITE_BACK
+        agent.by_txnid[txnid] = line
+        agent.state[line] = I
+        agent.writebacks[line] = value
+        agent.snooping.add(line)
+        log["value"] = value
+        answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
+        beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=value)
+
+        def answer_then_beat():
+            env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
+            env.send(REQUESTER, "dat_in", beat)
+
+        env.send(REQUESTER, "req_in", Msg(WRITE_BACK, addr=line << LINE_SHIFT, txnid=txnid),
+                 lambda: env.after(delay, answer_then_beat))
+
+    agent._remote_snoop = snoop
+
+
+async def answered_before_tracker(bench, kicker, point, line, delay):
+    world = bench.world
+    label = f"line {line:#x}, tracker full, die answer {delay} cycles after the WriteBack's REQ transfer"
+    fills = fill_lines(point, TRACKER_ENTRIES)
+    agent, _ = await modify(bench, REQUESTER, line)
+    start_probe(bench)
+
+    # Fill the tracker with reads whose CompData the home die holds back
+    bench.info(f"{label}: socket {REQUESTER} fills its {TRACKER_ENTRIES} tracker entries with ReadShared")
+    grants = world.env.drivers[(HOME, "dat_in")]
+    grants.gap = 1.0
+    for fill in fills:
+        world.agent(REQUESTER, fill).operate("read_shared", fill)
+    await bench.wait_until(lambda: len(handshakes_of(bench, REQUESTER, "req_in", READ_SHARED)) == len(fills),
+                           3000, f"{label}: the fill reads taken")
+    await bench.wait_until(lambda: len(handshakes_of(bench, HOME, "req_out", READ_SHARED, fills)) == len(fills),
+                           3000, f"{label}: the fill reads at the local home")
+
+    # Let the home core read the line, which snoops the die
+    log = {}
+    answer_behind_write_back(bench, line, delay, log)
+    bench.info(f"{label}: home core reads the line held M by socket {REQUESTER}")
+    core = world.agent(HOME, line)
+    core.operate("read_shared", line)
+    await bench.wait_until(lambda: not core.busy(line), 2000, f"{label}: home core grant")
+    await bench.operate(HOME, "store", line)
+    newer = core.data[line]
+
+    # Hold the WriteBack's Comp at the PHY, then let one fill read complete so that the tracker takes the WriteBack
+    comp_hold = FlitEditor(bench, HOME)
+    comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+    released = bench.edge_now()
+    one_grant = let_one_through(bench, grants)
+    await bench.wait_until(lambda: not comp_hold.pending(), 3000, f"{label}: the WriteBack's Comp held at the PHY")
+    held = comp_hold.watch.removed[-1].encode()
+
+    # Send the extra SnpShared ahead of the Comp
+    bench.info(f"{label}: die gave its WriteBack's data and the home core wrote the line, so an extra SnpShared "
+               f"goes out")
+    extra = ExtraSnoop(bench, line)
+    extra.send()
+    await kicker.until_done(extra.towards, f"{label}: extra snoop")
+    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
+    arrived = extra.arrival()
+    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
+                           f"{label}: answer or 200 edges")
+
+    # Let the held Comp and the other fill reads go on
+    comp_hold.inject(held, after=bench.edge_now())
+    bench.listeners.remove(one_grant)
+    grants.gap = 0.0
+    await kicker.until_done(comp_hold, f"{label}: held Comp")
+    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line)
+                           and not any(agent.busy(fill) for fill in fills), 3000,
+                           f"{label}: answer to the extra snoop and every completion")
+    await bench.cycles(2 * bench.half_delay)
+    extra.settle()
+    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+
+    # Write the home core's line back, then check the setup and the answer
+    await write_home_line_back(bench, line, newer, label)
+    request = first(handshakes_of(bench, REQUESTER, "req_in", WRITE_BACK, (line,)), lambda e: True)
+    given = first(handshakes_of(bench, REQUESTER, "dat_in", SNP_RESP_DATA), lambda e: True)
+    fill_ids = {event[3].txnid for event in handshakes_of(bench, REQUESTER, "req_in", READ_SHARED, fills)}
+    filled = [event for event in handshakes_of(bench, REQUESTER, "dat_out", COMP_DATA) if event[3].txnid in fill_ids]
+    first_fill = min((event[0] for event in filled), default=None)
+    _, home_answer = home_snoop_answer(bench, HOME, line)
+    answer = extra.answer()
+    bench.info(f"{label}: WriteBack REQ at edge {request and request[0]}, die answer at edge {given and given[0]}, "
+               f"fill reads held until edge {released}, first fill CompData at edge {first_fill}, extra snoop at "
+               f"socket {REQUESTER} edge {arrived} answered {answer and answer[1]} at edge {answer and answer[0]}")
+    # The WriteBack's REQ transfer comes first, and the die answers before any fill read completes
+    if request is None or given is None or request[0] > given[0]:
+        bench.fail(f"{label}: setup did not take the WriteBack's REQ before the die's answer (WriteBack {request}, "
+                   f"answer {given})")
+    elif len(filled) != len(fills) or first_fill <= given[0]:
+        bench.fail(f"{label}: setup did not keep the tracker full up to the die's answer (first fill CompData at "
+                   f"edge {first_fill}, {len(filled)} of {len(fills)})")
+    if given is None or given[3].data != log.get("value") or not given[3].dirty:
+        bench.fail(f"{label}: the die did not give its WriteBack's data ({given})")
+    if home_answer is None or home_answer[3].op != SNP_RESP_DATA or home_answer[3].data != log.get("value"):
+        bench.fail(f"{label}: the die's data did not reach the local home ({home_answer})")
+    problem = answer_problem(answer)
+    if problem:
+        bench.fail(f"{label}: {problem}")
+    comp = first(handshakes_of(bench, REQUESTER, "rsp_out", COMP), lambda e: True)
+    if comp is None or comp[3].err:
+        bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
+    for event in die_snoops(bench, line)[1:]:
+        if comp is not None and event[0] <= comp[0]:
+            bench.fail(f"{label}: the die was snooped again at edge {event[0]}, before it took its WriteBack's Comp "
+                       f"at edge {comp[0]}")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_answer_before_tracker_take(dut):
+    """A snoop after the die gave its WriteBack's data from the REQ input gets SnpResp I.
+
+    The tracker is full, so the die's WriteBack waits in the REQ input after its transfer, and the die
+    answers the home's SnpShared with SnpRespData (I, dirty = 1) and that data (mesh rule 6). The home
+    then owns the data ("Remote snoops at the requesting bridge": the data goes to the home once). The
+    specification counts the data as given away only when the tracker took the WriteBack by the cycle of
+    the die's answer, so this case checks the rule as the case states it: a later SnpShared of the line
+    before the WriteBack's Comp must be answered SnpResp I without data, and the home's newer value must
+    stay in memory. The die's answer delay after the WriteBack's transfer is swept.
+    """
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
+    bench.probing = True
+    kicker = new_kicker(bench)
+    failures = []
+    for point, delay in enumerate(ANSWER_DELAYS):
+        try:
+            await answered_before_tracker(bench, kicker, point, home_line(HOME, VICTIM_BASE + point), delay)
+        except AssertionError:
+            pass
+        set_aside(bench, failures, f"die answer delay {delay}")
+        bench.world.env.drivers[(HOME, "dat_in")].gap = 0.0
+    restore(bench, failures, "die answer delays")
+    await finish(bench, "test_answer_before_tracker_take", error_log_clean=False)
+    await check_error_log(bench)
+    bench.check("test_answer_before_tracker_take")
+
+
+TEST_NAMES = ["test_answer_before_tracker_take"]
+
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_answer_before_tracker_take": KnownFailure(
+        "a die that answers a snoop with its WriteBack's data while the WriteBack waits in the REQ input for a full "
+        "tracker is not seen, so a later SnpShared before the home's Comp is answered from the writeback buffer "
+        "with the old data",
+        r"ERROR .* line 0xc0300, tracker full, die answer 1 cycles after the WriteBack's REQ transfer: the extra "
+        r"SnpShared was answered opcode 25 state 0 dirty 1;"),
+}
+
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_wb_paths = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
