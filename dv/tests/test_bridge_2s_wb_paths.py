@@ -11,8 +11,9 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
-from test_bridge_2s import finish, first, home_snoop_answer, modify, new_bench, start_probe  # noqa: E402
-from test_bridge_2s_wb_given import (ExtraSnoop, Kicker, check_error_log, die_snoops, restore, rx_edge,  # noqa: E402
+from test_bridge_2s import (finish, first, home_snoop_answer, link_headers, modify, new_bench,  # noqa: E402
+                            start_probe)
+from test_bridge_2s_wb_given import (ExtraSnoop, Kicker, check_error_log, die_snoops, restore,  # noqa: E402
                                      set_aside)
 from tlm import flit as fl  # noqa: E402
 from tlm.agents import new_id  # noqa: E402
@@ -31,19 +32,17 @@ KICK_LINES = 400
 ANSWER_DELAYS = (1, 3, 10, 40)
 # Case B: completions queued ahead of the WriteBack's Comp, and snoop offsets after that Comp
 FILLERS = (0, 2, 4, 8, 16, 32)
-SNOOP_OFFSETS = (0, 40)
+SNOOP_OFFSETS = (0, 20, 80)
 
 FILL_BASE = 0x1000
 FILL_STRIDE = 0x100
 VICTIM_BASE = 0x300
 
 
-def world_lines():
-    fill_lines = [home_line(HOME, FILL_BASE + FILL_STRIDE * point + k)
-                  for point in range(max(len(ANSWER_DELAYS), len(FILLERS) * len(SNOOP_OFFSETS)))
-                  for k in range(max(TRACKER_ENTRIES, max(FILLERS)))]
+def world_lines(points, per_point):
+    fills = [line for point in range(points) for line in fill_lines(point, per_point)]
     return {REQUESTER: [home_line(REQUESTER, 0x200 + k) for k in range(KICK_LINES)],
-            HOME: [home_line(HOME, VICTIM_BASE + k) for k in range(16)] + fill_lines}
+            HOME: [home_line(HOME, VICTIM_BASE + k) for k in range(points)] + fills}
 
 
 def fill_lines(point, count):
@@ -247,7 +246,8 @@ async def test_answer_before_tracker_take(dut):
     before the WriteBack's Comp must be answered SnpResp I without data, and the home's newer value must
     stay in memory. The die's answer delay after the WriteBack's transfer is swept.
     """
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
+    lines = world_lines(len(ANSWER_DELAYS), TRACKER_ENTRIES)
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
     kicker = new_kicker(bench)
     failures = []
@@ -264,7 +264,118 @@ async def test_answer_before_tracker_take(dut):
     bench.check("test_answer_before_tracker_take")
 
 
-TEST_NAMES = ["test_answer_before_tracker_take"]
+# Case B: the home's Comp waits behind other completions before the tracker
+async def comp_held_before_tracker(bench, kicker, point, line, fillers, offset):
+    world = bench.world
+    label = f"line {line:#x}, {fillers} Comps ahead of the WriteBack's Comp, snoop {offset} cycles after it"
+    fills = fill_lines(point, fillers)
+    agent, _ = await modify(bench, REQUESTER, line)
+    for fill in fills:
+        world.agent(REQUESTER, fill).operate("read_shared", fill)
+    await bench.wait_until(lambda: not any(agent.busy(fill) for fill in fills), 3000, f"{label}: the filler reads")
+    start_probe(bench)
+
+    # Queue the Evicts' Comps towards the die with die_rsp_out_ready low, then write the line back
+    responses = world.env.monitors[(REQUESTER, "rsp_out")]
+    responses.stall = 1.0
+    bench.info(f"{label}: socket {REQUESTER} evicts {fillers} lines and writes the line back with die_rsp_out_ready "
+               f"low")
+    for fill in fills:
+        agent.operate("evict", fill)
+    await bench.wait_until(lambda: len(comps_at_requester(bench)) >= fillers, 3000,
+                           f"{label}: the Evicts' Comps at socket {REQUESTER}")
+    agent.operate("write_back", line)
+    address = line << LINE_SHIFT
+    await bench.wait_until(lambda: link_headers(bench, REQUESTER, (fl.OP_WRITE_BACK,), address), 2000,
+                           f"{label}: the WriteBack on the link")
+    sent = link_headers(bench, REQUESTER, (fl.OP_WRITE_BACK,), address)[0]
+    own_comp = lambda: first(comps_at_requester(bench), lambda item: item[1].txnid == sent[1].txnid)  # noqa: E731
+    await bench.wait_until(lambda: own_comp() is not None, 2000, f"{label}: the home's Comp at socket {REQUESTER}")
+    comp_edge = own_comp()[0]
+    await bench.cycles(offset)
+
+    # Let the home core write the line, then send the extra SnpShared
+    await bench.operate(HOME, "read_unique", line)
+    await bench.operate(HOME, "store", line)
+    newer = world.agent(HOME, line).data[line]
+    extra = ExtraSnoop(bench, line)
+    extra.send()
+    await kicker.until_done(extra.towards, f"{label}: extra snoop")
+    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
+    arrived = extra.arrival()
+    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
+                           f"{label}: answer or 200 edges")
+
+    # Let the die take its Comps
+    released = bench.edge_now()
+    responses.stall = 0.0
+    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line)
+                           and not any(agent.busy(fill) for fill in fills), 3000,
+                           f"{label}: answer to the extra snoop and every Comp")
+    await bench.cycles(2 * bench.half_delay)
+    extra.settle()
+    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+
+    # Write the home core's line back, then check the setup and the answer
+    await write_home_line_back(bench, line, newer, label)
+    answer = extra.answer()
+    request = first(handshakes_of(bench, REQUESTER, "req_in", WRITE_BACK, (line,)), lambda e: True)
+    comp = first(bench.events, lambda e: e[1] == REQUESTER and e[2] == "rsp_out" and e[3].op == COMP
+                 and request is not None and e[3].txnid == request[3].txnid)
+    bench.info(f"{label}: home's Comp at socket {REQUESTER} edge {comp_edge}, extra snoop there at edge {arrived} "
+               f"answered {answer and answer[1]} at edge {answer and answer[0]}, die_rsp_out_ready high again at "
+               f"edge {released}, die Comp at edge {comp and comp[0]}")
+    # The home's Comp reaches the bridge before the extra snoop, and the die takes it after the answer
+    if comp is None or arrived is None or comp_edge >= arrived or comp[0] <= arrived:
+        bench.fail(f"{label}: setup did not put the snoop between the home's Comp at edge {comp_edge} and the die's "
+                   f"Comp ({comp})")
+    problem = answer_problem(answer)
+    if problem:
+        bench.fail(f"{label}: {problem}")
+    if comp is None or comp[3].err:
+        bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
+    for event in die_snoops(bench, line):
+        if comp is not None and event[0] <= comp[0]:
+            bench.fail(f"{label}: the die was snooped at edge {event[0]}, before it took its WriteBack's Comp at edge "
+                       f"{comp[0]}")
+
+
+def comps_at_requester(bench):
+    """(edge, header) of every Comp that the requesting bridge's link took since the probe started."""
+    return [item for item in bench.watches[HOME].rx_headers if item[1].opcode == fl.OP_COMP]
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_comp_held_before_tracker(dut):
+    """A snoop after the home's Comp for a WriteBack reached the bridge gets SnpResp I, wherever that Comp waits.
+
+    With die_rsp_out_ready low, the Comps of earlier Evicts fill the bridge's path to the die, so the
+    home's Comp for the WriteBack is taken by the link but cannot reach the die. The home has the data
+    from then on ("Remote snoops at the requesting bridge": the data is given away when the home's Comp
+    arrives, and it goes to the home once), so a SnpShared of the line after the home core wrote it must
+    be answered SnpResp I without data, and the home's newer value must stay in memory. The number of
+    Evicts ahead and the snoop's offset after the Comp are swept.
+    """
+    points = [(fillers, offset) for fillers in FILLERS for offset in SNOOP_OFFSETS]
+    lines = world_lines(len(points), max(FILLERS))
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
+    bench.probing = True
+    kicker = new_kicker(bench)
+    failures = []
+    for point, (fillers, offset) in enumerate(points):
+        try:
+            await comp_held_before_tracker(bench, kicker, point, home_line(HOME, VICTIM_BASE + point), fillers, offset)
+        except AssertionError:
+            pass
+        set_aside(bench, failures, f"{fillers} Comps ahead, snoop offset {offset}")
+        bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
+    restore(bench, failures, "Comps ahead and snoop offsets")
+    await finish(bench, "test_comp_held_before_tracker", error_log_clean=False)
+    await check_error_log(bench)
+    bench.check("test_comp_held_before_tracker")
+
+
+TEST_NAMES = ["test_answer_before_tracker_take", "test_comp_held_before_tracker"]
 
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
@@ -274,6 +385,11 @@ KNOWN_FAILURES = {
         "with the old data",
         r"ERROR .* line 0xc0300, tracker full, die answer 1 cycles after the WriteBack's REQ transfer: the extra "
         r"SnpShared was answered opcode 25 state 0 dirty 1;"),
+    "test_comp_held_before_tracker": KnownFailure(
+        "a home's Comp for a WriteBack that waits behind other Comps before the tracker, with die_rsp_out_ready low, "
+        "is not seen by a remote snoop of the line, which is answered from the writeback buffer with the old data",
+        r"ERROR .* line 0xc0306, 4 Comps ahead of the WriteBack's Comp, snoop 0 cycles after it: the extra SnpShared "
+        r"was answered opcode 25 state 0 dirty 1;"),
 }
 
 # One pytest case per cocotb test, each run from the shared 2S build
