@@ -327,6 +327,21 @@ named state of the outbound tracker entry.
        die's WriteBack waits on ``die_rsp_out``. It is answered SnpResp I,
        and the die is snooped only after it has taken the Comp.
      - (none)
+   * - ``test_bridge_2s_wb_paths.py::test_answer_before_tracker_take``
+     - With all 128 tracker entries holding reads, the die's WriteBack is
+       taken into the REQ input and the die then answers the home's
+       SnpShared with the WriteBack's data. A SnpShared of the line added at
+       the PHY before the WriteBack's Comp is answered SnpResp I without
+       data, and memory ends with the home core's newer value. The die's
+       answer delay is swept.
+     - (none)
+   * - ``test_bridge_2s_wb_paths.py::test_comp_held_before_tracker``
+     - With ``die_rsp_out_ready`` low, the Comps of up to 32 Evicts are
+       queued ahead of the home's Comp for the die's WriteBack. A SnpShared
+       of the line added at the PHY after the home core wrote it is
+       answered SnpResp I without data. The number of Evicts and the
+       snoop's offset after the Comp are swept.
+     - (none)
 
 Back-invalidation
 ^^^^^^^^^^^^^^^^^

@@ -1,4 +1,4 @@
-# Two-socket WriteBack paths that give the line to the home before the tracker sees it
+# Two-socket WriteBacks given to the home before the tracker sees it
 
 import sys
 from pathlib import Path
@@ -171,7 +171,7 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
     # Hold the WriteBack's Comp at the PHY, then let one fill read complete so that the tracker takes the WriteBack
     comp_hold = FlitEditor(bench, HOME)
     comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
-    released = bench.edge_now()
+    let_through = bench.edge_now()
     one_grant = let_one_through(bench, grants)
     await bench.wait_until(lambda: not comp_hold.pending(), 3000, f"{label}: the WriteBack's Comp held at the PHY")
     held = comp_hold.watch.removed[-1].encode()
@@ -209,8 +209,9 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
     _, home_answer = home_snoop_answer(bench, HOME, line)
     answer = extra.answer()
     bench.info(f"{label}: WriteBack REQ at edge {request and request[0]}, die answer at edge {given and given[0]}, "
-               f"fill reads held until edge {released}, first fill CompData at edge {first_fill}, extra snoop at "
-               f"socket {REQUESTER} edge {arrived} answered {answer and answer[1]} at edge {answer and answer[0]}")
+               f"one fill read let through at edge {let_through}, first fill CompData at edge {first_fill}, extra "
+               f"snoop at socket {REQUESTER} edge {arrived} answered {answer and answer[1]} at edge "
+               f"{answer and answer[0]}")
     # The WriteBack's REQ transfer comes first, and the die answers before any fill read completes
     if request is None or given is None or request[0] > given[0]:
         bench.fail(f"{label}: setup did not take the WriteBack's REQ before the die's answer (WriteBack {request}, "
