@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (finish, first, home_snoop_answer, link_headers, modify, new_bench,  # noqa: E402
                             start_probe)
 from test_bridge_2s_wb_given import (ExtraSnoop, Kicker, check_error_log, die_snoops, restore,  # noqa: E402
@@ -378,20 +378,5 @@ async def test_comp_held_before_tracker(dut):
 
 TEST_NAMES = ["test_answer_before_tracker_take", "test_comp_held_before_tracker"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_answer_before_tracker_take": KnownFailure(
-        "a die that answers a snoop with its WriteBack's data while the WriteBack waits in the REQ input for a full "
-        "tracker is not seen, so a later SnpShared before the home's Comp is answered from the writeback buffer "
-        "with the old data",
-        r"ERROR .* line 0xc0300, tracker full, die answer 1 cycles after the WriteBack's REQ transfer: the extra "
-        r"SnpShared was answered opcode 25 state 0 dirty 1;"),
-    "test_comp_held_before_tracker": KnownFailure(
-        "a home's Comp for a WriteBack that waits behind other Comps before the tracker, with die_rsp_out_ready low, "
-        "is not seen by a remote snoop of the line, which is answered from the writeback buffer with the old data",
-        r"ERROR .* line 0xc0306, 4 Comps ahead of the WriteBack's Comp, snoop 0 cycles after it: the extra SnpShared "
-        r"was answered opcode 25 state 0 dirty 1;"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_wb_paths = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_wb_paths = bridge_2s_cases(__name__, TEST_NAMES)
