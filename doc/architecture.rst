@@ -561,8 +561,8 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
    * - Intake
      - The snoop takes a free entry of its link.
    * - ``s1``
-     - CAM of the snoop line against every tracker entry and the request
-       taken in this cycle.
+     - CAM of the snoop line against every tracker entry and a WriteBack
+       taken in this cycle with its data given away.
    * - ``s2``
      - Decision from the live entry. A WriteBack with its data is answered from
        the line buffer, one without data waits for it, and a WriteBack whose

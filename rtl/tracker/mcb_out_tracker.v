@@ -632,7 +632,7 @@ module mcb_out_tracker #(
       .ent_wd            (ent_wd_q),
       .ent_partial       (ent_partial),
       .ent_answered      (ent_answered_q),
-      .new_valid         (alloc_fire),
+      .new_valid         (alloc_fire && alloc_given),
       .new_idx           (free_idx),
       .new_line          (req_line),
       .held_given        (trk_held_given),

@@ -170,7 +170,8 @@ module mcb_out_tracker_rsnp_state #(
   reg [ LINE_W-1:0] s1_line_q;
   reg [ENTRIES-1:0] s1_hit;
 
-  // The request taken in this cycle counts as a live entry
+  // A WriteBack taken in this cycle with its data given away counts as a live entry, because the
+  // fabric port no longer reports it
   always @* begin : cam
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
