@@ -944,9 +944,10 @@ snoop for a line that this socket homes. The bridge does not check either.
 Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
 same filter write that allocates the way. Snoop answers clear the presence of
-sockets that answered I, except the presence of a socket whose active proxy
-transaction is on that line. Entries that only wait behind an active
-transaction set no presence until they become active.
+sockets that answered I, except the presence of a socket whose read of that
+line is active at the home. The other sockets that answered I lose their
+presence even while such a read is active. Entries that only wait behind an
+active transaction set no presence until they become active.
 
 The domain-unique bit U exists in 4S. It is written on every grant to a remote
 socket, 1 for E or M and 0 for S, and it is cleared when the local home
@@ -1066,13 +1067,17 @@ holds the same value.
 
 The remote phase takes one of the 8 reserved snoop-table entries. It waits
 there, before any snoop is sent, for a local-home snoop of its line that has
-passed its holds, and for the grant-table hold of each snooped socket. When it
-has waited for a local-home snoop, a forwarding SnpUnique is sent without
-forwarding, because that snoop may have downgraded the owner after U was
-read. A local-home snoop can also downgrade the owner and leave the snoop
-table before the phase reaches it, so a forwarding phase reads U again as it
-enters the snoop table and is sent without forwarding when U is clear. Such a
-phase ends with no data at Q, and the home phase runs.
+passed its holds, and for the grant-table hold of each snooped socket. A
+local-home snoop that the phase waited for, or that left the snoop table before
+the phase reached it, may have downgraded the owner and cleared presence after
+the decision read the filter. The phase therefore reads the filter again each
+time it enters the snoop table or retries there, and snoops only those of its
+sockets that are still present. A socket that a local-home snoop left in I is
+not snooped again, because it may still answer from its writeback buffer with
+data that the local home already has. A forwarding SnpUnique is sent without
+forwarding when the phase has waited for a local-home snoop or finds U clear.
+A phase with no socket left or sent without forwarding ends with no data at
+Q, and the home phase runs.
 
 Every grant to a remote socket writes U (4S) and is recorded in the grant
 table until Q's CompAck returns. The proxy reserves a grant-table entry
