@@ -800,7 +800,7 @@ module mcb_bridge #(
   wire                  se_cam_valid;
   wire [          47:0] se_cam_addr;
   wire                  prx_cam_busy;
-  wire                  prx_cam_home;
+  wire [PRESENCE_W-1:0] prx_cam_home;
   wire                  prx_cam_wb;
   wire [           6:0] prx_cam_wb_entry;
   wire [           1:0] prx_cam_wb_link;

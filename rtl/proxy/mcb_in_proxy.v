@@ -119,7 +119,7 @@ module mcb_in_proxy #(
     input  wire                  se_cam_valid,
     input  wire [          47:0] se_cam_addr,
     output wire                  prx_cam_busy,
-    output wire                  prx_cam_home,
+    output wire [PRESENCE_W-1:0] prx_cam_home,
     output wire                  prx_cam_wb,
     output wire [           6:0] prx_cam_wb_entry,
     output wire [           1:0] prx_cam_wb_link,

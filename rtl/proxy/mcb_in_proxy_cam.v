@@ -27,7 +27,7 @@ module mcb_in_proxy_cam #(
     input  wire [                41:0] offer_line,
     output wire                        offer_lookup_hit,
     output wire                        prx_cam_busy,
-    output reg                         prx_cam_home,
+    output reg  [      PRESENCE_W-1:0] prx_cam_home,
     output reg                         prx_cam_wb,
     output reg  [                 6:0] prx_cam_wb_entry,
     output reg  [                 1:0] prx_cam_wb_link,
@@ -48,7 +48,7 @@ module mcb_in_proxy_cam #(
 
   reg                      busy_s1;
   reg                      busy_q;
-  reg                      home_s1;
+  reg     [PRESENCE_W-1:0] home_s1;
   reg                      wb_s1;
   reg     [    IndexW-1:0] wb_entry_s1;
   reg     [           1:0] wb_link_s1;
@@ -94,7 +94,7 @@ module mcb_in_proxy_cam #(
   // Compare against every entry and every grant
   always @(*) begin
     busy_s1 = victim_new_valid && (victim_new_line == line_s1);
-    home_s1 = 1'b0;
+    home_s1 = {PRESENCE_W{1'b0}};
     wb_s1 = 1'b0;
     wb_entry_s1 = {IndexW{1'b0}};
     wb_link_s1 = 2'd0;
@@ -104,7 +104,11 @@ module mcb_in_proxy_cam #(
     grant_s1 = {PRESENCE_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (ent_line[42*i+:42] == line_s1) begin
-        home_s1 = home_s1 || ent_home[i];
+        for (k = 0; k < PRESENCE_W; k = k + 1) begin
+          if (ent_home[i] && (ent_link[2*i+:2] == k[1:0])) begin
+            home_s1[k] = 1'b1;
+          end
+        end
         wb_home_s1 = wb_home_s1 || ent_wb_home[i];
         write_s1 = write_s1 || ent_write_wait[i];
         if (ent_write_wait[i]) begin
@@ -138,7 +142,7 @@ module mcb_in_proxy_cam #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
-      prx_cam_home <= 1'b0;
+      prx_cam_home <= {PRESENCE_W{1'b0}};
       prx_cam_wb <= 1'b0;
       prx_cam_wb_entry <= 7'd0;
       prx_cam_wb_link <= 2'd0;
@@ -148,7 +152,7 @@ module mcb_in_proxy_cam #(
       prx_cam_grant <= {PRESENCE_W{1'b0}};
     end else begin
       busy_q <= valid_s1 && busy_s1;
-      prx_cam_home <= valid_s1 && home_s1;
+      prx_cam_home <= valid_s1 ? home_s1 : {PRESENCE_W{1'b0}};
       prx_cam_wb <= valid_s1 && wb_s1;
       prx_cam_wb_entry <= wb_entry_wide[6:0];
       prx_cam_wb_link <= wb_link_s1;

@@ -95,7 +95,7 @@ module mcb_snoop_engine #(
     output wire                  se_cam_valid,
     output wire [          47:0] se_cam_addr,
     input  wire                  prx_cam_busy,
-    input  wire                  prx_cam_home,
+    input  wire [PRESENCE_W-1:0] prx_cam_home,
     input  wire                  prx_cam_wb,
     input  wire [           6:0] prx_cam_wb_entry,
     input  wire [           1:0] prx_cam_wb_link,
@@ -238,7 +238,7 @@ module mcb_snoop_engine #(
   wire    [      ENTRIES-1:0] ent_dirty;
   wire    [      ENTRIES-1:0] ent_any_dirty;
   wire    [   ENTRIES*PW-1:0] ent_fwd_from;
-  wire    [      ENTRIES-1:0] ent_home;
+  wire    [   ENTRIES*PW-1:0] ent_home;
   wire    [    ENTRIES*2-1:0] ent_fwd_link;
   wire    [   ENTRIES*10-1:0] ent_fwd_txnid;
   wire    [      ENTRIES-1:0] ent_wake;
@@ -647,8 +647,8 @@ module mcb_snoop_engine #(
 
   // Presence that the leaving local snoop cleared in the filter
   wire [LineW-1:0] retire_line = ent_line[retire_pick_idx*LineW+:LineW];
-  wire [PW-1:0] retire_clear = ent_home[retire_pick_idx] ? {PW{1'b0}} :
-      (ent_targets[retire_pick_idx*PW+:PW] & ~ent_kept[retire_pick_idx*PW+:PW]);
+  wire [PW-1:0] retire_clear = ent_targets[retire_pick_idx*PW+:PW] &
+      ~ent_kept[retire_pick_idx*PW+:PW] & ~ent_home[retire_pick_idx*PW+:PW];
 
   // Retire local snoops one a cycle, announcing each line and its cleared presence as it leaves
   always @(posedge clk or negedge rst_n) begin
@@ -828,7 +828,7 @@ module mcb_snoop_engine #(
       .dec_hold_kind   (dec_hold_kind),
       .dec_wait_idx    (s3_own_idx_q),
       .dec_wake        (dec_wake),
-      .dec_home        (s3_local_q && prx_cam_home && !take_s3),
+      .dec_home        ((s3_local_q && !take_s3) ? prx_cam_home : {PW{1'b0}}),
       .dec_unforward   (!s3_local_q && unforward_s3),
       .dec_ordered     (s3_local_q && (pass_s3 || hold_write_s3)),
       .dec_err         (s3_local_q && lost_s3 && !dec_hold),

@@ -22,7 +22,7 @@ module mcb_snoop_engine_answer #(
     input wire [          ENTRIES-1:0] ent_dirty,
     input wire [          ENTRIES-1:0] ent_any_dirty,
     input wire [ENTRIES*NUM_LINKS-1:0] ent_fwd_from,
-    input wire [          ENTRIES-1:0] ent_home,
+    input wire [ENTRIES*NUM_LINKS-1:0] ent_home,
     input wire [        ENTRIES*2-1:0] ent_fwd_link,
     input wire [       ENTRIES*10-1:0] ent_fwd_txnid,
     input wire [          ENTRIES-1:0] ent_err,
@@ -317,9 +317,9 @@ module mcb_snoop_engine_answer #(
   assign upd_load = upd_pick_valid && (!up_valid_q || se_up_ready);
   assign upd_done = up_valid_q && se_up_ready;
 
-  // Sockets that answered I lose presence unless a home-phase transaction is on the line
-  wire [PW-1:0] upd_clear = ent_home[upd_pick_idx] ? {PW{1'b0}} :
-      (ent_targets[upd_pick_idx*PW+:PW] & ~ent_kept[upd_pick_idx*PW+:PW]);
+  // Sockets that answered I lose presence, except those with an active read of the line
+  wire [PW-1:0] upd_clear = ent_targets[upd_pick_idx*PW+:PW] & ~ent_kept[upd_pick_idx*PW+:PW] &
+      ~ent_home[upd_pick_idx*PW+:PW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

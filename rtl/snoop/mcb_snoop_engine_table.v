@@ -31,7 +31,7 @@ module mcb_snoop_engine_table #(
     input wire [                2:0] dec_hold_kind,
     input wire [$clog2(ENTRIES)-1:0] dec_wait_idx,
     input wire                       dec_wake,
-    input wire                       dec_home,
+    input wire [      NUM_LINKS-1:0] dec_home,
     input wire                       dec_unforward,
     input wire                       dec_ordered,
     input wire                       dec_err,
@@ -119,7 +119,7 @@ module mcb_snoop_engine_table #(
     output wire [          ENTRIES-1:0] ent_dirty,
     output wire [          ENTRIES-1:0] ent_any_dirty,
     output wire [ENTRIES*NUM_LINKS-1:0] ent_fwd_from,
-    output wire [          ENTRIES-1:0] ent_home,
+    output wire [ENTRIES*NUM_LINKS-1:0] ent_home,
     output wire [        ENTRIES*2-1:0] ent_fwd_link,
     output wire [       ENTRIES*10-1:0] ent_fwd_txnid,
     output wire [          ENTRIES-1:0] ent_wake,
@@ -208,7 +208,7 @@ module mcb_snoop_engine_table #(
       reg dirty_q;
       reg any_dirty_q;
       reg [PW-1:0] fwd_from_q;
-      reg home_q;
+      reg [PW-1:0] home_q;
       reg [1:0] fwd_link_q;
       reg [9:0] fwd_txnid_q;
       reg wake_q;
@@ -275,7 +275,7 @@ module mcb_snoop_engine_table #(
           dirty_q     <= 1'b0;
           any_dirty_q <= 1'b0;
           fwd_from_q  <= {PW{1'b0}};
-          home_q      <= 1'b0;
+          home_q      <= {PW{1'b0}};
           wake_q      <= 1'b0;
           ordered_q   <= 1'b0;
           hold_kind_q <= HoldBusy;
@@ -293,7 +293,7 @@ module mcb_snoop_engine_table #(
             dirty_q     <= 1'b0;
             any_dirty_q <= 1'b0;
             fwd_from_q  <= {PW{1'b0}};
-            home_q      <= 1'b0;
+            home_q      <= {PW{1'b0}};
             wake_q      <= 1'b0;
             ordered_q   <= 1'b0;
             err_q       <= 1'b0;
@@ -410,7 +410,7 @@ module mcb_snoop_engine_table #(
       assign ent_dirty[e] = dirty_q;
       assign ent_any_dirty[e] = any_dirty_q;
       assign ent_fwd_from[e*PW+:PW] = fwd_from_q;
-      assign ent_home[e] = home_q;
+      assign ent_home[e*PW+:PW] = home_q;
       assign ent_fwd_link[e*2+:2] = fwd_link_q;
       assign ent_fwd_txnid[e*10+:10] = fwd_txnid_q;
       assign ent_wake[e] = wake_q;
