@@ -751,14 +751,15 @@ requests, so local-home snoops use at most 56.
    * - ``s1``
      - A local-home snoop, a proxy request or a retry takes the stage. The
        filter lookup and the proxy CAM start in the handshake cycle. A
-       forwarding remote phase (4S) looks the filter up as well, to read U
+       remote phase (4S) looks the filter up as well, to read presence and U
        again, so no proxy request is taken in the cycle after a pause.
    * - ``s2``
      - Own-table compare. A local snoop waits behind a proxy request of its
        line, and a back-invalidation behind an active local snoop.
    * - ``s3``
      - Decision on the filter and proxy results. A filter miss is answered I
-       from this stage if the fabric port's RSP skid has room. A forwarding
+       from this stage if the fabric port's RSP skid has room. A remote
+       phase keeps only the targets that are still present. A forwarding
        remote phase that finds U clear, or that waits for a local snoop of
        its line, is changed to a non-forwarding SnpUnique. A local snoop
        whose line has ``prx_cam_write`` set is held in order, with the

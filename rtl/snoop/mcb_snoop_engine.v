@@ -297,15 +297,16 @@ module mcb_snoop_engine #(
 
   wire local_fire = se_snp_in_valid && se_snp_in_ready;
   wire proxy_fire = se_req_valid && se_req_ready;
-  // A retry waiting behind an allocation has the next cycle to itself. A local retry is held
-  // back in the cycle after a lookup pause, when no lookup may start.
+  // A retry waiting behind an allocation has the next cycle to itself. A retry that looks the
+  // filter up is held back in the cycle after a lookup pause, when no lookup may start.
   wire retry_local = ent_local[retry_pick_idx];
+  wire retry_remote = !retry_local && (ent_op[retry_pick_idx*2+:2] != KindBackInv);
   wire retry_fwd = !retry_local && (ent_op[retry_pick_idx*2+:2] == KindUniqueFwd);
   wire retry_fire = retry_pick_valid && !local_fire && !proxy_fire &&
-      !(pause_q && (retry_local || retry_fwd));
+      !(pause_q && (retry_local || retry_remote));
   wire alloc_fire = local_fire || proxy_fire;
 
-  // A forwarding remote phase looks the filter up too, so no proxy request starts in a pause
+  // A remote phase looks the filter up too, so no proxy request starts in a pause
   assign se_snp_in_ready = snp_ready_q && free_pick_valid;
   assign se_req_ready = free_pick_valid && !local_fire && !retry_turn_q && !pause_q;
 
@@ -317,10 +318,11 @@ module mcb_snoop_engine #(
   wire s1_bi = proxy_fire ? (se_req_kind == KindBackInv) :
       (!retry_local && (ent_op[retry_pick_idx*2+:2] == KindBackInv));
   wire s1_fwd = proxy_fire ? (se_req_kind == KindUniqueFwd) : (retry_fire && retry_fwd);
+  wire s1_remote = proxy_fire ? (se_req_kind != KindBackInv) : (retry_fire && retry_remote);
 
-  // Lookups start in the cycle of the handshake. A forwarding remote phase reads U again,
-  // because a local snoop may have cleared it and left the table since the proxy read it.
-  assign se_lk_valid  = s1_valid && (s1_local || s1_fwd);
+  // Lookups start in the cycle of the handshake. A remote phase reads presence and U again,
+  // because a local snoop may have cleared them and left the table since the proxy read them.
+  assign se_lk_valid  = s1_valid && (s1_local || s1_remote);
   assign se_lk_addr   = {s1_line, {OffsetW{1'b0}}};
   assign se_cam_valid = s1_valid;
   assign se_cam_addr  = {s1_line, {OffsetW{1'b0}}};
@@ -505,7 +507,11 @@ module mcb_snoop_engine #(
   wire proxy_wait_s3 = bi_wait_s3 || remote_wait_s3;
   // The same holds when the filter no longer shows U for the line
   wire unforward_s3 = remote_wait_s3 || (s3_fwd_q && !flt_lk_u);
-  wire grant_proxy_s3 = !proxy_wait_s3 && ((prx_cam_grant & targets_s3 & ~down_q) != {PW{1'b0}});
+  // A remote phase snoops only the sockets still present, so one that a local snoop left in I
+  // is not asked again and cannot hand over writeback-buffer data the local home already has
+  wire [PW-1:0] proxy_targets_s3 = s3_bi_q ? targets_s3 : (targets_s3 & presence_s3);
+  wire grant_proxy_s3 = !proxy_wait_s3 &&
+      ((prx_cam_grant & proxy_targets_s3 & ~down_q) != {PW{1'b0}});
 
   reg [3:0] dec_state;
   reg [2:0] dec_hold_kind;
@@ -514,8 +520,8 @@ module mcb_snoop_engine #(
   always @* begin
     dec_state = StOut;
     dec_hold_kind = HoldBusy;
-    dec_targets = presence_s3;
-    dec_set_targets = s3_local_q;
+    dec_targets = s3_local_q ? presence_s3 : proxy_targets_s3;
+    dec_set_targets = s3_local_q || !s3_bi_q;
     if (s3_local_q) begin
       if (hold_busy_s3) begin
         dec_state = StHold;
@@ -546,7 +552,7 @@ module mcb_snoop_engine #(
       end else if (grant_proxy_s3) begin
         dec_state = StHold;
         dec_hold_kind = HoldGrant;
-      end else if (targets_s3 == {PW{1'b0}}) begin
+      end else if (proxy_targets_s3 == {PW{1'b0}}) begin
         dec_state = StDone;
       end
     end
