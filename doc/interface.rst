@@ -1068,16 +1068,18 @@ holds the same value.
 The remote phase takes one of the 8 reserved snoop-table entries. It waits
 there, before any snoop is sent, for a local-home snoop of its line that has
 passed its holds, and for the grant-table hold of each snooped socket. A
-local-home snoop that the phase waited for, or that left the snoop table before
-the phase reached it, may have downgraded the owner and cleared presence after
-the decision read the filter. The phase therefore reads the filter again each
-time it enters the snoop table or retries there, and snoops only those of its
-sockets that are still present. A socket that a local-home snoop left in I is
+local-home snoop that leaves the snoop table after the decision, whether the
+phase waited for it or had not yet reached the table, may have downgraded the
+owner and cleared presence after the decision read the filter. The sockets
+that the phase snoops are therefore those of its decision, less every socket
+whose presence such a snoop cleared, wherever the phase waited, and less every
+socket that the filter no longer shows present when the phase enters the
+snoop table or retries there. A socket that a local-home snoop left in I is
 not snooped again, because it may still answer from its writeback buffer with
 data that the local home already has. A forwarding SnpUnique is sent without
-forwarding when the phase has waited for a local-home snoop or finds U clear.
-A phase with no socket left or sent without forwarding ends with no data at
-Q, and the home phase runs.
+forwarding when such a snoop left the table after the decision or the phase
+finds U clear. A phase with no socket left or sent without forwarding ends
+with no data at Q, and the home phase runs.
 
 Every grant to a remote socket writes U (4S) and is recorded in the grant
 table until Q's CompAck returns. The proxy reserves a grant-table entry
@@ -1358,8 +1360,8 @@ every hold ends when RSP and DAT traffic drains.
    * - Remote phase while a local-home snoop for L has passed its holds and
        is in the snoop table
      - The remote phase waits in the snoop table until that snoop leaves it,
-       then snoops without forwarding (see "Inbound requests at the home
-       bridge").
+       then snoops without forwarding and leaves out the sockets that the
+       snoop cleared (see "Inbound requests at the home bridge").
    * - A transaction's own remote-phase and back-invalidation snoops
      - Exempt from the line holds above, but not from the grant-table hold.
 
