@@ -642,7 +642,11 @@ presence current. Every entry compares its victim line with the snoop engine's
 broadcast of a leaving local-home snoop and clears the sockets that the snoop
 cleared. The request already loaded into the output register towards the snoop
 engine is not changed while it waits, and the snoop engine applies the clears
-to it instead.
+to it instead. A remote phase's targets are kept current the same way, from
+its decision (``mcb_in_proxy_remote``) until the snoop engine takes it, by a
+compare of the entry line with the broadcast. Such a broadcast also turns a
+forwarding SnpUnique into a non-forwarding one, because the local snoop may
+have downgraded the owner after U was read.
 
 In 4S a read must not reach the local home before the proxy knows that no
 other remote socket holds its line. A new read therefore loads a lookup of its
@@ -783,13 +787,16 @@ through a retire pick, one a cycle, which broadcasts its line so that proxy
 entries waiting for it retry. The broadcast (``se_local_done_valid``,
 ``se_local_done_addr`` and ``se_local_done_clear``) also carries the presence
 that the snoop cleared. In the retire cycle the table drops that presence from
-every unsent back-invalidation of the line. The table also collects, for the
-back-invalidation that the proxy offers, the clears of its line from the retire
-cycle and from the two broadcast cycles after it, for as long as the offer
-waits, and drops them when it takes the offer. The two later cycles cover an
-offer that the proxy loaded before its entries had applied the broadcast. A
-back-invalidation therefore snoops no socket whose presence was cleared after
-its victim was chosen, whichever table it waited in. A hit sends snoops to
+every unsent back-invalidation and remote phase of the line. The table also
+collects, for the request that the proxy offers, the clears of its line from
+the retire cycle and from the two broadcast cycles after it, for as long as
+the offer waits, and drops them when it takes the offer. A local snoop of the
+line leaving in that window also makes an offered forwarding SnpUnique
+non-forwarding. The two later cycles
+cover an offer that the proxy loaded before its entries had applied the
+broadcast. A back-invalidation therefore snoops no socket whose presence was
+cleared after its victim was chosen, and a remote phase none cleared after its
+decision, whichever table it waited in. A hit sends snoops to
 the present sockets, gathers their answers and data in the entry, updates the
 filter and sends one combined answer. The update clears the sockets that
 answered I, except the requester of an active read of the line, which the

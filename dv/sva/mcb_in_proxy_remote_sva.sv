@@ -109,10 +109,21 @@ module mcb_in_proxy_remote_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       remote_alloc && ent_early[remote_start_index] |-> alloc_others == '0);
 
-  // Remote-phase snoops go to at least one socket and never to the requester
+  // A remote phase is decided for at least one other socket. Local snoops of the line can clear
+  // all of them before the phase is offered, so its snoops go only to sockets of the decision,
+  // never to the requester.
+  logic [ENTRIES*PRESENCE_W-1:0] decided_q;
+
+  always_ff @(posedge clk) begin
+    if (remote_start) decided_q[PRESENCE_W*remote_start_index+:PRESENCE_W] <= alloc_others;
+  end
+
+  a_remote_decided_others :
+  assert property (@(posedge clk) disable iff (!checking) remote_start |-> alloc_others != '0);
   a_remote_targets :
   assert property (@(posedge clk) disable iff (!checking)
-      se_req_valid && (se_req_kind != 2'd0) |-> (se_req_targets != '0) &&
+      se_req_valid && (se_req_kind != 2'd0) |->
+      ((se_req_targets & ~decided_q[PRESENCE_W*se_req_entry[IndexW-1:0]+:PRESENCE_W]) == '0) &&
       ((se_req_targets >> ent_link[2*se_req_entry[IndexW-1:0]+:2]) & 1) == 0);
 
 endmodule

@@ -30,6 +30,11 @@ module mcb_in_proxy_remote #(
     // Entry allocation
     input  wire                          new_valid,
     input  wire [   $clog2(ENTRIES)-1:0] new_index,
+    // Entry lines, and a local-home snoop leaving the snoop table with the presence it cleared
+    input  wire [        ENTRIES*42-1:0] ent_line,
+    input  wire                          local_done_valid,
+    input  wire [                  41:0] local_done_line,
+    input  wire [        PRESENCE_W-1:0] local_done_clear,
     // Grant state of the home phase
     input  wire [         ENTRIES*2-1:0] home_state,
     // Decisions
@@ -186,20 +191,43 @@ module mcb_in_proxy_remote #(
     end
   end
 
-  // Fields
-  always @(posedge clk) begin
-    if (start_valid) begin
-      ent_kind_q[2*alloc_index+:2] <= kind;
-      ent_targets_q[PRESENCE_W*alloc_index+:PRESENCE_W] <= targets;
+  // Keep the snoops of a decided phase current until the snoop engine takes it. A local snoop
+  // of the line that leaves the table after the decision drops the sockets it cleared, because
+  // its filter update can still wait unseen by lookups, and may have downgraded the owner after
+  // U was read, so the phase no longer forwards.
+  wire alloc_local_done = local_done_valid &&
+      (ent_line[42*alloc_index+:42] == local_done_line);
+  wire [PRESENCE_W-1:0] start_targets = alloc_local_done ? (targets & ~local_done_clear) : targets;
+  wire [1:0] start_kind = (alloc_local_done && (kind == KindUniqueFwd)) ? KindUnique : kind;
+
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_fields
+      wire start_here = start_valid && (alloc_index == g);
+      wire done_here = done_remote && (done_index == g);
+      wire local_here = local_done_valid && ent_remote_q[g] &&
+          (ent_line[42*g+:42] == local_done_line);
+
+      always @(posedge clk) begin
+        if (start_here) begin
+          ent_kind_q[2*g+:2] <= start_kind;
+          ent_targets_q[PRESENCE_W*g+:PRESENCE_W] <= start_targets;
+        end else if (local_here) begin
+          ent_targets_q[PRESENCE_W*g+:PRESENCE_W] <=
+              ent_targets_q[PRESENCE_W*g+:PRESENCE_W] & ~local_done_clear;
+          if (ent_kind_q[2*g+:2] == KindUniqueFwd) begin
+            ent_kind_q[2*g+:2] <= KindUnique;
+          end
+        end
+        if (done_here) begin
+          ent_grant_state_q[2*g+:2] <= grant_state;
+          ent_fwd_socket_q[2*g+:2]  <= done_fwd_socket;
+        end
+      end
     end
-    if (done_remote) begin
-      ent_grant_state_q[2*done_index+:2] <= grant_state;
-      ent_fwd_socket_q[2*done_index+:2]  <= done_fwd_socket;
-    end
-  end
+  endgenerate
 
   // Grant state seen by the rest of the proxy
-  genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_state
       assign ent_state[2*g+:2] = ent_granted_q[g] ? ent_grant_state_q[2*g+:2] :

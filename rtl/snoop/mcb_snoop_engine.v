@@ -876,7 +876,7 @@ module mcb_snoop_engine #(
       .done_valid      (se_local_done_valid),
       .done_line       (se_local_done_addr[MCB_ADDR_W-1:OffsetW]),
       .done_clear      (se_local_done_clear),
-      .req_back_inv    (se_req_valid && (se_req_kind == KindBackInv)),
+      .req_valid       (se_req_valid),
       .req_line        (se_req_addr[MCB_ADDR_W-1:OffsetW]),
       .busy_end_valid  (busy_end_valid_q),
       .busy_end_line   (busy_end_line_q),

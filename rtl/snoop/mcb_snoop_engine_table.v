@@ -83,11 +83,11 @@ module mcb_snoop_engine_table #(
     input wire [               41:0] retire_line,
     input wire [      NUM_LINKS-1:0] retire_clear,
 
-    // The same, registered once, and the back-invalidation the proxy offers
+    // The same, registered once, and the request the proxy offers
     input wire                 done_valid,
     input wire [         41:0] done_line,
     input wire [NUM_LINKS-1:0] done_clear,
-    input wire                 req_back_inv,
+    input wire                 req_valid,
     input wire [         41:0] req_line,
 
     // Wake-up events
@@ -153,22 +153,26 @@ module mcb_snoop_engine_table #(
   localparam [2:0] HoldWrite = 3'd5;
 
   // Proxy request kinds
-  localparam [1:0] KindBackInv = 2'd0;
   localparam [1:0] KindUnique = 2'd2;
   localparam [1:0] KindUniqueFwd = 2'd3;
 
   // Collect the presence that leaving local snoops clear while the proxy offers a
-  // back-invalidation of their line. The proxy drops a clear from its entries two cycles after
-  // the snoop leaves, so an offer loaded before then still carries the socket.
+  // back-invalidation or a remote phase of their line. The proxy drops a clear from its entries
+  // two cycles after the snoop leaves, so an offer loaded before then still carries the socket.
   reg done_late_valid_q;
   reg [LineW-1:0] done_late_line_q;
   reg [PW-1:0] done_late_clear_q;
   reg [PW-1:0] req_drop_q;
+  reg req_passed_q;
 
-  wire [PW-1:0] req_drop_new = ((retire_valid && (retire_line == req_line)) ? retire_clear :
-      {PW{1'b0}}) | ((done_valid && (done_line == req_line)) ? done_clear : {PW{1'b0}}) |
-      ((done_late_valid_q && (done_late_line_q == req_line)) ? done_late_clear_q : {PW{1'b0}});
-  wire [PW-1:0] req_drop = req_back_inv ? (req_drop_q | req_drop_new) : {PW{1'b0}};
+  wire retire_req = retire_valid && (retire_line == req_line);
+  wire done_req = done_valid && (done_line == req_line);
+  wire done_late_req = done_late_valid_q && (done_late_line_q == req_line);
+  wire [PW-1:0] req_drop_new = (retire_req ? retire_clear : {PW{1'b0}}) |
+      (done_req ? done_clear : {PW{1'b0}}) | (done_late_req ? done_late_clear_q : {PW{1'b0}});
+  wire [PW-1:0] req_drop = req_valid ? (req_drop_q | req_drop_new) : {PW{1'b0}};
+  // A local snoop that left in the same window may have downgraded the owner
+  wire req_passed = req_valid && (req_passed_q || retire_req || done_req || done_late_req);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,15 +180,19 @@ module mcb_snoop_engine_table #(
       done_late_line_q  <= {LineW{1'b0}};
       done_late_clear_q <= {PW{1'b0}};
       req_drop_q        <= {PW{1'b0}};
+      req_passed_q      <= 1'b0;
     end else begin
       done_late_valid_q <= done_valid;
       done_late_line_q  <= done_line;
       done_late_clear_q <= done_clear;
       req_drop_q        <= (alloc_valid && !alloc_local) ? {PW{1'b0}} : req_drop;
+      req_passed_q      <= !(alloc_valid && !alloc_local) && req_passed;
     end
   end
 
   wire [PW-1:0] alloc_drop = alloc_local ? {PW{1'b0}} : req_drop;
+  wire [1:0] alloc_kind = (!alloc_local && req_passed && (alloc_op == KindUniqueFwd)) ? KindUnique :
+      alloc_op;
 
   // Entries another held entry can wait for
   wire [ENTRIES-1:0] rel_free;
@@ -242,13 +250,15 @@ module mcb_snoop_engine_table #(
           ((hold_kind_q == HoldWrite) && release_valid && (release_line == line_q)) ||
           ((hold_kind_q == HoldGrant) && down_rise);
 
-      // Drop the sockets that a leaving local snoop cleared from a back-invalidation not yet
-      // sent. The victim's filter way is already reserved for another line, so this entry holds
-      // the only copy of the victim's presence.
-      wire bi_unsent = !local_q && (op_q == KindBackInv) &&
-          ((state_q == StLookup) || (state_q == StHold));
-      wire [PW-1:0] retire_drop = (retire_valid && bi_unsent && (retire_line == line_q)) ?
+      // Drop the sockets that a leaving local snoop cleared from a back-invalidation or remote
+      // phase not yet sent. The victim's filter way is already reserved for another line, so a
+      // back-invalidation holds the only copy of the victim's presence, and the snoop's filter
+      // update may still wait where a remote phase's lookup cannot see it.
+      wire unsent = !local_q && ((state_q == StLookup) || (state_q == StHold));
+      wire [PW-1:0] retire_drop = (retire_valid && unsent && (retire_line == line_q)) ?
           retire_clear : {PW{1'b0}};
+      wire [PW-1:0] targets_next = ((hit_dec && dec_set_targets) ? dec_targets : targets_q) &
+          ~retire_drop;
 
       // Gathering ends when every snoop is out and answered, already in the cycle of the last
       // answer, so a finished back-invalidation releases its held snoops a cycle sooner
@@ -315,19 +325,16 @@ module mcb_snoop_engine_table #(
             home_q      <= dec_home;
             ordered_q   <= ordered_q || dec_ordered;
             err_q       <= err_q || dec_err;
-            if (dec_set_targets) begin
-              targets_q <= dec_targets;
-            end
             if (dec_state == StOut) begin
-              send_left_q <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
-              pending_q   <= dec_set_targets ? dec_targets : (targets_q & ~retire_drop);
+              send_left_q <= targets_next;
+              pending_q   <= targets_next;
             end
           end
           if (lost_wait) begin
             err_q <= 1'b1;
           end
-          if (retire_drop != {PW{1'b0}}) begin
-            targets_q <= targets_q & ~retire_drop;
+          if (hit_dec || (retire_drop != {PW{1'b0}})) begin
+            targets_q <= targets_next;
           end
 
           // Snoops out and answers in
@@ -382,7 +389,7 @@ module mcb_snoop_engine_table #(
         if (hit_alloc) begin
           line_q      <= alloc_line;
           txnid_q     <= alloc_txnid;
-          op_q        <= alloc_op;
+          op_q        <= alloc_kind;
           fwd_link_q  <= alloc_fwd_link;
           fwd_txnid_q <= alloc_fwd_txnid;
         end
