@@ -773,36 +773,35 @@ requests, so local-home snoops use at most 56.
        another present socket.
 
 A snoop that must wait is held with its reason. One waiting behind another
-snoop-table entry wakes when that entry finishes, one waiting for an open grant
-wakes when the proxy broadcasts that grant's CompAck for its line, and one
-waiting for a WriteBack at the local home wakes on the proxy's WriteBack
+snoop-table entry wakes when that entry finishes, one waiting for an open
+grant wakes when the proxy broadcasts that grant's CompAck for its line, and
+one waiting for a WriteBack at the local home wakes on the proxy's WriteBack
 completion for its line. One waiting for a grant's RELEASE wakes on the
 proxy's broadcast of that RELEASE's answer. One waiting for a
 back-invalidation of its line wakes on the proxy's end-of-back-invalidation
 broadcast, and one waiting for a full take queue wakes when taken data frees a
-slot. A woken entry retries
-through a rotating pick, and takes the lookup stage in the cycle after it lost
-it to a new snoop or proxy request. A local-home snoop leaves the table
-through a retire pick, one a cycle, which broadcasts its line so that proxy
-entries waiting for it retry. The broadcast (``se_local_done_valid``,
-``se_local_done_addr`` and ``se_local_done_clear``) also carries the presence
-that the snoop cleared. In the retire cycle the table drops that presence from
-every unsent back-invalidation and remote phase of the line. The table also
-collects, for the request that the proxy offers, the clears of its line from
-the retire cycle and from the two broadcast cycles after it, for as long as
-the offer waits, and drops them when it takes the offer. A local snoop of the
-line leaving in that window also makes an offered forwarding SnpUnique
-non-forwarding. The two later cycles
-cover an offer that the proxy loaded before its entries had applied the
-broadcast. A back-invalidation therefore snoops no socket whose presence was
-cleared after its victim was chosen, and a remote phase none cleared after its
-decision, whichever table it waited in. A hit sends snoops to
-the present sockets, gathers their answers and data in the entry, updates the
-filter and sends one combined answer. The update clears the sockets that
-answered I, except the requester of an active read of the line, which the
-proxy CAM reports per link (``prx_cam_home``). The entry leaves gathering in the cycle
-of its last answer. An unpresented WriteBack in the proxy can
-be taken as the snoop's data.
+slot. A woken entry retries through a rotating pick, and takes the lookup
+stage in the cycle after it lost it to a new snoop or proxy request. A
+local-home snoop leaves the table through a retire pick, one a cycle, which
+broadcasts its line so that proxy entries waiting for it retry. The broadcast
+(``se_local_done_valid``, ``se_local_done_addr`` and ``se_local_done_clear``)
+also carries the presence that the snoop cleared. In the retire cycle the
+table drops that presence from every unsent back-invalidation and remote phase
+of the line. The table also collects, for the request that the proxy offers,
+the clears of its line from the retire cycle and from the two broadcast cycles
+after it, for as long as the offer waits, and drops them when it takes the
+offer. A local snoop of the line leaving in that window also makes an offered
+forwarding SnpUnique non-forwarding. The two later cycles cover an offer that
+the proxy loaded before its entries had applied the broadcast. A
+back-invalidation therefore snoops no socket whose presence was cleared after
+its victim was chosen, and a remote phase none cleared after its decision,
+whichever table it waited in. A hit sends snoops to the present sockets,
+gathers their answers and data in the entry, updates the filter and sends one
+combined answer. The update clears the sockets that answered I, except the
+requester of an active read of the line, which the proxy CAM reports per link
+(``prx_cam_home``). The entry leaves gathering in the cycle of its last
+answer. An unpresented WriteBack in the proxy can be taken as the snoop's
+data.
 
 Memories
 ========
