@@ -75,13 +75,15 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        5: KnownFailure("the reference model's grant check fails at socket 0 (edge 1,471): it is granted M for a clean "
-                        "line",
-                        r"ERROR .* socket 0 dat_out opcode 0 txnid 40 at edge 1471: \[grant\] grant: socket 0 granted M "
-                        r"for clean line 0x1c300a$"),
-        21: KnownFailure("single-writer violation at edge 1,921: socket 3 is granted S on a line the home core holds E",
-                         r"ERROR .* socket 3 dat_out opcode 0 txnid 541 at edge 1921: \[single_writer\] single_writer: "
-                         r"line 0xc8009 granted S to socket 3 while held by home core=E$"),
+        5: KnownFailure("the transaction watchdog fires at edge 4,925: socket 2's ReadShared of line 0x1ca009, open "
+                        "since edge 279, is active at the home, but its filter allocation in one of the two crowded "
+                        "sets is answered RETRY at every try",
+                        r"^\s*12313\.25ns ERROR .* die request of socket 2 \(txnid 532, line 0x1ca009, op 0\) open "
+                        r"since edge 279, longer than the 4640-edge transaction watchdog$"),
+        21: KnownFailure("the handshake checker's a_data_stable fires on trk_dat_in at socket 2 (edge 1,514): the "
+                         "fabric port changes the data offered to the tracker's DAT input while its valid is held",
+                         r"^\[3786000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
+                         r"mcb_bridge_4s_tb\.u_socket2\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
     },
 }
 
