@@ -1,5 +1,6 @@
 # Two-socket victim ways, victim WriteBacks and snoops held behind them
 
+import random
 import sys
 from pathlib import Path
 
@@ -10,15 +11,17 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, finish, first, handshakes, home_snoop_answer, link_headers,  # noqa: E402
                             modify, new_bench, peer, start_probe)
+from test_bridge_2s_fairness import request_bound  # noqa: E402
 from test_bridge_2s_release import SNOOP_RELEASE_BOUND  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
 from tlm.coverage import CoverProbe, find_scope  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M, S  # noqa: E402
+from tlm.stress import TransactionAges, random_traffic  # noqa: E402
 
 ROUNDS = 20
 WAKES = ("busy_wake_due", "take_wake_due")
@@ -342,7 +345,48 @@ async def test_snoop_take_queue_full(dut):
     bench.check("test_snoop_take_queue_full")
 
 
-TEST_NAMES = ["test_victim_ways_reused", "test_snoop_held_by_victim_writeback", "test_snoop_take_queue_full"]
+# Reads that need a victim among steady reads of the same set
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_crowded_set_steady_reads(dut):
+    """Steady requests over 64 lines of one set, each finished within the die request bound under load.
+
+    One socket keeps requests open on four times as many lines as the set has ways, so new reads of
+    the set arrive while earlier allocations of the set need a victim. Every die ready input is
+    high, so every request must finish within the die request bound of the interface
+    specification, and a request whose allocation is answered RETRY at every try breaks it.
+    """
+    home, requester = 0, 1
+    half_delay, home_latency = 8, 40
+    bound = request_bound(2 * half_delay, home_latency)
+    lines = {home: set_lines(home, 0x2B3, 64), requester: [home_line(requester, 0x10)]}
+    bench = await new_bench(dut, half_delay=half_delay, stall=0.0, gap=0.0, home_latency=home_latency, lines=lines)
+    world = bench.world
+    agents = [agent for agent in world.dies[requester].agents if agent.lines]
+    ages = TransactionAges(bench, bound)
+    bench.info(f"socket {requester}: steady requests over 64 lines of set {0x2B3:#x} of home {home} for 6000 edges, "
+               f"bound {bound} edges")
+    await random_traffic(bench, agents, random.Random(1), 6000, 0.5, "crowded set")
+    await bench.drain()
+    ages.stop()
+    bench.info(f"ages: {ages.report()}; {world.model.stats['remote_snoop.SnpBackInv']} back-invalidations")
+    if not world.model.stats["remote_snoop.SnpBackInv"]:
+        bench.fail("no back-invalidation reached the requester, so the set was never full")
+    await finish(bench, "test_crowded_set_steady_reads")
+
+
+TEST_NAMES = ["test_victim_ways_reused", "test_snoop_held_by_victim_writeback", "test_snoop_take_queue_full",
+              "test_crowded_set_steady_reads"]
+
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_crowded_set_steady_reads": KnownFailure(
+        "the die request bound breaks at edge 1,373: socket 1's ReadUnique of line 0x512b3, accepted at edge 205, "
+        "is not granted, because its CompData from the local home waits for its filter allocation in the crowded "
+        "set, which is answered RETRY while new requests of the set keep an entry active without its first filter "
+        "answer and take the ways that free",
+        r"^\s*3433\.25ns ERROR .* die request of socket 1 \(txnid 20, line 0x512b3, op 1\) open since edge 205, "
+        r"longer than the 1160-edge transaction watchdog$"),
+}
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_victims = bridge_2s_cases(__name__, TEST_NAMES)
+test_bridge_2s_victims = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
