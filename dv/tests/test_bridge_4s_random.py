@@ -77,7 +77,8 @@ KNOWN_FAILURES = {
     "test_random_three_hop": {
         5: KnownFailure("the transaction watchdog fires at edge 4,925: socket 2's ReadShared of line 0x1ca009, open "
                         "since edge 279, is active at the home, but its filter allocation in one of the two crowded "
-                        "sets is answered RETRY at every try",
+                        "sets is answered RETRY at every try, because new requests of the set keep an entry active "
+                        "without its first filter answer, so the victim veto refuses every victim",
                         r"^\s*12313\.25ns ERROR .* die request of socket 2 \(txnid 532, line 0x1ca009, op 0\) open "
                         r"since edge 279, longer than the 4640-edge transaction watchdog$"),
         21: KnownFailure("the handshake checker's a_data_stable fires on trk_dat_in at socket 2 (edge 1,514): the "
