@@ -668,7 +668,11 @@ presence current. Every entry compares its victim line with the snoop engine's
 broadcast of a leaving local-home snoop and clears the sockets that the snoop
 cleared. The request already loaded into the output register towards the snoop
 engine is not changed while it waits, and the snoop engine applies the clears
-to it instead.
+to it instead. A remote phase's targets are kept current the same way, from
+its decision (``mcb_in_proxy_remote``) until the snoop engine takes it, by a
+compare of the entry line with the broadcast. Such a broadcast also turns a
+forwarding SnpUnique into a non-forwarding one, because the local snoop may
+have downgraded the owner after U was read.
 
 In 4S a read must not reach the local home before the proxy knows that no
 other remote socket holds its line. A new read therefore loads a lookup of its
@@ -777,14 +781,15 @@ requests, so local-home snoops use at most 56.
    * - ``s1``
      - A local-home snoop, a proxy request or a retry takes the stage. The
        filter lookup and the proxy CAM start in the handshake cycle. A
-       forwarding remote phase (4S) looks the filter up as well, to read U
+       remote phase (4S) looks the filter up as well, to read presence and U
        again, so no proxy request is taken in the cycle after a pause.
    * - ``s2``
      - Own-table compare. A local snoop waits behind a proxy request of its
        line, and a back-invalidation behind an active local snoop.
    * - ``s3``
      - Decision on the filter and proxy results. A filter miss is answered I
-       from this stage if the fabric port's RSP skid has room. A forwarding
+       from this stage if the fabric port's RSP skid has room. A remote
+       phase keeps only the targets that are still present. A forwarding
        remote phase that finds U clear, or that waits for a local snoop of
        its line, is changed to a non-forwarding SnpUnique. A local snoop
        whose line has ``prx_cam_write`` set is held in order, with the
@@ -794,31 +799,35 @@ requests, so local-home snoops use at most 56.
        another present socket.
 
 A snoop that must wait is held with its reason. One waiting behind another
-snoop-table entry wakes when that entry finishes, one waiting for an open grant
-wakes when the proxy broadcasts that grant's CompAck for its line, and one
-waiting for a WriteBack at the local home wakes on the proxy's WriteBack
+snoop-table entry wakes when that entry finishes, one waiting for an open
+grant wakes when the proxy broadcasts that grant's CompAck for its line, and
+one waiting for a WriteBack at the local home wakes on the proxy's WriteBack
 completion for its line. One waiting for a grant's RELEASE wakes on the
 proxy's broadcast of that RELEASE's answer. One waiting for a
 back-invalidation of its line wakes on the proxy's end-of-back-invalidation
 broadcast, and one waiting for a full take queue wakes when taken data frees a
-slot. A woken entry retries
-through a rotating pick, and takes the lookup stage in the cycle after it lost
-it to a new snoop or proxy request. A local-home snoop leaves the table
-through a retire pick, one a cycle, which broadcasts its line so that proxy
-entries waiting for it retry. The broadcast (``se_local_done_valid``,
-``se_local_done_addr`` and ``se_local_done_clear``) also carries the presence
-that the snoop cleared. In the retire cycle the table drops that presence from
-every unsent back-invalidation of the line. The table also collects, for the
-back-invalidation that the proxy offers, the clears of its line from the retire
-cycle and from the two broadcast cycles after it, for as long as the offer
-waits, and drops them when it takes the offer. The two later cycles cover an
-offer that the proxy loaded before its entries had applied the broadcast. A
+slot. A woken entry retries through a rotating pick, and takes the lookup
+stage in the cycle after it lost it to a new snoop or proxy request. A
+local-home snoop leaves the table through a retire pick, one a cycle, which
+broadcasts its line so that proxy entries waiting for it retry. The broadcast
+(``se_local_done_valid``, ``se_local_done_addr`` and ``se_local_done_clear``)
+also carries the presence that the snoop cleared. In the retire cycle the
+table drops that presence from every unsent back-invalidation and remote phase
+of the line. The table also collects, for the request that the proxy offers,
+the clears of its line from the retire cycle and from the two broadcast cycles
+after it, for as long as the offer waits, and drops them when it takes the
+offer. A local snoop of the line leaving in that window also makes an offered
+forwarding SnpUnique non-forwarding. The two later cycles cover an offer that
+the proxy loaded before its entries had applied the broadcast. A
 back-invalidation therefore snoops no socket whose presence was cleared after
-its victim was chosen, whichever table it waited in. A hit sends snoops to
-the present sockets, gathers their answers and data in the entry, updates the
-filter and sends one combined answer. The entry leaves gathering in the cycle
-of its last answer. An unpresented WriteBack in the proxy can
-be taken as the snoop's data.
+its victim was chosen, and a remote phase none cleared after its decision,
+whichever table it waited in. A hit sends snoops to the present sockets,
+gathers their answers and data in the entry, updates the filter and sends one
+combined answer. The update clears the sockets that answered I, except the
+requester of an active read of the line, which the proxy CAM reports per link
+(``prx_cam_home``). The entry leaves gathering in the cycle of its last
+answer. An unpresented WriteBack in the proxy can be taken as the snoop's
+data.
 
 Memories
 ========

@@ -946,9 +946,10 @@ snoop for a line that this socket homes. The bridge does not check either.
 Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
 same filter write that allocates the way. Snoop answers clear the presence of
-sockets that answered I, except the presence of a socket whose active proxy
-transaction is on that line. Entries that only wait behind an active
-transaction set no presence until they become active.
+sockets that answered I, except the presence of a socket whose read of that
+line is active at the home. The other sockets that answered I lose their
+presence even while such a read is active. Entries that only wait behind an
+active transaction set no presence until they become active.
 
 The domain-unique bit U exists in 4S. It is written on every grant to a remote
 socket, 1 for E or M and 0 for S, and it is cleared when the local home
@@ -1068,13 +1069,19 @@ holds the same value.
 
 The remote phase takes one of the 8 reserved snoop-table entries. It waits
 there, before any snoop is sent, for a local-home snoop of its line that has
-passed its holds, and for the grant-table hold of each snooped socket. When it
-has waited for a local-home snoop, a forwarding SnpUnique is sent without
-forwarding, because that snoop may have downgraded the owner after U was
-read. A local-home snoop can also downgrade the owner and leave the snoop
-table before the phase reaches it, so a forwarding phase reads U again as it
-enters the snoop table and is sent without forwarding when U is clear. Such a
-phase ends with no data at Q, and the home phase runs.
+passed its holds, and for the grant-table hold of each snooped socket. A
+local-home snoop that leaves the snoop table after the decision, whether the
+phase waited for it or had not yet reached the table, may have downgraded the
+owner and cleared presence after the decision read the filter. The sockets
+that the phase snoops are therefore those of its decision, less every socket
+whose presence such a snoop cleared, wherever the phase waited, and less every
+socket that the filter no longer shows present when the phase enters the
+snoop table or retries there. A socket that a local-home snoop left in I is
+not snooped again, because it may still answer from its writeback buffer with
+data that the local home already has. A forwarding SnpUnique is sent without
+forwarding when such a snoop left the table after the decision or the phase
+finds U clear. A phase with no socket left or sent without forwarding ends
+with no data at Q, and the home phase runs.
 
 Every grant to a remote socket writes U (4S) and is recorded in the grant
 table until Q's CompAck returns. The proxy reserves a grant-table entry
@@ -1369,8 +1376,8 @@ every hold ends when RSP and DAT traffic drains.
    * - Remote phase while a local-home snoop for L has passed its holds and
        is in the snoop table
      - The remote phase waits in the snoop table until that snoop leaves it,
-       then snoops without forwarding (see "Inbound requests at the home
-       bridge").
+       then snoops without forwarding and leaves out the sockets that the
+       snoop cleared (see "Inbound requests at the home bridge").
    * - A transaction's own remote-phase and back-invalidation snoops
      - Exempt from the line holds above, but not from the grant-table hold.
 
