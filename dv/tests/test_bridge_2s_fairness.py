@@ -14,7 +14,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import new_bench  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import SOCKETS, home_line  # noqa: E402
@@ -149,14 +149,5 @@ async def test_fairness_saturated(dut):
 
 TEST_NAMES = ["test_fairness_saturated"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_fairness_saturated": KnownFailure(
-        "the handshake checker's a_data_stable fires on trk_dat_in at socket 0 (edge 4,461): the fabric port "
-        "changes the data offered to the tracker's DAT input while its valid is held",
-        r"^\[11153000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
-        r"mcb_bridge_2s_tb\.u_socket0\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_fairness = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_fairness = bridge_2s_cases(__name__, TEST_NAMES)

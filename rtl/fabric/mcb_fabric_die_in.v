@@ -370,9 +370,23 @@ module mcb_fabric_die_in #(
   assign trk_held_given = {port_given_q, shadow_held_given};
   assign trk_held_line = {port_line_q, shadow_held_line};
 
+  // Keep a DAT head offered to the tracker routed there until taken, even if a later WriteBack
+  // with its txnid enters the REQ skid and would claim it
+  wire head_trk_valid_s1;
+  wire head_trk_ready_s1;
+  reg  head_trk_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_trk_hold_q <= 1'b0;
+    end else begin
+      head_trk_hold_q <= head_trk_valid_s1 && !head_trk_ready_s1;
+    end
+  end
+
   // Decode-error completion
   wire         err_req_ready_s1;
-  wire         wd_valid_s1 = dat_valid_s1 && (dat_opcode_s1 == MCB_DDAT_WRITE_DATA);
+  wire         wd_valid_s1;
   wire         wd_claim_s1;
   wire         wd_ready_s1;
   wire         rel_valid;
@@ -385,6 +399,8 @@ module mcb_fabric_die_in #(
   wire [511:0] rel_data;
   wire         req_fire_s1 = req_valid_s1 && req_ready_s1;
   wire         err_req_valid_s1 = req_valid_s1 && req_to_err_s1 && report_free_req_s1;
+
+  assign wd_valid_s1 = dat_valid_s1 && (dat_opcode_s1 == MCB_DDAT_WRITE_DATA) && !head_trk_hold_q;
 
   mcb_fabric_error u_error (
       .clk                (clk),
@@ -473,20 +489,51 @@ module mcb_fabric_die_in #(
 
   // Route DAT by opcode
   wire dat_to_prx_s1 = (dat_opcode_s1 == MCB_DDAT_COMP_DATA);
-  wire dat_to_err_s1 = (dat_opcode_s1 == MCB_DDAT_WRITE_DATA) && wd_claim_s1;
-  wire dat_to_trk_s1 = (dat_opcode_s1 == MCB_DDAT_SNP_RESP_DATA) ||
+  wire dat_to_err_s1 = (dat_opcode_s1 == MCB_DDAT_WRITE_DATA) && wd_claim_s1 && !head_trk_hold_q;
+  wire dat_to_trk_s1 = head_trk_hold_q || (dat_opcode_s1 == MCB_DDAT_SNP_RESP_DATA) ||
       ((dat_opcode_s1 == MCB_DDAT_WRITE_DATA) && !wd_claim_s1);
 
-  // Held WriteData goes to the tracker ahead of the channel head because it is older.
-  assign rel_ready = trk_dat_in_ready;
-  assign trk_dat_in_valid = rel_valid || (dat_valid_s1 && dat_to_trk_s1);
-  assign trk_dat_in_opcode = rel_valid ? MCB_DDAT_WRITE_DATA : dat_opcode_s1;
-  assign trk_dat_in_txnid = rel_valid ? rel_txnid : dat_txnid_s1;
-  assign trk_dat_in_dbid = rel_valid ? rel_dbid : dat_dbid_s1;
-  assign trk_dat_in_state = rel_valid ? rel_state : dat_state_s1;
-  assign trk_dat_in_dirty = rel_valid ? rel_dirty : dat_dirty_s1;
-  assign trk_dat_in_err = rel_valid ? rel_err : dat_err_s1;
-  assign trk_dat_in_data = rel_valid ? rel_data : dat_line_s1;
+  assign head_trk_valid_s1 = dat_valid_s1 && dat_to_trk_s1;
+
+  // Merge released WriteData and the channel head in rotating order, holding the shown beat
+  wire [1:0] trk_dat_source_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_rr_merge #(
+      .N    (2),
+      .WIDTH(DAT_W),
+      .SEL_W(1)
+  ) u_trk_dat_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid({head_trk_valid_s1, rel_valid}),
+      .in_ready(trk_dat_source_ready),
+      .in_data({
+        dat_data_s1,
+        MCB_DDAT_WRITE_DATA,
+        rel_txnid,
+        rel_dbid,
+        rel_state,
+        rel_dirty,
+        rel_err,
+        rel_data
+      }),
+      .out_valid(trk_dat_in_valid),
+      .out_ready(trk_dat_in_ready),
+      .out_data({
+        trk_dat_in_opcode,
+        trk_dat_in_txnid,
+        trk_dat_in_dbid,
+        trk_dat_in_state,
+        trk_dat_in_dirty,
+        trk_dat_in_err,
+        trk_dat_in_data
+      }),
+      .out_source()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {head_trk_ready_s1, rel_ready} = trk_dat_source_ready;
 
   assign prx_dat_in_valid = dat_valid_s1 && dat_to_prx_s1;
   assign prx_dat_in_opcode = dat_opcode_s1;
@@ -499,7 +546,7 @@ module mcb_fabric_die_in #(
 
   assign dat_ready_s1 = dat_to_prx_s1 ? prx_dat_in_ready :
       dat_to_err_s1 ? wd_ready_s1 :
-      dat_to_trk_s1 ? (trk_dat_in_ready && !rel_valid) : report_dat_s1;
+      dat_to_trk_s1 ? head_trk_ready_s1 : report_dat_s1;
 
   // Register the error report
   always @(posedge clk or negedge rst_n) begin

@@ -64,6 +64,8 @@ module mcb_fabric_error (
   localparam integer WAIT_ENTRIES = 4;
   localparam integer CMP_DEPTH = 4;
   localparam integer CMP_COUNT_W = $clog2(CMP_DEPTH) + 1;
+  localparam integer EARLY_SEL_W = $clog2(EARLY_ENTRIES);
+  localparam integer REL_W = 2 * TXNID_W + 2 + 1 + 1 + LINE_W;
 
   // REQ skid shadow
   reg  [SHADOW_ENTRIES-1:0] shadow_valid_q;
@@ -91,11 +93,9 @@ module mcb_fabric_error (
   reg  [SHADOW_ENTRIES-1:0] shadow_hit;
   reg  [ EARLY_ENTRIES-1:0] early_hit_req;
   reg  [ EARLY_ENTRIES-1:0] early_free_pick;
-  reg  [ EARLY_ENTRIES-1:0] early_rel_pick;
   reg  [  WAIT_ENTRIES-1:0] wait_hit;
   reg  [  WAIT_ENTRIES-1:0] wait_free_pick;
   reg                       early_any_free;
-  reg                       early_any_rel;
   reg                       wait_any_free;
   reg                       pick_done;
 
@@ -121,7 +121,6 @@ module mcb_fabric_error (
   wire [   CMP_COUNT_W-1:0] cmp_rsp_count;
   wire [   CMP_COUNT_W-1:0] cmp_dat_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                      rel_fire;
 
   // Match WriteData against the tables
   always @* begin : match
@@ -137,11 +136,10 @@ module mcb_fabric_error (
     end
   end
 
-  // Pick free and releasing entries
+  // Pick free entries
   always @* begin : pick
     integer i;
     early_free_pick = {EARLY_ENTRIES{1'b0}};
-    early_rel_pick = {EARLY_ENTRIES{1'b0}};
     wait_free_pick = {WAIT_ENTRIES{1'b0}};
     pick_done = 1'b0;
     for (i = 0; i < EARLY_ENTRIES; i = i + 1) begin
@@ -149,12 +147,6 @@ module mcb_fabric_error (
       pick_done = pick_done || !early_valid_q[i];
     end
     early_any_free = pick_done;
-    pick_done = 1'b0;
-    for (i = 0; i < EARLY_ENTRIES; i = i + 1) begin
-      early_rel_pick[i] = early_valid_q[i] && early_release_q[i] && !pick_done;
-      pick_done = pick_done || (early_valid_q[i] && early_release_q[i]);
-    end
-    early_any_rel = pick_done;
     pick_done = 1'b0;
     for (i = 0; i < WAIT_ENTRIES; i = i + 1) begin
       wait_free_pick[i] = !wait_valid_q[i] && !pick_done;
@@ -231,42 +223,29 @@ module mcb_fabric_error (
   );
 
   // Release early data to the tracker
-  assign rel_valid = early_any_rel;
-  assign rel_fire  = rel_valid && rel_ready;
+  // A released entry keeps its valid and data until taken, and the merge holds the entry it
+  // shows, so a later release cannot replace the offered beat.
+  wire [      EARLY_ENTRIES-1:0] early_rel_want = early_valid_q & early_release_q;
+  wire [      EARLY_ENTRIES-1:0] early_rel_take;
+  wire [EARLY_ENTRIES*REL_W-1:0] early_rel_data;
 
-  reg [TXNID_W-1:0] rel_txnid_mux;
-  reg [TXNID_W-1:0] rel_dbid_mux;
-  reg [        1:0] rel_state_mux;
-  reg               rel_dirty_mux;
-  reg               rel_err_mux;
-  reg [ LINE_W-1:0] rel_data_mux;
-
-  always @* begin : release_mux
-    integer i;
-    rel_txnid_mux = {TXNID_W{1'b0}};
-    rel_dbid_mux  = {TXNID_W{1'b0}};
-    rel_state_mux = 2'd0;
-    rel_dirty_mux = 1'b0;
-    rel_err_mux   = 1'b0;
-    rel_data_mux  = {LINE_W{1'b0}};
-    for (i = 0; i < EARLY_ENTRIES; i = i + 1) begin
-      if (early_rel_pick[i]) begin
-        rel_txnid_mux = early_txnid_q[i];
-        rel_dbid_mux  = early_dbid_q[i];
-        rel_state_mux = early_state_q[i];
-        rel_dirty_mux = early_dirty_q[i];
-        rel_err_mux   = early_err_q[i];
-        rel_data_mux  = early_data_q[i];
-      end
-    end
-  end
-
-  assign rel_txnid = rel_txnid_mux;
-  assign rel_dbid  = rel_dbid_mux;
-  assign rel_state = rel_state_mux;
-  assign rel_dirty = rel_dirty_mux;
-  assign rel_err   = rel_err_mux;
-  assign rel_data  = rel_data_mux;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_rr_merge #(
+      .N    (EARLY_ENTRIES),
+      .WIDTH(REL_W),
+      .SEL_W(EARLY_SEL_W)
+  ) u_rel_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(early_rel_want),
+      .in_ready(early_rel_take),
+      .in_data(early_rel_data),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data({rel_txnid, rel_dbid, rel_state, rel_dirty, rel_err, rel_data}),
+      .out_source()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Mark the WriteBacks in the skid whose line the die has just answered with data
   reg [SHADOW_ENTRIES-1:0] shadow_give;
@@ -323,7 +302,7 @@ module mcb_fabric_error (
           early_valid_q[e]   <= 1'b0;
           early_release_q[e] <= 1'b0;
         end else begin
-          if (rel_fire && early_rel_pick[e]) begin
+          if (early_rel_take[e]) begin
             early_valid_q[e]   <= 1'b0;
             early_release_q[e] <= 1'b0;
           end
@@ -339,6 +318,15 @@ module mcb_fabric_error (
           end
         end
       end
+
+      assign early_rel_data[e*REL_W+:REL_W] = {
+        early_txnid_q[e],
+        early_dbid_q[e],
+        early_state_q[e],
+        early_dirty_q[e],
+        early_err_q[e],
+        early_data_q[e]
+      };
 
       always @(posedge clk) begin
         if (wd_take_early && early_free_pick[e]) begin
