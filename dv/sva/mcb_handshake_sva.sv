@@ -442,3 +442,15 @@ bind mcb_bridge mcb_handshake_sva #(
     .ready(se_req_ready),
     .data ({se_req_kind, se_req_addr, se_req_targets, se_req_fwd_link, se_req_fwd_txnid, se_req_entry})
 );
+
+// Sources of the fabric port's merge into the tracker's DAT input
+bind mcb_fabric_die_in mcb_handshake_sva #(
+    .LANES(2),
+    .WIDTH(2+10+10+2+1+1+512)
+) u_hs_trk_dat_source (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid({head_trk_valid_s1, rel_valid}),
+    .ready({head_trk_ready_s1, rel_ready}),
+    .data ({dat_data_s1, MCB_DDAT_WRITE_DATA, rel_txnid, rel_dbid, rel_state, rel_dirty, rel_err, rel_data})
+);
