@@ -471,14 +471,14 @@ and the tracker reads it in the cycle it takes the request. The given
 WriteBacks of the shadow and the port, with their lines, are reported to the
 tracker's remote-snoop table.
 
-RSP and DAT inputs are routed by opcode. WriteData released from the early
-buffer and the DAT head take turns at the tracker's DAT input through an
-``mcb_rr_merge``, and the released buffer entries reach that merge through
-another one, so an offered beat stays in place until the tracker takes it.
-These input paths are ``mcb_fabric_die_in``. In ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances
-merge the tracker, snoop engine, proxy and error completions onto the RSP and
-DAT output skids. Filter-miss answers come from the snoop engine on a port of
-their own and go into the RSP skid ahead of the merge. The engine sends one
+RSP and DAT inputs are routed by opcode. WriteData released from the
+two-entry buffer of ``mcb_fabric_error`` and the DAT head take turns at the
+tracker's DAT input through an ``mcb_rr_merge``. The released buffer entries
+reach that merge through another one, so an offered beat stays in place until
+the tracker takes it. These input paths are ``mcb_fabric_die_in``. In
+``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances merge the tracker, snoop
+engine, proxy and error completions onto the RSP and DAT output skids.
+Filter-miss answers come from the snoop engine on a port of their own and go into the RSP skid ahead of the merge. The engine sends one
 only when the skid has room and no merged message that the skid refused in
 the cycle before waits at its input. When one holds back the merged message, the port
 raises ``fab_rsp_pause`` and the engine starts no local lookup in the next
