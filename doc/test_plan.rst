@@ -463,6 +463,15 @@ Corner cases of the requirements
      - With the grant table full, a request is not presented until an entry
        frees.
      - grant_table_full
+   * - ``test_bridge_2s_dat_hold.py::test_answer_held_over_release``
+     - With the requester's DAT credits held and all 128 tracker entries
+       holding reads, the die's WriteBack waits in the REQ input skid with
+       its WriteData in the fabric port, and die SnpRespData queue until one
+       is refused at the tracker's DAT input. When one read completes, the
+       WriteBack is taken and its WriteData released while the answer is
+       still offered. The handshake checker holds on ``trk_dat_in``, and
+       memory ends with the die's value.
+     - (none)
    * - ``test_replay.py::test_only_ack_corrupted`` (planned)
      - The flit carrying the only acknowledge is corrupted while the
        transmitter has no credits. The replay timer recovers.
