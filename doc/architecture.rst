@@ -472,9 +472,10 @@ WriteBacks of the shadow and the port, with their lines, are reported to the
 tracker's remote-snoop table.
 
 RSP and DAT inputs are routed by opcode. WriteData released from the
-two-entry buffer of ``mcb_fabric_error`` and the DAT head take turns at the
-tracker's DAT input through an ``mcb_rr_merge``. The released buffer entries
-reach that merge through another one, so an offered beat stays in place until
+two-entry buffer of ``mcb_fabric_error`` goes to the tracker's DAT input ahead
+of the DAT head, because it is older, unless the head was offered and refused
+in the cycle before. That choice is made from flops. The buffer releases its
+entries through an ``mcb_rr_merge``, so an offered beat stays in place until
 the tracker takes it. These input paths are ``mcb_fabric_die_in``. In
 ``mcb_fabric_die_out``, two ``mcb_rr_merge`` instances merge the tracker, snoop
 engine, proxy and error completions onto the RSP and DAT output skids.

@@ -495,45 +495,30 @@ module mcb_fabric_die_in #(
 
   assign head_trk_valid_s1 = dat_valid_s1 && dat_to_trk_s1;
 
-  // Merge released WriteData and the channel head in rotating order, holding the shown beat
-  wire [1:0] trk_dat_source_ready;
+  // Offer released WriteData ahead of the channel head, because it is older, unless the head
+  // was offered and refused in the last cycle. The choice comes from flops alone, which keeps
+  // the head's claim compare off the select of the 538-bit payload into the tracker.
+  reg  head_shown_q;
+  wire trk_dat_rel_s1 = rel_valid && !head_shown_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mcb_rr_merge #(
-      .N    (2),
-      .WIDTH(DAT_W),
-      .SEL_W(1)
-  ) u_trk_dat_merge (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid({head_trk_valid_s1, rel_valid}),
-      .in_ready(trk_dat_source_ready),
-      .in_data({
-        dat_data_s1,
-        MCB_DDAT_WRITE_DATA,
-        rel_txnid,
-        rel_dbid,
-        rel_state,
-        rel_dirty,
-        rel_err,
-        rel_data
-      }),
-      .out_valid(trk_dat_in_valid),
-      .out_ready(trk_dat_in_ready),
-      .out_data({
-        trk_dat_in_opcode,
-        trk_dat_in_txnid,
-        trk_dat_in_dbid,
-        trk_dat_in_state,
-        trk_dat_in_dirty,
-        trk_dat_in_err,
-        trk_dat_in_data
-      }),
-      .out_source()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_shown_q <= 1'b0;
+    end else begin
+      head_shown_q <= head_trk_valid_s1 && !trk_dat_rel_s1 && !trk_dat_in_ready;
+    end
+  end
 
-  assign {head_trk_ready_s1, rel_ready} = trk_dat_source_ready;
+  assign rel_ready = trk_dat_in_ready && trk_dat_rel_s1;
+  assign head_trk_ready_s1 = trk_dat_in_ready && !trk_dat_rel_s1;
+  assign trk_dat_in_valid = trk_dat_rel_s1 || head_trk_valid_s1;
+  assign trk_dat_in_opcode = trk_dat_rel_s1 ? MCB_DDAT_WRITE_DATA : dat_opcode_s1;
+  assign trk_dat_in_txnid = trk_dat_rel_s1 ? rel_txnid : dat_txnid_s1;
+  assign trk_dat_in_dbid = trk_dat_rel_s1 ? rel_dbid : dat_dbid_s1;
+  assign trk_dat_in_state = trk_dat_rel_s1 ? rel_state : dat_state_s1;
+  assign trk_dat_in_dirty = trk_dat_rel_s1 ? rel_dirty : dat_dirty_s1;
+  assign trk_dat_in_err = trk_dat_rel_s1 ? rel_err : dat_err_s1;
+  assign trk_dat_in_data = trk_dat_rel_s1 ? rel_data : dat_line_s1;
 
   assign prx_dat_in_valid = dat_valid_s1 && dat_to_prx_s1;
   assign prx_dat_in_opcode = dat_opcode_s1;
