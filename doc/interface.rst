@@ -924,7 +924,11 @@ transmitter.
 
 While a link is DISABLED or in INIT, transactions that need it wait in their
 tracker entries. They hold no other link's traffic, so requests, WriteBacks and
-CompAcks for the links that are UP are taken and sent as usual.
+CompAcks for the links that are UP are taken and sent as usual. Requests for
+such a link take at most 32 tracker entries. A further request for it waits at
+the REQ input until the link is UP or DOWN, and because the die REQ channel is
+in order, so does every request behind it (see `Meetings on one line or one
+resource`_).
 
 Coherence protocol
 ==================
@@ -966,8 +970,10 @@ Requests at the requesting bridge
 ---------------------------------
 
 A request on ``die_req_in`` whose address decodes to a remote home takes an
-outbound tracker entry and goes to the link that faces the home. The bridge
-answers each request as follows.
+outbound tracker entry and goes to the link that faces the home. A read whose
+line already has a tracker entry also takes an entry, and waits there until
+that entry retires. Only then is it sent, and only then does it count for
+remote snoops of the line. The bridge answers each request as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1105,6 +1111,13 @@ A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
 and waits for the data while that link is up, whatever the state of the other
 links.
+
+A snooped socket whose link to Q is DISABLED or in INIT when the snoop
+arrives answers as if fwd were 0, so the forwarder never waits for a third
+link. Its answer to the home is SnpResp or SnpRespData with fwd = 0, and the
+home treats it as the answer of a holder that did not forward (see the
+outcomes of the remote phase). Dirty data thus reaches Q as the home's
+CompData (M), and otherwise the home phase runs.
 
 A read that has neither its data nor the Comp when the home's link goes DOWN
 completes with ``err`` = 1 at once, although a holder may still forward the
@@ -1434,15 +1447,25 @@ Meetings on one line or one resource
 
    * - Case
      - Outcome
-   * - Two die requests for one line at the requesting bridge
-     - The second waits in the REQ input skid, and so does every request
-       behind it. It is taken in the cycle after the first request's tracker
-       entry retires.
+   * - Two die reads for one line at the requesting bridge
+     - The second is taken into a tracker entry of its own and waits there,
+       unsent, until the first entry retires. Requests behind it are taken
+       as usual.
+   * - A third read for that line, or a WriteBack or Evict for the line of a
+       tracker entry
+     - It waits in the REQ input skid, and so does every request behind it.
+       A read is taken, to wait in its turn, in the cycle after the line's
+       first entry retires, and a WriteBack or Evict in the cycle after the
+       line's last entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT
      - It waits in its tracker entry until the link is UP. Requests for other
        links are taken and sent without waiting for it.
+   * - 32 tracker entries hold requests for a link that is DISABLED or in INIT
+     - A further request for that link waits at the REQ input, and so does
+       every request behind it, until the link is UP or DOWN. Requests for
+       the links that are UP always find the remaining entries.
    * - Several requests for one link
      - Each link sends its requests without data from the tracker entries in
        rotating order, so such a request waits for at most one send of every
@@ -1450,9 +1473,8 @@ Meetings on one line or one resource
        it.
    * - No REQ, SNP, RSP or DAT credit on a link
      - Messages of that class wait in the transmitter. Other classes go on.
-       A WriteBack for that link can hold the tracker's two-entry WriteBack
-       send queue until the link takes it, so WriteBacks for other links can
-       wait for that link's next REQ credit.
+       WriteBacks for that link wait in the tracker without delaying
+       WriteBacks or requests for other links.
    * - Every proxy entry of a link busy
      - Cannot happen, because REQ credits equal the entries advertised.
    * - Remote-snoop table of a link full
