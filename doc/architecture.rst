@@ -513,15 +513,14 @@ merged onto that link's own REQ output by a ``mcb_rr_merge``.
 A WriteBack waits for its WriteData, which is written to the 128 × 512-bit
 line buffer in the cycle it arrives, so the die DAT channel never waits on REQ
 credits. ``mcb_out_tracker_wb`` builds the WriteBack with its line in a
-two-entry send queue shared by all links. When the queue has room and the
+two-entry send queue of its link. When that queue has room and the
 WriteBack's link is UP or DOWN, the beat goes to it in the same cycle as its
-buffer write. Otherwise a rotating pick over the entries that hold data and
-whose link is UP or DOWN reads the buffer in a free port cycle, one read a
-cycle, and the header and line leave together as one REQ message. A WriteBack
-for a DISABLED or INIT link stays in the line buffer, so it never blocks the
-send queue. A WriteBack whose link has no REQ credit can still hold the send
-queue until that link takes it, because the transmitter takes a message only
-while its REQ queue has room.
+buffer write. Otherwise a rotating pick over the entries that hold data, whose
+link is UP or DOWN and whose link's queue has room for one more read reads
+the buffer in a free port cycle, one read a cycle, and the header and line
+leave together as one REQ message. A WriteBack for a DISABLED or INIT link
+stays in the line buffer. A WriteBack whose link has no REQ credit holds only
+its own link's send queue, so WriteBacks for the other links go on.
 
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.

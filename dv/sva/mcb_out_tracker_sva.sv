@@ -56,7 +56,8 @@ module mcb_out_tracker_sva #(
     input logic                       sent_valid,
     input logic [$clog2(ENTRIES)-1:0] sent_idx,
     input logic                       send_push,
-    input logic                       send_room,
+    input logic [                1:0] send_link,
+    input logic [      NUM_LINKS-1:0] send_room,
     input logic                       ram_ce,
     input logic                       ram_we,
     input logic                       wb_rd_grant,
@@ -319,7 +320,8 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> ent_wd[sent_idx] || (wd_fire && (sent_idx == wd_idx)));
   a_wb_send_room :
-  assert property (@(posedge clk) disable iff (!rst_n) send_push |-> send_room);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_push |-> send_room[int'(send_link)%NUM_LINKS] && (int'(send_link) < NUM_LINKS));
 
   // Share the line buffer port one access at a time
   a_ram_one_access :
@@ -413,6 +415,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .sent_valid(sent_valid),
     .sent_idx(sent_idx),
     .send_push(u_wb.send_in_valid),
+    .send_link(u_wb.send_in_link),
     .send_room(u_wb.send_in_ready),
     .ram_ce(u_wb.u_line_ram.ce),
     .ram_we(u_wb.u_line_ram.we),

@@ -145,7 +145,7 @@ module mcb_out_tracker #(
   localparam integer EW = $clog2(ENTRIES);
   localparam integer RETIRES = 4;
   localparam integer ISSUE_DEPTH = 4;
-  localparam integer REQ_W = HDR_W + DATA_W + 2;
+  localparam integer REQ_W = HDR_W + DATA_W;
 
   // Entry table
   reg [        ENTRIES-1:0] ent_valid_q;
@@ -280,20 +280,22 @@ module mcb_out_tracker #(
   assign trk_dat_in_ready = in_srd ? rsnp_dat_ready : 1'b1;
 
   // WriteBacks and the line buffer
-  // A WriteBack is built only once its link is UP or DOWN, because the send queue is shared
+  // A WriteBack is built only once its link is UP or DOWN, so the link's send queue holds only
+  // WriteBacks that the link can take
   wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ent_open;
   wire               wd_open = |(wd_match & ent_open);
   wire               lb_rd_req;
   wire [     EW-1:0] lb_rd_idx;
   wire               lb_rd_grant;
   wire [ DATA_W-1:0] lb_rd_data;
-  wire               sent_valid;
-  wire [     EW-1:0] sent_idx;
-  wire               wb_send_valid;
-  wire               wb_send_pop;
-  wire [  REQ_W-1:0] wb_send_data;
+  wire                       sent_valid;
+  wire [             EW-1:0] sent_idx;
+  wire [      NUM_LINKS-1:0] wb_send_valid;
+  wire [      NUM_LINKS-1:0] wb_send_pop;
+  wire [NUM_LINKS*REQ_W-1:0] wb_send_data;
 
   mcb_out_tracker_wb #(
+      .NUM_LINKS(NUM_LINKS),
       .ENTRIES(ENTRIES),
       .LINE_W (LINE_W),
       .DATA_W (DATA_W),

@@ -32,10 +32,10 @@ module mcb_out_tracker_issue #(
     output reg [ENTRIES-1:0] sent_match,
     output reg [ENTRIES-1:0] load_match,
 
-    // WriteBacks with their lines
-    input  wire                      wb_send_valid,
-    output wire                      wb_send_ready,
-    input  wire [HDR_W+DATA_W+2-1:0] wb_send_data,
+    // WriteBacks with their lines, one queue per link
+    input  wire [               NUM_LINKS-1:0] wb_send_valid,
+    output wire [               NUM_LINKS-1:0] wb_send_ready,
+    input  wire [NUM_LINKS*(HDR_W+DATA_W)-1:0] wb_send_data,
 
     // REQ on one output per link
     output wire [    NUM_LINKS-1:0] ltx_req_valid,
@@ -53,7 +53,7 @@ module mcb_out_tracker_issue #(
 
   localparam integer TXNID_W = MCB_TXNID_W;
   localparam integer ISSUE_W = 3 + LINE_W + EW;
-  localparam integer REQ_W = HDR_W + DATA_W + 2;
+  localparam integer REQ_W = HDR_W + DATA_W;
 
   // Link opcode of a die request
   function automatic [4:0] req_lop;
@@ -196,12 +196,8 @@ module mcb_out_tracker_issue #(
   assign new_queued = |issue_direct;
 
   // Merge each link's requests with the WriteBacks for it
-  wire [NUM_LINKS-1:0] wb_send_take;
-  wire [1:0] wb_send_link = wb_send_data[REQ_W-1-:2];
-
   generate
     for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_req_out
-      localparam [1:0] Link = k;
       wire [1:0] merge_ready;
 
       /* verilator lint_off PINCONNECTEMPTY */
@@ -213,9 +209,9 @@ module mcb_out_tracker_issue #(
       ) u_req_merge (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid({wb_send_valid && (wb_send_link == Link), issue_valid[k]}),
+          .in_valid({wb_send_valid[k], issue_valid[k]}),
           .in_ready(merge_ready),
-          .in_data({wb_send_data[0+:HDR_W+DATA_W], {DATA_W{1'b0}}, issue_hdr[k*HDR_W+:HDR_W]}),
+          .in_data({wb_send_data[k*REQ_W+:REQ_W], {DATA_W{1'b0}}, issue_hdr[k*HDR_W+:HDR_W]}),
           .out_valid(ltx_req_valid[k]),
           .out_ready(ltx_req_ready[k]),
           .out_data({ltx_req_data[k*DATA_W+:DATA_W], ltx_req_hdr[k*HDR_W+:HDR_W]}),
@@ -224,11 +220,9 @@ module mcb_out_tracker_issue #(
       /* verilator lint_on PINCONNECTEMPTY */
 
       assign issue_pop[k] = merge_ready[0] && issue_valid[k];
-      assign wb_send_take[k] = merge_ready[1] && (wb_send_link == Link);
+      assign wb_send_ready[k] = merge_ready[1];
     end
   endgenerate
-
-  assign wb_send_ready = |wb_send_take;
 
   // Match queue traffic to entries
   always @* begin : issue_match

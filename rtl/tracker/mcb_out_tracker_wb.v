@@ -1,6 +1,7 @@
 // Tracker WriteBack path and line buffer
 
 module mcb_out_tracker_wb #(
+    parameter integer NUM_LINKS  = 1,
     parameter integer ENTRIES    = 128,
     parameter integer EW         = $clog2(ENTRIES),
     parameter integer LINE_W     = 42,
@@ -34,10 +35,10 @@ module mcb_out_tracker_wb #(
     output wire          sent_valid,
     output wire [EW-1:0] sent_idx,
 
-    // WriteBacks with their lines
-    output wire                      send_valid,
-    input  wire                      send_ready,
-    output wire [HDR_W+DATA_W+2-1:0] send_data
+    // WriteBacks with their lines, one queue per link
+    output wire [          NUM_LINKS-1:0] send_valid,
+    input  wire [          NUM_LINKS-1:0] send_ready,
+    output wire [NUM_LINKS*(HDR_W+DATA_W)-1:0] send_data
 );
 
   // Shared include files define more names than one unit uses
@@ -47,7 +48,7 @@ module mcb_out_tracker_wb #(
   /* verilator lint_on UNUSEDPARAM */
   `include "mcb_out_tracker_hdr.vh"
 
-  localparam integer SEND_W = HDR_W + DATA_W + 2;
+  localparam integer SEND_W = HDR_W + DATA_W;
   localparam integer COUNT_W = $clog2(SEND_DEPTH) + 1;
 
   // WriteBack header with its link
@@ -74,33 +75,68 @@ module mcb_out_tracker_wb #(
     end
   endfunction
 
-  // Send queue
-  wire               send_in_valid;
-  wire               send_in_ready;
-  wire [ SEND_W-1:0] send_in_data;
-  wire [COUNT_W-1:0] send_count;
+  // Send queues. Each link has its own, so a link without REQ credit holds only its own
+  // WriteBacks.
+  wire                 send_in_valid;
+  wire [          1:0] send_in_link;
+  wire [   SEND_W-1:0] send_in_data;
+  wire [NUM_LINKS-1:0] send_in_ready;
+  wire [NUM_LINKS-1:0] rd_room;
+  reg                  rd_pend_q;
+  reg  [    HDR_W+1:0] rd_hdr_q;
 
-  mcb_fifo #(
-      .WIDTH(SEND_W),
-      .DEPTH(SEND_DEPTH)
-  ) u_send_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (send_in_valid),
-      .in_ready (send_in_ready),
-      .in_data  (send_in_data),
-      .out_valid(send_valid),
-      .out_ready(send_ready),
-      .out_data (send_data),
-      .count    (send_count)
-  );
+  genvar k;
+  generate
+    for (k = 0; k < NUM_LINKS; k = k + 1) begin : g_send
+      localparam [1:0] Link = k;
+      wire [COUNT_W-1:0] count;
 
-  // WriteBacks waiting for a buffer read. Entries can finish without a send when their link
-  // goes down, so the held pick is checked again.
-  wire          pick_held;
-  wire [EW-1:0] pick_idx;
-  wire          pick_valid = pick_held && ent_ready[pick_idx];
-  wire          rd_grant;
+      mcb_fifo #(
+          .WIDTH(SEND_W),
+          .DEPTH(SEND_DEPTH)
+      ) u_send_q (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (send_in_valid && (send_in_link == Link)),
+          .in_ready (send_in_ready[k]),
+          .in_data  (send_in_data),
+          .out_valid(send_valid[k]),
+          .out_ready(send_ready[k]),
+          .out_data (send_data[k*SEND_W+:SEND_W]),
+          .count    (count)
+      );
+
+      // Count the read in flight to this queue
+      wire rd_here = rd_pend_q && (rd_hdr_q[HDR_W+:2] == Link);
+      assign rd_room[k] = ({1'b0, count} + {{COUNT_W{1'b0}}, rd_here}) < SEND_DEPTH[COUNT_W:0];
+    end
+  endgenerate
+
+  // Room of each entry's queue, for the buffer reads and for a beat sent straight on
+  reg [ENTRIES-1:0] ent_rd_room;
+  reg [ENTRIES-1:0] ent_in_room;
+
+  always @* begin : entry_room
+    integer e;
+    integer l;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      ent_rd_room[e] = 1'b0;
+      ent_in_room[e] = 1'b0;
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        ent_rd_room[e] = ent_rd_room[e] || (rd_room[l] && (ent_link[e*2+:2] == l[1:0]));
+        ent_in_room[e] = ent_in_room[e] || (send_in_ready[l] && (ent_link[e*2+:2] == l[1:0]));
+      end
+    end
+  end
+
+  // WriteBacks waiting for a buffer read, left out while their queue is full. Entries can finish
+  // without a send when their link goes down, and a queue can fill, so the held pick is checked
+  // again.
+  wire [ENTRIES-1:0] rd_request = ent_ready & ent_rd_room;
+  wire               pick_held;
+  wire [     EW-1:0] pick_idx;
+  wire               pick_valid = pick_held && rd_request[pick_idx];
+  wire               rd_grant;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The load outputs are for callers that act in the pick cycle
@@ -111,7 +147,7 @@ module mcb_out_tracker_wb #(
   ) u_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (ent_ready),
+      .request   (rd_request),
       .take      (rd_grant),
       .load      (),
       .load_index(),
@@ -120,16 +156,13 @@ module mcb_out_tracker_wb #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A WriteData beat goes straight to the send queue when its link is open, the queue has room
+  // A WriteData beat goes straight to its send queue when its link is open, the queue has room
   // and no read lands
-  reg rd_pend_q;
-  reg [HDR_W+1:0] rd_hdr_q;
-  wire cut = wd_fire && wd_open && send_in_ready && !rd_pend_q;
+  wire cut = wd_fire && wd_open && |(wd_match & ent_in_room) && !rd_pend_q;
 
-  // Share the port, writes first and reads in turn. A read needs room in the queue a cycle on.
+  // Share the port, writes first and reads in turn. A read needs room in its queue a cycle on.
   reg rd_turn_q;
-  wire rd_room = ({1'b0, send_count} + {{COUNT_W{1'b0}}, rd_pend_q}) < SEND_DEPTH[COUNT_W:0];
-  wire rd_req = pick_valid && rd_room;
+  wire rd_req = pick_valid;
   assign rd_grant    = !wd_fire && rd_req && (!lb_rd_req || !rd_turn_q);
   assign lb_rd_grant = !wd_fire && lb_rd_req && !rd_grant;
 
@@ -208,8 +241,9 @@ module mcb_out_tracker_wb #(
   // Fill the send queue from the read or the beat
 
   assign send_in_valid = rd_pend_q || cut;
-  assign send_in_data = rd_pend_q ? {rd_hdr_q[HDR_W+:2], ram_rdata, rd_hdr_q[HDR_W-1:0]} :
-      {port_hdr[HDR_W+:2], wd_data, port_hdr[HDR_W-1:0]};
+  assign send_in_link = rd_pend_q ? rd_hdr_q[HDR_W+:2] : port_hdr[HDR_W+:2];
+  assign send_in_data = rd_pend_q ? {ram_rdata, rd_hdr_q[HDR_W-1:0]} :
+      {wd_data, port_hdr[HDR_W-1:0]};
 
   assign sent_valid = cut || rd_grant;
   assign sent_idx = cut ? wd_idx : pick_idx;
