@@ -551,7 +551,9 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
        holds the snoop until it retires. Any other snoop goes to the die,
        including one that meets a read still waiting for its data.
 
-An entry frees, and its SNP credit returns, when its
+A snoop with fwd = 1 whose forward socket's link is DISABLED or in INIT has
+its fwd bit cleared at intake, so it is answered to the home as a snoop
+without forwarding. An entry frees, and its SNP credit returns, when its
 answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 

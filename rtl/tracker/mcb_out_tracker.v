@@ -584,6 +584,24 @@ module mcb_out_tracker #(
     end
   end
 
+  // Answer a forwarding snoop without forwarding while the link to the requester is DISABLED or
+  // in INIT, so that the home never waits for a third link
+  wire [          1:0] snp_fwd_link = socket_link(
+      lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2], cfg_socket_id
+  );
+  reg                  snp_fwd_open;
+  reg  [    HDR_W-1:0] snp_hdr;
+
+  always @* begin : fwd_link_state
+    integer l;
+    snp_fwd_open = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      snp_fwd_open = snp_fwd_open || ((link_up[l] || link_down[l]) && (snp_fwd_link == l[1:0]));
+    end
+    snp_hdr = lrx_snp_hdr;
+    snp_hdr[MCB_HDR_FWD_BIT] = lrx_snp_hdr[MCB_HDR_FWD_BIT] && snp_fwd_open;
+  end
+
   // Remote-snoop table
   wire [ENTRIES-1:0] ent_partial = ent_read & (ent_data_q | ent_comp_q);
   wire               rsnp_rsp_valid;
@@ -606,7 +624,7 @@ module mcb_out_tracker #(
       .cfg_socket_id     (cfg_socket_id),
       .lrx_snp_valid     (lrx_snp_valid),
       .lrx_snp_ready     (lrx_snp_ready),
-      .lrx_snp_hdr       (lrx_snp_hdr),
+      .lrx_snp_hdr       (snp_hdr),
       .lrx_snp_link      (lrx_snp_link),
       .ent_valid         (ent_valid_q),
       .ent_line          (ent_line_q),
