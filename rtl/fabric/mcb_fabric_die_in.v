@@ -60,7 +60,9 @@ module mcb_fabric_die_in #(
     output wire [47:0] trk_req_addr,
     output wire [ 9:0] trk_req_txnid,
     output wire [ 1:0] trk_req_link,
+    output wire [ 2:0] trk_req_next_opcode,
     output wire [47:0] trk_req_next_addr,
+    input  wire [NUM_LINKS-1:0] trk_req_link_full,
 
     // Tracker RSP and DAT in
     output wire       trk_rsp_in_valid,
@@ -381,16 +383,27 @@ module mcb_fabric_die_in #(
       .cmp_dat_txnid      (cmp_dat_txnid)
   );
 
-  // Route REQ
-  assign trk_req_valid = req_valid_s1 && req_to_trk_s1;
+  // Route REQ. A request for a link whose share of tracker entries is used up waits here.
+  reg req_link_full_s1;
+
+  always @* begin : link_full_select
+    integer l;
+    req_link_full_s1 = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      req_link_full_s1 = req_link_full_s1 || (trk_req_link_full[l] && (dec_link_s1 == l[1:0]));
+    end
+  end
+
+  assign trk_req_valid = req_valid_s1 && req_to_trk_s1 && !req_link_full_s1;
   assign trk_req_opcode = req_opcode_s1;
   assign trk_req_addr = {req_line_s1, {OFFSET_W{1'b0}}};
 
-  // Line of the next REQ head, for the tracker's registered same-line check
+  // Opcode and line of the next REQ head, for the tracker's registered same-line check
+  assign trk_req_next_opcode = req_data_s0[TXNID_W+LINE_ADDR_W+:REQ_OP_W];
   assign trk_req_next_addr = {req_data_s0[TXNID_W+:LINE_ADDR_W], {OFFSET_W{1'b0}}};
   assign trk_req_txnid = req_txnid_s1;
   assign trk_req_link = dec_link_s1;
-  assign req_ready_s1 = req_to_trk_s1 ? trk_req_ready :
+  assign req_ready_s1 = req_to_trk_s1 ? (trk_req_ready && !req_link_full_s1) :
       req_to_err_s1 ? (err_req_ready_s1 && report_free_req_s1) : report_free_req_s1;
 
   // Route SNP
