@@ -611,6 +611,12 @@ Replay and link-down
        within twice the idle round trip plus 100 cycles while the first
        waits, and the first completes once link 2 is UP.
      - none
+   * - ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+     - As above, with a second requester of socket 0 reading the line of
+       socket 3 before the four. The four are sent and complete within the
+       same bound of their issue, and both reads of the line complete, one
+       after the other, once link 2 is UP.
+     - none
    * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
      - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
        ReadShared at full rate, in one cycle and staggered. Every read

@@ -121,6 +121,8 @@ class RefModel:
         self.lost = set()
         self.granted_lines = {}
         self.stats = Counter()
+        # Set by tests whose die has several requesters ask for one line (mesh rule 2)
+        self.several_requesters = False
         self.handlers = {
             ("req_in", None): self._request,
             ("dat_in", WRITE_DATA): self._write_data,
@@ -197,13 +199,16 @@ class RefModel:
         home = self.home_of(line)
         if (socket, msg.txnid) in self.requests:
             self._fail("mesh", f"socket {socket} reuses txnid {msg.txnid}")
-        if any(r.socket == socket and r.line == line for r in self.requests.values()):
+        if not self.several_requesters and any(r.socket == socket and r.line == line for r in self.requests.values()):
             self._fail("mesh", f"socket {socket} has two requests for line {line:#x}")
         request = Request(socket, msg.op, line, msg.txnid, home, home is None or home == socket)
         if not request.decode_error:
             state = self.view.get((socket, line), I)
             # A snoop may have taken the line between the die's decision and this handshake
             allowed = {READ_SHARED: (I,), READ_UNIQUE: (I, S), CLEAN_UNIQUE: (S, I), WRITE_BACK: (M, I), EVICT: (S, E, I)}
+            # Another requester of the die may have been granted S since this one asked
+            if self.several_requesters:
+                allowed[READ_SHARED] = (I, S)
             if state not in allowed[msg.op]:
                 self._fail("mesh", f"socket {socket} sends {REQ_NAMES[msg.op]} for line {line:#x} held in {self._name(state)}")
             if msg.op in (WRITE_BACK, EVICT):

@@ -1,0 +1,223 @@
+# Four-socket traffic beside a link that cannot take it
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
+from test_bridge_4s import finish, first, start_probe  # noqa: E402
+from test_bridge_4s_link_wait import COMPLETION_BOUND, HALF_DELAY, HOME_LATENCY, OBSERVE, SEND_BOUND  # noqa: E402
+from tlm import flit as fl  # noqa: E402
+from tlm.bench2s import CSR  # noqa: E402
+from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line, link_of, peer_of  # noqa: E402
+from tlm.refmodel import COMP_DATA, LINE_SHIFT, I, S  # noqa: E402
+
+REQUESTER = 0
+LATE_HOME = 3
+EVERY_LINK = (1 << LINKS) - 1
+
+
+def options(**more):
+    return {"stall": 0.0, "gap": 0.0, "home_latency": HOME_LATENCY, **more}
+
+
+def link_up_mask(socket, quiet, waiting):
+    return sum(1 << (4 * link) for link in range(LINKS) if {socket, peer_of(socket, link)} != {quiet, waiting})
+
+
+async def bring_up_without(bench, world_options, quiet, waiting, seed=1):
+    """Form every link except the one between quiet and waiting.
+
+    quiet leaves its LINK_CTRL bit for that link clear, so its side stays DISABLED and the side of
+    waiting stays in INIT.
+    """
+    await bench.system_reset(seed=seed, world_options=world_options)
+    bench.info(f"programming every socket, socket {quiet} leaving its link {link_of(quiet, waiting)} to socket "
+               f"{waiting} disabled")
+    tasks = [cocotb.start_soon(bench.program(socket, enable=False)) for socket in SOCKETS]
+    for task in tasks:
+        await task
+    bench.address_map.load()
+    for socket in SOCKETS:
+        mask = EVERY_LINK & ~(1 << link_of(quiet, waiting)) if socket == quiet else EVERY_LINK
+        await bench.apb[socket].write(CSR["CSR_LINK_CTRL"], mask)
+    start = bench.edge_now()
+    while True:
+        status = {socket: await bench.link_status(socket) for socket in SOCKETS}
+        if all(status[socket] & 0x111 == link_up_mask(socket, quiet, waiting) for socket in SOCKETS):
+            break
+        if bench.edge_now() - start > 3000:
+            bench.fail(f"links not up as planned after 3000 edges, LINK_STATUS {[hex(v) for v in status.values()]}")
+        bench.check("bring-up without one link")
+        await bench.cycles(8)
+    bench.info(f"five links up {bench.edge_now() - start} edges after LINK_CTRL, socket {quiet} link "
+               f"{link_of(quiet, waiting)} disabled and socket {waiting} link {link_of(waiting, quiet)} in INIT")
+    await bench.cycles(4 * bench.half_delay + 60)
+    await bench.wait_filter_cleared()
+
+
+async def link_is_up(bench, socket, other):
+    return bool(await bench.link_status(socket) & (1 << (4 * link_of(socket, other))))
+
+
+async def enable_late_link(bench, quiet, waiting):
+    """Set the missing LINK_CTRL bit of quiet and return the edge by which both sides are UP."""
+    bench.info(f"enabling socket {quiet} link {link_of(quiet, waiting)} to socket {waiting}")
+    await bench.apb[quiet].write(CSR["CSR_LINK_CTRL"], EVERY_LINK)
+    start = bench.edge_now()
+    while not (await link_is_up(bench, quiet, waiting) and await link_is_up(bench, waiting, quiet)):
+        if bench.edge_now() - start > 3000:
+            bench.fail(f"link between sockets {quiet} and {waiting} not up 3000 edges after it was enabled")
+        bench.check("late link bring-up")
+        await bench.cycles(4)
+    bench.info(f"link between sockets {quiet} and {waiting} up {bench.edge_now() - start} edges after it was enabled")
+    return bench.edge_now()
+
+
+def taken_events(bench, socket, line, opcode=None):
+    address = line << LINE_SHIFT
+    return [e for e in bench.events if e[1] == socket and e[2] == "req_in" and e[3].addr == address
+            and (opcode is None or e[3].op == opcode)]
+
+
+def sent_headers(bench, sender, receiver, line, opcode):
+    address = line << LINE_SHIFT
+    return [h for h in bench.watch[(sender, receiver)].tx_headers if h[1].opcode == opcode and h[1].addr == address]
+
+
+def answer_of(bench, socket, taken, channel, opcode):
+    """The die completion of one taken request, or None."""
+    if taken is None:
+        return None
+    return first(bench.events, lambda e: e[1] == socket and e[2] == channel and e[3].op == opcode
+                 and e[3].txnid == taken[3].txnid, after=taken[0])
+
+
+def describe_edge(edge):
+    return "never" if edge is None else f"at edge {edge}"
+
+
+async def wait_or_observe(bench, pending, limit):
+    began = bench.edge_now()
+    while pending() and bench.edge_now() - began < limit:
+        await bench.cycles(1)
+    return bench.edge_now() - began
+
+
+# Case 1: a second request for a line whose link is disabled
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_second_request_beside_disabled_link(dut):
+    """A second die request for a line that waits for a DISABLED link holds no traffic for other links.
+
+    The rule checked is the specification's "While a link is DISABLED or in INIT, transactions that
+    need it wait ... They hold no other link's traffic". Note that its meeting table still lets a second
+    die request for one line wait in the REQ input skid with every request behind it, which this case
+    requires to change for a line behind a link that is not UP. Two requesters of socket 0 read a line
+    of socket 3 while socket 0's link 2 is disabled (mesh rule 2 allows it), then four lines of sockets 1
+    and 2 are read. The four must be sent and complete within COMPLETION_BOUND of their issue while the
+    two wait, and the two must complete, one after the other, once link 2 is UP.
+    """
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    lines = {home: [home_line(home, 0x40 + k) for k in range(4)] for home in SOCKETS}
+    await bring_up_without(bench, options(agents_per_socket=2, lines=lines), REQUESTER, LATE_HOME)
+    world = bench.world
+    world.model.several_requesters = True
+    blocked = lines[LATE_HOME][0]
+    owner = world.agent(REQUESTER, blocked)
+    second = next(agent for agent in world.dies[REQUESTER].agents if agent is not owner)
+    others = [lines[home][k] for home in (1, 2) for k in range(2)]
+    problems = []
+
+    # Issue the blocked read, a second read of its line, then four reads to UP links
+    start_probe(bench)
+    bench.info(f"socket {REQUESTER} ReadShared of line {blocked:#x}, homed on socket {LATE_HOME} behind its disabled "
+               f"link {link_of(REQUESTER, LATE_HOME)}")
+    owner.operate("read_shared", blocked)
+    await bench.cycles(20)
+    issued = bench.edge_now()
+    bench.info(f"a second requester of socket {REQUESTER} reads line {blocked:#x}, then ReadShared of "
+               f"{[hex(line) for line in others]}, homed on sockets 1 and 2")
+    second.operate("read_shared", blocked)
+    for line in others:
+        world.agent(REQUESTER, line).operate("read_shared", line)
+
+    # Wait for the four reads, within the bound or until the observation ends
+    waited = await wait_or_observe(bench, lambda: any(world.agent(REQUESTER, line).busy(line) for line in others),
+                                   OBSERVE)
+    for line in others:
+        home = bench.address_map(line)
+        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
+        sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_READ_SHARED)), None)
+        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
+        bench.info(f"line {line:#x} (home {home}): issued at edge {issued}, taken {describe_edge(taken and taken[0])}, "
+                   f"on the link {describe_edge(sent and sent[0])}, CompData {describe_edge(done and done[0])}")
+        if taken is None:
+            problems.append(f"ReadShared of line {line:#x} for UP link {link_of(REQUESTER, home)} issued at edge "
+                            f"{issued} was not taken on die_req_in within {OBSERVE} edges")
+            continue
+        if sent is None or sent[0] - taken[0] > SEND_BOUND:
+            problems.append(f"ReadShared of line {line:#x} taken at edge {taken[0]} was sent on its UP link "
+                            f"{describe_edge(sent and sent[0])}, bound {SEND_BOUND} edges")
+        if done is None or done[0] - issued > COMPLETION_BOUND:
+            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} completed "
+                            f"{describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
+    early = sent_headers(bench, REQUESTER, LATE_HOME, blocked, fl.OP_READ_SHARED)
+    if early or any(answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA) for taken in
+                    taken_events(bench, REQUESTER, blocked)):
+        problems.append(f"a read of line {blocked:#x} left on the disabled link or completed before it was enabled")
+    bench.info(f"after {waited} edges: {len(problems)} problems with the reads beside the disabled link")
+
+    # Enable the late link and let both reads of the blocked line complete
+    enabled = bench.edge_now()
+    up = await enable_late_link(bench, REQUESTER, LATE_HOME)
+    await bench.wait_until(world.idle, 2000, "every read to complete")
+    taken = taken_events(bench, REQUESTER, blocked)
+    sent = sent_headers(bench, REQUESTER, LATE_HOME, blocked, fl.OP_READ_SHARED)
+    done = [answer_of(bench, REQUESTER, event, "dat_out", COMP_DATA) for event in taken]
+    bench.info(f"line {blocked:#x}: taken at edges {[e[0] for e in taken]}, on the link at edges {[h[0] for h in sent]}, "
+               f"CompData at edges {[e and e[0] for e in done]}")
+    if len(taken) != 2 or len(sent) != 2 or None in done:
+        problems.append(f"line {blocked:#x}: {len(taken)} reads taken, {len(sent)} sent and "
+                        f"{sum(e is not None for e in done)} completed, expected 2 of each")
+    else:
+        bounds = (COMPLETION_BOUND, 2 * COMPLETION_BOUND)
+        for header, answer, bound in zip(sent, sorted(done, key=lambda event: event[0]), bounds):
+            if header[0] < enabled or answer[0] - up > bound:
+                problems.append(f"read of line {blocked:#x} sent at edge {header[0]} and completed at edge {answer[0]}, "
+                                f"expected after the link was enabled at edge {enabled} and within {bound} edges of "
+                                f"it coming up at edge {up}")
+    for agent in (owner, second):
+        if agent.state.get(blocked, I) != S or agent.data.get(blocked) != world.model.golden[blocked]:
+            problems.append(f"a requester of socket {REQUESTER} holds line {blocked:#x} in state "
+                            f"{'ISEM'[agent.state.get(blocked, I)]}, or with data that differs from the golden memory")
+    for line in others:
+        bench.expect_state(REQUESTER, line, (S,))
+        if world.agent(REQUESTER, line).data.get(line) != world.model.golden[line]:
+            problems.append(f"line {line:#x}: data differs from the golden memory")
+    await finish(bench, "test_second_request_beside_disabled_link")
+    for problem in problems:
+        bench.fail(problem)
+    bench.check("test_second_request_beside_disabled_link")
+
+
+TEST_NAMES = [
+    "test_second_request_beside_disabled_link",
+]
+
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_second_request_beside_disabled_link": KnownFailure(
+        "a second die request for a line whose link is DISABLED waits in the REQ input skid and holds die_req_in, "
+        "so reads for UP links are not sent within 2,000 cycles",
+        r"ERROR .* ReadShared of line 0xc0040 taken at edge 1058 was sent on its UP link never, bound 24 edges$"),
+}
+
+# One pytest case per cocotb test, each run from the shared 4S build
+test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
