@@ -617,6 +617,15 @@ Replay and link-down
        same bound of their issue, and both reads of the line complete, one
        after the other, once link 2 is UP.
      - none
+   * - ``test_bridge_4s_link_wait_more.py::test_writebacks_beside_link_without_credit``
+     - Socket 0 holds four lines of socket 3 and four of socket 1 in M. Home
+       3 is slowed to 3,000 cycles while socket 0 has its whole REQ credit
+       window of reads outstanding there and eight more waiting. The die
+       writes back the lines of socket 3, then those of socket 1. The
+       WriteBacks to socket 1 complete within 208 cycles of their issue (L = 8
+       and a 20-cycle home), the others once home 3 answers, and both
+       homes' memories hold the written data.
+     - none
    * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
      - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
        ReadShared at full rate, in one cycle and staggered. Every read
