@@ -626,6 +626,15 @@ Replay and link-down
        and a 20-cycle home), the others once home 3 answers, and both
        homes' memories hold the written data.
      - none
+   * - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``,
+       ``test_bridge_4s_link_wait_more.py::test_forward_beside_disabled_link``
+     - Socket 1 holds one line of socket 0 in M and one in E, and its link to
+       socket 2 is in INIT (or DISABLED). Socket 2 reads both lines, then
+       socket 3 does. Socket 2's reads complete within 416 cycles of their
+       issue and socket 3's within 832 (L = 8 and a 20-cycle home), with the
+       grants of the decision table for reads, and the data matches the
+       golden memory.
+     - none
    * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
      - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
        ReadShared at full rate, in one cycle and staggered. Every read

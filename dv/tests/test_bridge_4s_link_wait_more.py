@@ -16,7 +16,7 @@ from test_bridge_4s_link_wait import COMPLETION_BOUND, HALF_DELAY, HOME_LATENCY,
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import CSR  # noqa: E402
 from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line, link_of, peer_of  # noqa: E402
-from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, I, S  # noqa: E402
+from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, E, I, M, S  # noqa: E402
 
 REQUESTER = 0
 LATE_HOME = 3
@@ -29,6 +29,12 @@ SLOW_HOME_LATENCY = 3000
 EXTRA_READS = 8
 SLOW_WRITEBACKS = 4
 FAST_WRITEBACKS = 4
+
+# Forwarding sockets: home, holder, requester and a third socket
+HOME, HOLDER, READER, THIRD = 0, 1, 2, 3
+# A read with a remote phase ahead of its home phase, and one that waits for such a read first
+FORWARD_BOUND = 2 * COMPLETION_BOUND
+BEHIND_BOUND = 2 * FORWARD_BOUND
 
 
 def options(**more):
@@ -325,9 +331,108 @@ async def test_writebacks_beside_link_without_credit(dut):
     bench.check("test_writebacks_beside_link_without_credit")
 
 
+# Case 3: a forwarding snoop whose forward link is not UP
+async def forward_beside_late_link(dut, quiet, waiting, name):
+    """Reads of lines held in M and E by HOLDER, from READER and then THIRD, with the HOLDER-READER link not UP."""
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    lines = {HOME: [home_line(HOME, 0x40 + k) for k in range(2)]}
+    await bring_up_without(bench, options(lines=lines), quiet, waiting)
+    world = bench.world
+    dirty, clean = lines[HOME]
+    problems = []
+
+    # Let the holder take both lines, one of them modified
+    bench.info(f"socket {HOLDER} takes line {dirty:#x} in M and line {clean:#x} in E, both homed on socket {HOME}")
+    for line in (dirty, clean):
+        await bench.operate(HOLDER, "read_unique", line)
+    world.agent(HOLDER, dirty).store(dirty)
+    bench.expect_state(HOLDER, dirty, (M,))
+    bench.expect_state(HOLDER, clean, (E,))
+    await bench.cycles(4 * bench.half_delay + 40)
+    bench.check("holder set up")
+
+    # Read both lines from the reader, then from the third socket
+    start_probe(bench)
+    reader_issued = bench.edge_now()
+    bench.info(f"socket {READER} ReadShared of line {dirty:#x} and ReadUnique of line {clean:#x}, each answered by a "
+               f"forwarding SnpUnique to socket {HOLDER}, whose link to socket {READER} is not UP")
+    world.agent(READER, dirty).operate("read_shared", dirty)
+    world.agent(READER, clean).operate("read_unique", clean)
+    await bench.cycles(40)
+    third_issued = bench.edge_now()
+    bench.info(f"socket {THIRD} ReadShared of both lines")
+    for line in (dirty, clean):
+        world.agent(THIRD, line).operate("read_shared", line)
+    readers = [(READER, dirty, reader_issued, FORWARD_BOUND, M), (READER, clean, reader_issued, FORWARD_BOUND, E),
+               (THIRD, dirty, third_issued, BEHIND_BOUND, M), (THIRD, clean, third_issued, BEHIND_BOUND, E)]
+    waited = await wait_or_observe(bench, lambda: any(world.agent(s, line).busy(line) for s, line, *_ in readers),
+                                   OBSERVE)
+
+    # Check each read against its bound and the grant of the decision table
+    for socket, line, issued, bound, grant in readers:
+        taken = next(iter(taken_events(bench, socket, line)), None)
+        done = answer_of(bench, socket, taken, "dat_out", COMP_DATA)
+        state = done and "ISEM"[done[3].state]
+        bench.info(f"socket {socket} read of line {line:#x}: issued at edge {issued}, CompData "
+                   f"{describe_edge(done and done[0])} granting {state}")
+        if done is None or done[0] - issued > bound:
+            problems.append(f"socket {socket} read of line {line:#x} issued at edge {issued} completed "
+                            f"{describe_edge(done and done[0])}, bound {bound} edges")
+        elif done[3].state != grant:
+            problems.append(f"socket {socket} read of line {line:#x} granted {state}, expected {'ISEM'[grant]}")
+    for line in (dirty, clean):
+        snoops = [(h[0], h[1].fwd, h[1].fwd_socket) for h in sent_headers(bench, HOME, HOLDER, line, fl.OP_SNP_UNIQUE)]
+        bench.info(f"SnpUnique of line {line:#x} from home {HOME} to socket {HOLDER} (edge, fwd, fwd socket): {snoops}")
+    if await link_is_up(bench, HOLDER, READER) or await link_is_up(bench, READER, HOLDER):
+        bench.fail(f"the link between sockets {HOLDER} and {READER} came up during the observation")
+    bench.info(f"after {waited} edges: {len(problems)} problems with the reads beside the link that is not UP")
+
+    # Enable the late link and check the final states and data
+    await enable_late_link(bench, quiet, waiting)
+    await bench.wait_until(world.idle, 2000, "every read to complete")
+    for line, grant in ((dirty, M), (clean, E)):
+        bench.expect_state(HOLDER, line, (I,))
+        bench.expect_state(READER, line, (I,))
+        bench.expect_state(THIRD, line, (grant,))
+        if world.agent(THIRD, line).data.get(line) != world.model.golden[line]:
+            problems.append(f"socket {THIRD} holds line {line:#x} with data that differs from the golden memory")
+    await finish(bench, name)
+    for problem in problems:
+        bench.fail(problem)
+    bench.check(name)
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_forward_beside_init_link(dut):
+    """A forwarding snoop whose forward link is in INIT does not hold the home's line.
+
+    The specification states no outcome for a holder whose link to the requester is not UP, so the
+    rule checked is "transactions that need it wait ... They hold no other link's traffic": the
+    home's line and its other requesters must not wait for that link. Socket 1 holds one line of
+    socket 0 in M and one in E, socket 1's link to socket 2 is in INIT and socket 2's side is
+    DISABLED. Socket 2 reads both lines, then socket 3. Socket 2's reads must complete within
+    FORWARD_BOUND and socket 3's within BEHIND_BOUND, with the grants of the decision table for reads,
+    and the data is checked against the golden memory.
+    """
+    await forward_beside_late_link(dut, READER, HOLDER, "test_forward_beside_init_link")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_forward_beside_disabled_link(dut):
+    """A forwarding snoop whose forward link is DISABLED does not hold the home's line.
+
+    As test_forward_beside_init_link, with socket 1's link to socket 2 DISABLED and socket 2's side in
+    INIT.
+    """
+    await forward_beside_late_link(dut, HOLDER, READER, "test_forward_beside_disabled_link")
+
+
 TEST_NAMES = [
     "test_second_request_beside_disabled_link",
     "test_writebacks_beside_link_without_credit",
+    "test_forward_beside_init_link",
+    "test_forward_beside_disabled_link",
 ]
 
 # Cases that fail on the design today, each with the failure it must end in
@@ -341,6 +446,14 @@ KNOWN_FAILURES = {
         "so they are not sent until that link's next credit returns, after 3,000 cycles",
         r"ERROR .* WriteBack of line 0xc0040 to home 1 issued at edge 1191 was taken at edge 1196, sent never and "
         r"completed never, bound 208 edges$"),
+    "test_forward_beside_init_link": KnownFailure(
+        "the holder's answer to a forwarding SnpUnique waits for its link to the requester, which is in INIT, so "
+        "neither that read nor a third socket's read of the line completes until the link is UP",
+        r"ERROR .* socket 2 read of line 0x40040 issued at edge 1204 completed never, bound 416 edges$"),
+    "test_forward_beside_disabled_link": KnownFailure(
+        "the holder's answer to a forwarding SnpUnique waits for its DISABLED link to the requester, so neither "
+        "that read nor a third socket's read of the line completes until the link is UP",
+        r"ERROR .* socket 2 read of line 0x40040 issued at edge 1204 completed never, bound 416 edges$"),
 }
 
 # One pytest case per cocotb test, each run from the shared 4S build
