@@ -611,6 +611,30 @@ Replay and link-down
        within twice the idle round trip plus 100 cycles while the first
        waits, and the first completes once link 2 is UP.
      - none
+   * - ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+     - As above, with a second requester of socket 0 reading the line of
+       socket 3 before the four. The four are sent and complete within the
+       same bound of their issue, and both reads of the line complete, one
+       after the other, once link 2 is UP.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_writebacks_beside_link_without_credit``
+     - Socket 0 holds four lines of socket 3 and four of socket 1 in M. Home
+       3 is slowed to 3,000 cycles while socket 0 has its whole REQ credit
+       window of reads outstanding there and eight more waiting. The die
+       writes back the lines of socket 3, then those of socket 1. The
+       WriteBacks to socket 1 complete within 208 cycles of their issue (L = 8
+       and a 20-cycle home), the others once home 3 answers, and both
+       homes' memories hold the written data.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``,
+       ``test_bridge_4s_link_wait_more.py::test_forward_beside_disabled_link``
+     - Socket 1 holds one line of socket 0 in M and one in E, and its link to
+       socket 2 is in INIT (or DISABLED). Socket 2 reads both lines, then
+       socket 3 does. Socket 2's reads complete within 416 cycles of their
+       issue and socket 3's within 832 (L = 8 and a 20-cycle home), with the
+       grants of the decision table for reads, and the data matches the
+       golden memory.
+     - none
    * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
      - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
        ReadShared at full rate, in one cycle and staggered. Every read
