@@ -985,8 +985,7 @@ the head while ``trk_req_link_full`` is set for its link, as the fabric port
 does, and runs the tracker with a limit of 2 entries per link that is not UP.
 Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
 ``ent_behind_q``, ``ent_ahead_q``, ``ent_link_q``, ``free_valid``,
-``free_idx`` and ``alloc_fire`` for the assertions, and ``issue_in_ready``
-for a cover point.
+``free_idx``, ``alloc_fire`` and ``wait_count_q`` for the assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1007,17 +1006,21 @@ for a cover point.
    * - ``a_link_share``
      - A link that has been neither UP nor DOWN since reset holds no more
        live entries than the limit.
+   * - ``a_link_count``
+     - The strengthening invariant of ``a_link_share`` described below.
    * - ``a_free_pick_fresh``
      - The free entry held by ``mcb_rr_pick`` is not live.
    * - ``a_alloc_free``
      - A request taken by the tracker gets an entry that is not live.
 
-``a_one_entry_per_line`` needs no strengthening invariant. On its own it is
-proved by induction at depth 3 and fails at depth 2, because the registered
-match ties the request at the skid head to the table of the cycle before.
-``a_req_line_untracked`` states that step at the tracker's request port.
-The tracker proof runs on bitwuzla because yices did not finish the
-induction step within the 600 s limit.
+The assertions are proved together by k-induction at depth 10.
+``a_req_line_untracked`` states at the tracker's request port the step that
+ties the request at the skid head to the table of the cycle before.
+``a_link_share`` is not inductive on its own, so ``a_link_count`` also
+asserts that the tracker's count of a link not yet opened is at least its
+live entries and at most the limit, and that ``trk_req_link_full`` is set
+exactly at the limit. The tracker proof runs on bitwuzla because yices did
+not finish the induction step within the 600 s limit.
 
 The die REQ input of the skid is free in every cycle. The harness models the
 rest of the fabric port as follows:
@@ -1037,9 +1040,9 @@ die's answers and every ready. The proof therefore covers any order and timing
 of completions, retirements and link-down events, legal or not.
 
 The harness reaches a request held back while its line is live, with a free
-entry and issue-queue room, at step 5, a second entry for a line after the
-first one retired at step 7, and a full table at step 8 (``make
-formal-cover``).
+entry, at step 5, a read taken while its line is live at step 5, a link at
+its limit at step 6, and a full table and a second entry for a line after
+the first one retired at step 8 (``make formal-cover``).
 
 Link layer
 ----------
