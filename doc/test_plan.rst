@@ -618,13 +618,13 @@ Replay and link-down
        after the other, once link 2 is UP.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_writebacks_beside_link_without_credit``
-     - Socket 0 holds four lines of socket 3 and four of socket 1 in M. Home
-       3 is slowed to 3,000 cycles while socket 0 has its whole REQ credit
-       window of reads outstanding there and eight more waiting. The die
-       writes back the lines of socket 3, then those of socket 1. The
-       WriteBacks to socket 1 complete within 208 cycles of their issue (L = 8
-       and a 20-cycle home), the others once home 3 answers, and both
-       homes' memories hold the written data.
+     - In each of three rounds socket 0 holds four lines of socket 3 and four
+       of socket 1 in M. Home 3 is slowed to 1,500 cycles while socket 0 has
+       its whole REQ credit window of reads outstanding there, with 0, 4 or 8
+       more waiting for that credit. The die writes back the lines of socket
+       3, then those of socket 1. The WriteBacks to socket 1 complete within
+       208 cycles of their issue (L = 8 and a 20-cycle home), the others once
+       home 3 answers, and both homes' memories hold the written data.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``,
        ``test_bridge_4s_link_wait_more.py::test_forward_beside_disabled_link``

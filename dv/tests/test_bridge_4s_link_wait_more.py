@@ -24,9 +24,10 @@ FAST_HOME = 1
 EVERY_LINK = (1 << LINKS) - 1
 
 # Home answer time that keeps a full REQ credit window outstanding through the observation
-SLOW_HOME_LATENCY = 3000
+SLOW_HOME_LATENCY = 1500
+WRITEBACK_OBSERVE = 1000
 # Reads beyond that window, which fill whatever queues the link has ahead of its credit check
-EXTRA_READS = 8
+EXTRA_READS = (0, 4, 8)
 SLOW_WRITEBACKS = 4
 FAST_WRITEBACKS = 4
 
@@ -222,39 +223,16 @@ async def test_second_request_beside_disabled_link(dut):
 
 
 # Case 2: WriteBacks for an UP link behind WriteBacks for a link without REQ credit
-@cocotb.test(timeout_time=10, timeout_unit="ms")
-async def test_writebacks_beside_link_without_credit(dut):
-    """WriteBacks for a link with REQ credit do not wait for another link's credit.
-
-    The rule checked is the specification's "They hold no other link's traffic, so requests, WriteBacks
-    and CompAcks for the links that are UP are taken and sent as usual", applied to a link that is UP
-    but has no REQ credit. Note that the specification's meeting table still lets a WriteBack for a
-    link without REQ credit hold the tracker's two-entry WriteBack send queue, so that WriteBacks for
-    other links wait for that link's next credit. A link that was never UP cannot be used here,
-    because a socket can only hold a remote line in M through its home's link, and clearing a
-    LINK_CTRL bit has no effect until reset. Socket 0 holds lines of sockets 3 and 1 in M. Socket 3's
-    home is slowed so that a full window of socket 0's reads stays outstanding there, leaving socket
-    0 no REQ credit on its link to socket 3, and more reads wait for that credit. The die then writes
-    back the lines of socket 3 and then those of socket 1. The WriteBacks to socket 1 must complete
-    within COMPLETION_BOUND of their issue, and the others once socket 3's home answers, with the
-    written data in both homes' memories.
-    """
-    bench = Bench4(dut, HALF_DELAY)
-    await bench.start()
-    credits = bench.split[LATE_HOME][link_of(LATE_HOME, REQUESTER)]
-    lines = {LATE_HOME: [home_line(LATE_HOME, 0x40 + k) for k in range(SLOW_WRITEBACKS + credits + EXTRA_READS)],
-             FAST_HOME: [home_line(FAST_HOME, 0x40 + k) for k in range(FAST_WRITEBACKS)]}
-    await bench.bring_up(world_options=options(lines=lines))
-    await bench.wait_filter_cleared()
+async def writeback_round(bench, extra, slow_lines, fast_lines, reads, problems):
+    """One round of case 2 with extra reads waiting for the slow link's credit ahead of the WriteBacks."""
     world = bench.world
-    agent = world.agent(REQUESTER, lines[FAST_HOME][0])
-    slow_lines = lines[LATE_HOME][:SLOW_WRITEBACKS]
-    fast_lines = lines[FAST_HOME]
-    reads = lines[LATE_HOME][SLOW_WRITEBACKS:]
-    problems = []
+    agent = world.agent(REQUESTER, fast_lines[0])
+    credits = len(reads) - extra
+    label = f"round with {extra} reads waiting"
 
     # Take the lines to write back in M
-    bench.info(f"socket {REQUESTER} takes {[hex(line) for line in slow_lines + fast_lines]} unique and stores to them")
+    bench.info(f"{label}: socket {REQUESTER} takes {[hex(line) for line in slow_lines + fast_lines]} unique and "
+               f"stores to them")
     for line in slow_lines + fast_lines:
         agent.operate("read_unique", line)
     await bench.wait_until(world.idle, 2000, "the ReadUniques to complete")
@@ -266,10 +244,9 @@ async def test_writebacks_beside_link_without_credit(dut):
     # Use up socket 0's REQ credit on its link to the slowed home
     watch = bench.watch[(REQUESTER, LATE_HOME)]
     world.homes[LATE_HOME].latency = SLOW_HOME_LATENCY
-    bench.watchdog = SLOW_HOME_LATENCY + 2000
-    bench.info(f"home {LATE_HOME} now answers after {SLOW_HOME_LATENCY} edges; socket {REQUESTER} sends {credits} "
-               f"ReadShared to it, its whole REQ credit on link {link_of(REQUESTER, LATE_HOME)}, and {EXTRA_READS} more "
-               f"that wait for credit")
+    bench.info(f"{label}: home {LATE_HOME} now answers after {SLOW_HOME_LATENCY} edges; socket {REQUESTER} sends "
+               f"{credits} ReadShared to it, its whole REQ credit on link {link_of(REQUESTER, LATE_HOME)}, and "
+               f"{extra} more that wait for credit")
     before = watch.used[fl.REQ]
     for line in reads:
         agent.operate("read_shared", line)
@@ -287,26 +264,25 @@ async def test_writebacks_beside_link_without_credit(dut):
     # Write back the slow home's lines, then the fast home's
     start_probe(bench)
     issued = bench.edge_now()
-    bench.info(f"socket {REQUESTER} writes back {[hex(line) for line in slow_lines]} (home {LATE_HOME}, no REQ credit), "
-               f"then {[hex(line) for line in fast_lines]} (home {FAST_HOME})")
+    bench.info(f"{label}: socket {REQUESTER} writes back {[hex(line) for line in slow_lines]} (home {LATE_HOME}, no "
+               f"REQ credit), then {[hex(line) for line in fast_lines]} (home {FAST_HOME})")
     for line in slow_lines + fast_lines:
         agent.operate("write_back", line)
-    waited = await wait_or_observe(bench, lambda: any(agent.busy(line) for line in fast_lines), OBSERVE)
+    waited = await wait_or_observe(bench, lambda: any(agent.busy(line) for line in fast_lines), WRITEBACK_OBSERVE)
+    before = len(problems)
     for line in fast_lines:
         taken = next(iter(taken_events(bench, REQUESTER, line)), None)
         sent = next(iter(sent_headers(bench, REQUESTER, FAST_HOME, line, fl.OP_WRITE_BACK)), None)
         done = answer_of(bench, REQUESTER, taken, "rsp_out", COMP)
-        bench.info(f"WriteBack of line {line:#x} (home {FAST_HOME}): issued at edge {issued}, taken "
-                   f"{describe_edge(taken and taken[0])}, on the link {describe_edge(sent and sent[0])}, Comp "
-                   f"{describe_edge(done and done[0])}")
         if done is None or done[0] - issued > COMPLETION_BOUND:
-            problems.append(f"WriteBack of line {line:#x} to home {FAST_HOME} issued at edge {issued} was taken "
-                            f"{describe_edge(taken and taken[0])}, sent {describe_edge(sent and sent[0])} and "
+            problems.append(f"{label}: WriteBack of line {line:#x} to home {FAST_HOME} issued at edge {issued} was "
+                            f"taken {describe_edge(taken and taken[0])}, sent {describe_edge(sent and sent[0])} and "
                             f"completed {describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
     if any(sent_headers(bench, REQUESTER, LATE_HOME, line, fl.OP_WRITE_BACK) for line in slow_lines):
         bench.fail(f"a WriteBack left on socket {REQUESTER}'s link to socket {LATE_HOME} without REQ credit, so the "
                    f"case was not set up")
-    bench.info(f"after {waited} edges: {len(problems)} problems with the WriteBacks to home {FAST_HOME}")
+    bench.info(f"{label}: after {waited} edges, {len(problems) - before} problems with the WriteBacks to home "
+               f"{FAST_HOME}")
 
     # Let the slow home answer and the remaining WriteBacks complete
     world.homes[LATE_HOME].latency = HOME_LATENCY
@@ -316,15 +292,50 @@ async def test_writebacks_beside_link_without_credit(dut):
         taken = next(iter(taken_events(bench, REQUESTER, line)), None)
         sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_WRITE_BACK)), None)
         done = answer_of(bench, REQUESTER, taken, "rsp_out", COMP)
-        bench.info(f"WriteBack of line {line:#x} (home {home}): on the link {describe_edge(sent and sent[0])}, Comp "
+        bench.info(f"{label}: WriteBack of line {line:#x} (home {home}) issued at edge {issued}: taken "
+                   f"{describe_edge(taken and taken[0])}, on the link {describe_edge(sent and sent[0])}, Comp "
                    f"{describe_edge(done and done[0])}")
         if done is None:
-            problems.append(f"WriteBack of line {line:#x} to home {home} did not complete")
-    for line in slow_lines + fast_lines:
+            problems.append(f"{label}: WriteBack of line {line:#x} to home {home} did not complete")
         bench.expect_state(REQUESTER, line, (I,))
-        home = bench.address_map(line)
         if world.homes[home].memory.get(line) != values[line]:
-            problems.append(f"home {home} memory lacks the written-back value of line {line:#x}")
+            problems.append(f"{label}: home {home} memory lacks the written-back value of line {line:#x}")
+    bench.check(label)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_writebacks_beside_link_without_credit(dut):
+    """WriteBacks for a link with REQ credit do not wait for another link's credit.
+
+    The rule checked is the specification's "They hold no other link's traffic, so requests, WriteBacks
+    and CompAcks for the links that are UP are taken and sent as usual", applied to a link that is UP
+    but has no REQ credit. Note that the specification's meeting table still lets a WriteBack for a
+    link without REQ credit hold the tracker's two-entry WriteBack send queue, so that WriteBacks for
+    other links wait for that link's next credit. A link that was never UP cannot be used here,
+    because a socket can only hold a remote line in M through its home's link, and clearing a
+    LINK_CTRL bit has no effect until reset. In each round socket 0 holds lines of sockets 3 and 1 in
+    M. Socket 3's home is slowed so that a full window of socket 0's reads stays outstanding there,
+    leaving socket 0 no REQ credit on its link to socket 3, and EXTRA_READS more reads wait for that
+    credit. The die then writes back the lines of socket 3 and then those of socket 1. The WriteBacks
+    to socket 1 must complete within COMPLETION_BOUND of their issue, and the others once socket 3's
+    home answers, with the written data in both homes' memories.
+    """
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    credits = bench.split[LATE_HOME][link_of(LATE_HOME, REQUESTER)]
+    slow_count = [SLOW_WRITEBACKS + credits + extra for extra in EXTRA_READS]
+    lines = {LATE_HOME: [home_line(LATE_HOME, 0x40 + k) for k in range(sum(slow_count))],
+             FAST_HOME: [home_line(FAST_HOME, 0x40 + k) for k in range(FAST_WRITEBACKS * len(EXTRA_READS))]}
+    await bench.bring_up(world_options=options(lines=lines))
+    await bench.wait_filter_cleared()
+    bench.watchdog = SLOW_HOME_LATENCY + 2000
+    problems = []
+
+    # Sweep the reads that wait for the slow link's credit ahead of the WriteBacks
+    for index, extra in enumerate(EXTRA_READS):
+        slow = lines[LATE_HOME][sum(slow_count[:index]):sum(slow_count[:index + 1])]
+        fast = lines[FAST_HOME][FAST_WRITEBACKS * index:FAST_WRITEBACKS * (index + 1)]
+        await writeback_round(bench, extra, slow[:SLOW_WRITEBACKS], fast, slow[SLOW_WRITEBACKS:], problems)
     await finish(bench, "test_writebacks_beside_link_without_credit")
     for problem in problems:
         bench.fail(problem)
@@ -442,10 +453,10 @@ KNOWN_FAILURES = {
         "so reads for UP links are not sent within 2,000 cycles",
         r"ERROR .* ReadShared of line 0xc0040 taken at edge 1058 was sent on its UP link never, bound 24 edges$"),
     "test_writebacks_beside_link_without_credit": KnownFailure(
-        "WriteBacks for socket 1 wait behind WriteBacks for a link that has no REQ credit and reads queued for it, "
-        "so they are not sent until that link's next credit returns, after 3,000 cycles",
-        r"ERROR .* WriteBack of line 0xc0040 to home 1 issued at edge 1191 was taken at edge 1196, sent never and "
-        r"completed never, bound 208 edges$"),
+        "with reads waiting for a link that has no REQ credit, WriteBacks for socket 1 issued behind WriteBacks for "
+        "that link are taken at once but not sent until its next credit returns, about 1,470 cycles later",
+        r"ERROR .* round with 4 reads waiting: WriteBack of line 0xc0044 to home 1 issued at edge 2876 was taken at "
+        r"edge 2881, sent never and completed never, bound 208 edges$"),
     "test_forward_beside_init_link": KnownFailure(
         "the holder's answer to a forwarding SnpUnique waits for its link to the requester, which is in INIT, so "
         "neither that read nor a third socket's read of the line completes until the link is UP",
