@@ -559,14 +559,18 @@ row E1 was checked against the rules as merged.
      - critical
      - No fix. The per-entry wait is stated, and the stall of the shared
        input is listed in the README's known issues.
-     - ``test_bridge_4s_link_wait.py`` covers the single request only
+     - ``test_bridge_4s_link_wait.py`` (a single request) and
+       ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+       (a second request for the line, expected to fail). The full tracker is
+       not covered.
    * - E3
      - 4S: a forwarding snoop whose forward socket's link is in INIT holds
        the forwarder's answer, so the home's remote phase and its line wait
        until that link is UP.
      - critical
      - No fix. Listed in the README's known issues.
-     - Not covered
+     - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``
+       and ``test_forward_beside_disabled_link``, expected to fail
    * - E4
      - A local-home snoop that meets an unanswered RELEASE waits while up to
        255 proxy filter requests are taken ahead of it.
