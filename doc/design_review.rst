@@ -557,20 +557,24 @@ row E1 was checked against the rules as merged.
        or a second request for the line of one of them waits in the REQ input
        skid, and requests for the UP links then wait at ``die_req_in``.
      - critical
-     - No fix. The per-entry wait is stated, and the stall of the shared
-       input is listed in the README's known issues.
+     - A second read of the line waits in a tracker entry of its own, and
+       requests for a link that is not UP take at most 32 entries. The
+       remaining in-order wait at ``die_req_in`` (a request past that bound,
+       a third read of the line, or a WriteBack or Evict of a live line) is
+       stated in the specification's meetings table.
      - ``test_bridge_4s_link_wait.py`` (a single request) and
        ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
-       (a second request for the line, expected to fail). The full tracker is
-       not covered.
+       (a second request for the line). The bound is proved at a limit of 2
+       by the tracker's formal harness and not covered in simulation.
    * - E3
      - 4S: a forwarding snoop whose forward socket's link is in INIT holds
        the forwarder's answer, so the home's remote phase and its line wait
        until that link is UP.
      - critical
-     - No fix. Listed in the README's known issues.
+     - The forwarder answers such a snoop without forwarding, and the home
+       serves the requester as for any holder that did not forward.
      - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``
-       and ``test_forward_beside_disabled_link``, expected to fail
+       and ``test_forward_beside_disabled_link``
    * - E4
      - A local-home snoop that meets an unanswered RELEASE waits while up to
        255 proxy filter requests are taken ahead of it.

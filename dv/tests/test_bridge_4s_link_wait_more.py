@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, start_probe  # noqa: E402
 from test_bridge_4s_link_wait import COMPLETION_BOUND, HALF_DELAY, HOME_LATENCY, OBSERVE, SEND_BOUND  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -446,26 +446,5 @@ TEST_NAMES = [
     "test_forward_beside_disabled_link",
 ]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_second_request_beside_disabled_link": KnownFailure(
-        "a second die request for a line whose link is DISABLED waits in the REQ input skid and holds die_req_in, "
-        "so reads for UP links are not sent within 2,000 cycles",
-        r"ERROR .* ReadShared of line 0xc0040 taken at edge 1058 was sent on its UP link never, bound 24 edges$"),
-    "test_writebacks_beside_link_without_credit": KnownFailure(
-        "with reads waiting for a link that has no REQ credit, WriteBacks for socket 1 issued behind WriteBacks for "
-        "that link are taken at once but not sent until its next credit returns, about 1,470 cycles later",
-        r"ERROR .* round with 4 reads waiting: WriteBack of line 0xc0044 to home 1 issued at edge 2876 was taken at "
-        r"edge 2881, sent never and completed never, bound 208 edges$"),
-    "test_forward_beside_init_link": KnownFailure(
-        "the holder's answer to a forwarding SnpUnique waits for its link to the requester, which is in INIT, so "
-        "neither that read nor a third socket's read of the line completes until the link is UP",
-        r"ERROR .* socket 2 read of line 0x40040 issued at edge 1204 completed never, bound 416 edges$"),
-    "test_forward_beside_disabled_link": KnownFailure(
-        "the holder's answer to a forwarding SnpUnique waits for its DISABLED link to the requester, so neither "
-        "that read nor a third socket's read of the line completes until the link is UP",
-        r"ERROR .* socket 2 read of line 0x40040 issued at edge 1204 completed never, bound 416 edges$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES)
