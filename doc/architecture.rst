@@ -203,11 +203,10 @@ operation on the line must be issued after the update.
 
 The outbound tracker must compare a die request's line with its entries
 before it takes the request. It makes that compare a cycle early on the line
-and opcode that the fabric port's REQ skid will present next
-(``trk_req_next_addr`` and ``trk_req_next_opcode``, from the skid's
-``out_next_data``) and registers the result, so ``trk_req_ready`` and
-``die_req_in_ready`` come from registers. A request that the tracker cannot
-take for its line waits in the REQ skid.
+that the fabric port's REQ skid will present next (``trk_req_next_addr``,
+from the skid's ``out_next_data``) and registers the result, so
+``trk_req_ready`` and ``die_req_in_ready`` come from registers. A request
+whose line is live waits in the REQ skid.
 
 The tracker's per-link limit on entries for a link that is not UP is a
 register per link (``trk_req_link_full``). The fabric port selects the bit of
@@ -497,27 +496,19 @@ Outbound tracker
 
 The same-line CAM compares the line that the fabric port's REQ skid will
 present in the next cycle with every live entry and with the request taken in
-this cycle. It registers three results: whether the line has an entry, the
-index of the line's active entry, and whether the request must be held, which
-is the case for a WriteBack or Evict and for a read whose line already has a
-waiting entry. While the hold is set, ``trk_req_ready`` is low and the request
-waits in the REQ skid. Its WriteData waits in the fabric port as for any
-WriteBack still in the skid. Once offered to the DAT merge, a WriteData stays
-offered until it is taken, even when a later WriteBack enters the REQ skid. An
-entry that retires still matches in its last cycle, so a held request is taken
-one cycle after its line is freed. A die request takes an entry in the
-``_s1`` cycle of the fabric port if it is not held and an entry is free. The
-free entry is chosen a cycle ahead by ``mcb_rr_pick``, in rotating order.
-
-A read taken while its line has an entry becomes a waiting entry
-(``ent_behind_q``), and records the index of the active entry ahead of it
-(``ent_ahead_q``). If that entry is already gone or retires in the same cycle,
-the read is taken as an ordinary entry instead. A waiting entry is left out of
-its link's issue pick and out of the remote-snoop table's view of the
-entries, and it is released in the cycle the entry ahead retires, when the
-four retire ports are compared with every waiting entry's ``ent_ahead_q``. It
-then waits for its link's issue pick like any request that missed the
-direct path into the issue queue.
+this cycle, and registers the match. While the match is set,
+``trk_req_ready`` is low and the request waits in the REQ skid. Its WriteData
+waits in the fabric port as for any WriteBack still in the skid. Once offered
+to the DAT merge, a WriteData stays offered until it is taken, even when a
+later WriteBack enters the REQ skid. An entry that
+retires still matches in its last cycle, so a held request is taken one cycle
+after its line is freed. A die request takes an entry in the ``_s1`` cycle of
+the fabric port if its line is not live and an entry is free. Otherwise it
+waits in the REQ skid. The free entry is chosen a cycle ahead by
+``mcb_rr_pick``, in rotating order. No link state enters
+``trk_req_ready``. A request whose line is live holds the requests behind it
+while that line's entry waits, also when the entry waits for a link that is
+not UP.
 
 A count per link of the entries taken while that link is neither UP nor DOWN
 raises ``trk_req_link_full`` at 32. Entries of such a link cannot retire,
@@ -563,8 +554,7 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
    * - Intake
      - The snoop takes a free entry of its link.
    * - ``s1``
-     - CAM of the snoop line against every tracker entry that does not wait
-       behind another.
+     - CAM of the snoop line against every tracker entry.
    * - ``s2``
      - Decision from the live entry. A WriteBack with its data is answered from
        the line buffer, one without data waits for it, and a WriteBack whose
@@ -980,12 +970,12 @@ The harness ``mcb_out_tracker_formal`` drives the tracker's request ports
 through its own copy of the fabric port's REQ skid (``mcb_skid``), wired as in
 ``mcb_fabric_die_in``. The skid head drives ``trk_req_addr``,
 ``trk_req_opcode`` and ``trk_req_txnid``, and the skid's ``out_next_data``
-drives ``trk_req_next_addr`` and ``trk_req_next_opcode``. The harness holds
+drives ``trk_req_next_addr``. The harness holds
 the head while ``trk_req_link_full`` is set for its link, as the fabric port
 does, and runs the tracker with a limit of 2 entries per link that is not UP.
 Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
-``ent_behind_q``, ``ent_ahead_q``, ``ent_link_q``, ``free_valid``,
-``free_idx``, ``alloc_fire`` and ``wait_count_q`` for the assertions.
+``ent_link_q``, ``free_valid``, ``free_idx``, ``alloc_fire`` and
+``wait_count_q`` for the assertions.
 
 .. list-table::
    :header-rows: 1
@@ -994,15 +984,9 @@ Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
    * - Assertion
      - Claim
    * - ``a_one_entry_per_line``
-     - No two active entries (live and not waiting) have the same line.
-   * - ``a_one_waiting_per_line``
-     - No two waiting entries have the same line.
-   * - ``a_waiting_has_ahead``
-     - The entry named by a waiting entry's ``ent_ahead_q`` is active and has
-       its line.
+     - No two live entries have the same line.
    * - ``a_req_line_untracked``
-     - A request that the tracker takes while its line has a live entry is a
-       read, and the line has no waiting entry.
+     - A request that the tracker takes has no live entry of its line.
    * - ``a_link_share``
      - A link that has been neither UP nor DOWN since reset holds no more
        live entries than the limit.

@@ -923,12 +923,15 @@ finish towards the local home, and their responses are discarded by the DOWN
 transmitter.
 
 While a link is DISABLED or in INIT, transactions that need it wait in their
-tracker entries. They hold no other link's traffic, so requests, WriteBacks and
-CompAcks for the links that are UP are taken and sent as usual. Requests for
-such a link take at most 32 tracker entries. A further request for it waits at
-the REQ input until the link is UP or DOWN, and because the die REQ channel is
-in order, so does every request behind it (see `Meetings on one line or one
-resource`_).
+tracker entries, and WriteBacks and CompAcks for the links that are UP are
+sent without waiting for them. Requests for such a link take at most 32
+tracker entries, which leaves at least 64 of the 128 entries to requests for
+the links that are UP. The die REQ channel is in order and has no retry, so a
+request that the bridge cannot take waits at the REQ input with every request
+behind it. A request for a link that is UP is therefore taken unless a request
+ahead of it on ``die_req_in`` waits for a link that is not UP, either as a
+request past the 32 or as a request for the line of a tracker entry that
+waits for that link (see `Meetings on one line or one resource`_).
 
 Coherence protocol
 ==================
@@ -970,10 +973,8 @@ Requests at the requesting bridge
 ---------------------------------
 
 A request on ``die_req_in`` whose address decodes to a remote home takes an
-outbound tracker entry and goes to the link that faces the home. A read whose
-line already has a tracker entry also takes an entry, and waits there until
-that entry retires. Only then is it sent, and only then does it count for
-remote snoops of the line. The bridge answers each request as follows.
+outbound tracker entry and goes to the link that faces the home. The bridge
+answers each request as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1447,16 +1448,12 @@ Meetings on one line or one resource
 
    * - Case
      - Outcome
-   * - Two die reads for one line at the requesting bridge
-     - The second is taken into a tracker entry of its own and waits there,
-       unsent, until the first entry retires. Requests behind it are taken
-       as usual.
-   * - A third read for that line, or a WriteBack or Evict for the line of a
-       tracker entry
-     - It waits in the REQ input skid, and so does every request behind it.
-       A read is taken, to wait in its turn, in the cycle after the line's
-       first entry retires, and a WriteBack or Evict in the cycle after the
-       line's last entry retires.
+   * - Two die requests for one line at the requesting bridge
+     - The second waits in the REQ input skid, and so does every request
+       behind it. It is taken in the cycle after the first request's tracker
+       entry retires. If that entry waits for a link that is DISABLED or in
+       INIT, the requests behind the second, including those for the links
+       that are UP, wait until that link is UP or DOWN and the entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT
@@ -1464,8 +1461,7 @@ Meetings on one line or one resource
        links are taken and sent without waiting for it.
    * - 32 tracker entries hold requests for a link that is DISABLED or in INIT
      - A further request for that link waits at the REQ input, and so does
-       every request behind it, until the link is UP or DOWN. Requests for
-       the links that are UP always find the remaining entries.
+       every request behind it, until the link is UP or DOWN.
    * - Several requests for one link
      - Each link sends its requests without data from the tracker entries in
        rotating order, so such a request waits for at most one send of every

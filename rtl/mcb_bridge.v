@@ -280,7 +280,6 @@ module mcb_bridge #(
   wire [ 47:0] trk_req_addr;
   wire [  9:0] trk_req_txnid;
   wire [  1:0] trk_req_link;
-  wire [  2:0] trk_req_next_opcode;
   wire [ 47:0] trk_req_next_addr;
   wire [NUM_LINKS-1:0] trk_req_link_full;
 
@@ -473,7 +472,6 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_next_opcode(trk_req_next_opcode),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
@@ -875,7 +873,6 @@ module mcb_bridge #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_next_opcode(trk_req_next_opcode),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),

@@ -97,7 +97,6 @@ module mcb_out_tracker_formal #(
   wire             req_remote_s1;
   wire [      1:0] req_link_s1;
   wire [LineW-1:0] req_next_line;
-  wire [      2:0] req_next_opcode;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
@@ -118,7 +117,6 @@ module mcb_out_tracker_formal #(
 
   assign {req_opcode_s1, req_line_s1, req_txnid_s1, req_remote_s1, req_link_s1} = req_data_s1;
   assign req_next_line = req_data_s0[LineLsb+:LineW];
-  assign req_next_opcode = req_data_s0[ReqW-1-:3];
 
   // Route the head as the fabric port does, holding it while its link's share is used up
   wire [NUM_LINKS-1:0] trk_req_link_full;
@@ -160,7 +158,6 @@ module mcb_out_tracker_formal #(
       .trk_req_addr      (trk_req_addr),
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
-      .trk_req_next_opcode(req_next_opcode),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
@@ -238,62 +235,34 @@ module mcb_out_tracker_formal #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Entry table, read by name because the property is about the tracker's own state
-  localparam integer EW = $clog2(ENTRIES);
   wire [      ENTRIES-1:0] ent_valid = u_dut.ent_valid_q;
   wire [ENTRIES*LineW-1:0] ent_line = u_dut.ent_line_q;
-  wire [      ENTRIES-1:0] ent_active = u_dut.ent_valid_q & ~u_dut.ent_behind_q;
-  wire [      ENTRIES-1:0] ent_waiting = u_dut.ent_valid_q & u_dut.ent_behind_q;
-  wire [   ENTRIES*EW-1:0] ent_ahead = u_dut.ent_ahead_q;
-  wire                     req_read = (req_opcode_s1 != MCB_DREQ_WRITE_BACK) &&
-      (req_opcode_s1 != MCB_DREQ_EVICT);
 
-  // Find two active or two waiting entries of one line, a waiting entry without its active entry
-  // ahead, and entries of the line at the tracker input
+  // Find two live entries of one line, and a live entry of the line at the tracker input
   reg                      line_twice;
-  reg                      wait_twice;
-  reg                      ahead_lost;
   reg                      req_tracked;
-  reg                      req_waiting;
-  reg  [           EW-1:0] ahead;
 
   always @* begin : scan
     integer i;
     integer j;
     line_twice  = 1'b0;
-    wait_twice  = 1'b0;
-    ahead_lost  = 1'b0;
     req_tracked = 1'b0;
-    req_waiting = 1'b0;
-    ahead       = {EW{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       req_tracked = req_tracked || (ent_valid[i] && (ent_line[i*LineW+:LineW] == req_line_s1));
-      req_waiting = req_waiting || (ent_waiting[i] && (ent_line[i*LineW+:LineW] == req_line_s1));
-      ahead = ent_ahead[i*EW+:EW];
-      ahead_lost = ahead_lost || (ent_waiting[i] && !(ent_active[ahead] &&
-          (ent_line[ahead*LineW+:LineW] == ent_line[i*LineW+:LineW])));
       for (j = i + 1; j < ENTRIES; j = j + 1) begin
-        line_twice = line_twice || (ent_active[i] && ent_active[j] &&
-            (ent_line[i*LineW+:LineW] == ent_line[j*LineW+:LineW]));
-        wait_twice = wait_twice || (ent_waiting[i] && ent_waiting[j] &&
+        line_twice = line_twice || (ent_valid[i] && ent_valid[j] &&
             (ent_line[i*LineW+:LineW] == ent_line[j*LineW+:LineW]));
       end
     end
   end
 
-  // Never two active entries for one line, nor two waiting ones, and a waiting entry always has
-  // the line's active entry ahead of it
+  // Never two live entries for one line
   a_one_entry_per_line :
   assert property (@(posedge clk) !started || !line_twice);
-  a_one_waiting_per_line :
-  assert property (@(posedge clk) !started || !wait_twice);
-  a_waiting_has_ahead :
-  assert property (@(posedge clk) !started || !ahead_lost);
 
-  // The tracker takes a request whose line is live only as a read, and only while none of the
-  // line waits
+  // The tracker takes no request whose line is live
   a_req_line_untracked :
-  assert property (@(posedge clk) !started || !trk_take || !req_tracked ||
-      (req_read && !req_waiting));
+  assert property (@(posedge clk) !started || !trk_take || !req_tracked);
 
   // Requests for a link that has not yet been UP or DOWN take no more than their share of
   // entries. The link state input is free, so a link that was UP is left out.
@@ -366,8 +335,6 @@ module mcb_out_tracker_formal #(
   c_line_held :
   cover property (@(posedge clk) started && trk_req_valid && !trk_req_ready && req_tracked &&
       u_dut.free_valid);
-  c_line_waits :
-  cover property (@(posedge clk) started && trk_take && req_tracked);
   c_link_share :
   cover property (@(posedge clk) started && (trk_req_link_full != {NUM_LINKS{1'b0}}));
   c_line_again :

@@ -14,8 +14,7 @@ module mcb_out_tracker_sva #(
     input logic         trk_req_valid,
     input logic         trk_req_ready,
     input logic [ 41:0] trk_req_line,
-    input logic         trk_req_read,
-    input logic         line_hold,
+    input logic         line_hit,
     input logic [NUM_LINKS-1:0] ltx_req_valid,
     input logic [NUM_LINKS-1:0] ltx_req_ready,
     input logic [NUM_LINKS*128-1:0] ltx_req_hdr,
@@ -39,8 +38,6 @@ module mcb_out_tracker_sva #(
     // Entry table
     input logic [        ENTRIES-1:0] ent_valid,
     input logic [     ENTRIES*42-1:0] ent_line,
-    input logic [        ENTRIES-1:0] ent_behind,
-    input logic [ENTRIES*$clog2(ENTRIES)-1:0] ent_ahead,
     input logic [        ENTRIES-1:0] ent_data,
     input logic [        ENTRIES-1:0] ent_comp,
     input logic [        ENTRIES-1:0] ent_fwd,
@@ -278,51 +275,21 @@ module mcb_out_tracker_sva #(
       (ltx_req_valid == '0) && !ltx_rsp_valid && !ltx_dat_valid && !trk_rsp_out_valid &&
       !trk_dat_out_valid && !trk_snp_out_valid && (snp_credit_free == '0));
 
-  // Keep one active entry and at most one waiting entry per line
-  logic [ENTRIES-1:0] ent_active;
-  logic [ENTRIES-1:0] ent_waiting;
-  assign ent_active  = ent_valid & ~ent_behind;
-  assign ent_waiting = ent_valid & ent_behind;
-
+  // Keep one live entry per line
   a_one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_active, ent_line));
-  a_one_waiting_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_waiting, ent_line));
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
 
-  // Keep a waiting entry behind a live active entry of its line
-  function automatic logic ahead_lost(input logic [ENTRIES-1:0] active,
-                                      input logic [ENTRIES-1:0] waiting,
-                                      input logic [ENTRIES*42-1:0] line,
-                                      input logic [ENTRIES*$clog2(ENTRIES)-1:0] ahead);
-    logic found;
-    int a;
-    found = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      a = int'(ahead[e*$clog2(ENTRIES)+:$clog2(ENTRIES)]);
-      if (waiting[e] && !(active[a] && (line[a*42+:42] == line[e*42+:42]))) found = 1'b1;
-    end
-    return found;
-  endfunction
-
-  a_waiting_has_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !ahead_lost(ent_active, ent_waiting, ent_line, ent_ahead));
-
-  // Take a request whose line is live only as a read, and only while none of the line waits
+  // Take no request whose line is live
   a_req_line_untracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && trk_req_ready && line_live(ent_valid, ent_line, trk_req_line) |->
-      trk_req_read && !line_live(ent_waiting, ent_line, trk_req_line));
+      trk_req_valid && trk_req_ready |-> !line_live(ent_valid, ent_line, trk_req_line));
 
-  // Hold a same-line request for no longer than the entry that blocks it lives and one cycle
-  logic req_blocked;
-  assign req_blocked = trk_req_read ? line_live(ent_waiting, ent_line, trk_req_line) :
-      line_live(ent_valid, ent_line, trk_req_line);
-
+  // Hold a same-line request for no longer than its entry lives and one cycle
   a_req_line_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && !req_blocked && $past(trk_req_valid && !trk_req_ready && !req_blocked)
-      |-> !line_hold);
+      trk_req_valid && !line_live(ent_valid, ent_line, trk_req_line) &&
+      $past(trk_req_valid && !trk_req_ready && !line_live(ent_valid, ent_line, trk_req_line))
+      |-> !line_hit);
 
   // Allocate only a free entry
   a_alloc_free :
@@ -398,8 +365,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
     .trk_req_line(trk_req_addr[47:6]),
-    .trk_req_read((trk_req_opcode != MCB_DREQ_WRITE_BACK) && (trk_req_opcode != MCB_DREQ_EVICT)),
-    .line_hold(line_hold_q),
+    .line_hit(line_hit_q),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
     .ltx_req_hdr(ltx_req_hdr),
@@ -431,8 +397,6 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .trk_snp_out_payload({trk_snp_out_opcode, trk_snp_out_addr, trk_snp_out_txnid}),
     .ent_valid(ent_valid_q),
     .ent_line(ent_line_q),
-    .ent_behind(ent_behind_q),
-    .ent_ahead(ent_ahead_q),
     .ent_data(ent_data_q),
     .ent_comp(ent_comp_q),
     .ent_fwd(ent_fwd_q),

@@ -66,7 +66,7 @@ class Tracker:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
                 "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
-                "trk_req_next_addr", "trk_req_next_opcode", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
+                "trk_req_next_addr", "trk_rsp_in_opcode", "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err",
                 "trk_rsp_in_state", "trk_dat_in_opcode", "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
                 "lrx_dat_hdr", "lrx_dat_data", "lrx_dat_link", "lrx_snp_hdr", "lrx_snp_link", "link_down",
@@ -178,18 +178,14 @@ class Tracker:
         return [(header.txnid, link) for header, link in self.rsp_headers if header.opcode == fl.OP_COMP_ACK]
 
     async def ready_for(self, line):
-        """trk_req_ready in the cycle after the fabric port announces a WriteBack of the line as its next
-        request. A read may be taken to wait behind the line's entry, but a WriteBack is held until the
-        line has no entry."""
+        """trk_req_ready in the cycle after the fabric port announces the line as its next request."""
         await FallingEdge(self.dut.clk)
-        self.dut.trk_req_next_opcode.value = DREQ_WRITE_BACK
         self.dut.trk_req_next_addr.value = line << 6
         await RisingEdge(self.dut.clk)
         await ReadOnly()
         ready = int(self.dut.trk_req_ready.value)
         await FallingEdge(self.dut.clk)
         self.dut.trk_req_next_addr.value = 0
-        self.dut.trk_req_next_opcode.value = 0
         return ready
 
     async def line_held(self, line):

@@ -60,7 +60,6 @@ module mcb_fabric_die_in #(
     output wire [47:0] trk_req_addr,
     output wire [ 9:0] trk_req_txnid,
     output wire [ 1:0] trk_req_link,
-    output wire [ 2:0] trk_req_next_opcode,
     output wire [47:0] trk_req_next_addr,
     input  wire [NUM_LINKS-1:0] trk_req_link_full,
 
@@ -398,8 +397,7 @@ module mcb_fabric_die_in #(
   assign trk_req_opcode = req_opcode_s1;
   assign trk_req_addr = {req_line_s1, {OFFSET_W{1'b0}}};
 
-  // Opcode and line of the next REQ head, for the tracker's registered same-line check
-  assign trk_req_next_opcode = req_data_s0[TXNID_W+LINE_ADDR_W+:REQ_OP_W];
+  // Line of the next REQ head, for the tracker's registered same-line check
   assign trk_req_next_addr = {req_data_s0[TXNID_W+:LINE_ADDR_W], {OFFSET_W{1'b0}}};
   assign trk_req_txnid = req_txnid_s1;
   assign trk_req_link = dec_link_s1;

@@ -88,7 +88,6 @@ module mcb_fabric_port #(
     output wire [47:0] trk_req_addr,
     output wire [ 9:0] trk_req_txnid,
     output wire [ 1:0] trk_req_link,
-    output wire [ 2:0] trk_req_next_opcode,
     output wire [47:0] trk_req_next_addr,
     input  wire [NUM_LINKS-1:0] trk_req_link_full,
 
@@ -271,7 +270,6 @@ module mcb_fabric_port #(
       .trk_req_addr     (trk_req_addr),
       .trk_req_txnid    (trk_req_txnid),
       .trk_req_link     (trk_req_link),
-      .trk_req_next_opcode(trk_req_next_opcode),
       .trk_req_next_addr(trk_req_next_addr),
       .trk_req_link_full(trk_req_link_full),
       .trk_rsp_in_valid (trk_rsp_in_valid),

@@ -23,8 +23,7 @@ module mcb_out_tracker #(
     input  wire [ 9:0] trk_req_txnid,
     input  wire [ 1:0] trk_req_link,
 
-    // Opcode and line of the next request at the tracker input
-    input wire [ 2:0] trk_req_next_opcode,
+    // Line of the next request at the tracker input
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [47:0] trk_req_next_addr,
@@ -164,8 +163,6 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_answered_q;
   reg [        ENTRIES-1:0] ent_hold_q;
   reg [        ENTRIES-1:0] ent_issue_q;
-  reg [        ENTRIES-1:0] ent_behind_q;
-  reg [     ENTRIES*EW-1:0] ent_ahead_q;
   reg [ ENTRIES*LINE_W-1:0] ent_line_q;
   reg [                2:0] ent_op_q       [0:ENTRIES-1];
   reg [ENTRIES*TXNID_W-1:0] ent_txnid_q;
@@ -200,10 +197,6 @@ module mcb_out_tracker #(
     end
   end
 
-  // Entries that retire in this cycle
-  wire [   RETIRES-1:0] retire_valid;
-  wire [RETIRES*EW-1:0] retire_idx;
-
   // Free entry, chosen a cycle ahead
   wire          free_valid;
   wire [EW-1:0] free_idx;
@@ -227,87 +220,33 @@ module mcb_out_tracker #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Check the line that the fabric port presents next, and register the result. The request
-  // allocated in this cycle has no entry yet, so it is compared on its own, and it is the line's
-  // active entry when it does not wait. An entry that retires in this cycle still matches, which
-  // keeps a held request one cycle longer.
+  // allocated in this cycle has no live entry yet, so it is compared on its own. An entry that
+  // retires in this cycle still matches, which keeps a held request one cycle longer.
   wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
   wire [LINE_W-1:0] next_line = trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W];
-  wire              next_read = (trk_req_next_opcode != MCB_DREQ_WRITE_BACK) &&
-      (trk_req_next_opcode != MCB_DREQ_EVICT);
-  wire              new_behind;
-  reg  [ENTRIES-1:0] next_match;
-  reg               next_live;
-  reg               next_behind;
-  reg               next_new;
-  reg  [    EW-1:0] next_ahead;
+  reg               next_hit;
   reg               line_hit_q;
-  reg               line_hold_q;
-  reg  [    EW-1:0] line_ahead_q;
 
   always @* begin : next_cam
     integer e;
-    next_live = alloc_fire && (req_line == next_line);
-    next_behind = next_live && new_behind;
-    next_new = next_live && !new_behind;
-    next_ahead = {EW{1'b0}};
+    next_hit = alloc_fire && (req_line == next_line);
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      next_match[e] = ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == next_line);
-      next_live = next_live || next_match[e];
-      next_behind = next_behind || (next_match[e] && ent_behind_q[e]);
-      next_ahead = next_ahead | ((next_match[e] && !ent_behind_q[e]) ? e[EW-1:0] : {EW{1'b0}});
-    end
-    if (next_new) begin
-      next_ahead = free_idx;
+      next_hit = next_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == next_line));
     end
   end
 
-  // A read may wait in an entry behind the line's entry, but only one per line, and a WriteBack
-  // or Evict never does
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_hit_q   <= 1'b0;
-      line_hold_q  <= 1'b0;
-      line_ahead_q <= {EW{1'b0}};
+      line_hit_q <= 1'b0;
     end else begin
-      line_hit_q   <= next_live;
-      line_hold_q  <= next_live && (next_behind || !next_read);
-      line_ahead_q <= next_ahead;
+      line_hit_q <= next_hit;
     end
   end
 
-  // Take a request unless its line already has a waiting entry
-  assign trk_req_ready = free_valid && !line_hold_q;
+  // Take a request whose line is not tracked
+  assign trk_req_ready = free_valid && !line_hit_q;
   assign alloc_fire = trk_req_valid && trk_req_ready;
   wire                          req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
-
-  // Wait behind the entry ahead unless that entry is already gone or retires now
-  reg                           ahead_retiring;
-
-  always @* begin : ahead_retire
-    integer r;
-    ahead_retiring = 1'b0;
-    for (r = 0; r < RETIRES; r = r + 1) begin
-      ahead_retiring = ahead_retiring ||
-          (retire_valid[r] && (retire_idx[r*EW+:EW] == line_ahead_q));
-    end
-  end
-
-  assign new_behind = line_hit_q && ent_valid_q[line_ahead_q] && !ahead_retiring;
-
-  // Release each waiting entry when the entry ahead of it retires
-  reg [ENTRIES-1:0] ent_wake;
-
-  always @* begin : wake_scan
-    integer e;
-    integer r;
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      ent_wake[e] = 1'b0;
-      for (r = 0; r < RETIRES; r = r + 1) begin
-        ent_wake[e] = ent_wake[e] ||
-            (retire_valid[r] && (retire_idx[r*EW+:EW] == ent_ahead_q[e*EW+:EW]));
-      end
-    end
-  end
 
   // Count the entries taken for each link that is not yet UP or DOWN
   reg [NUM_LINKS*WAIT_W-1:0] wait_count_q;
@@ -431,10 +370,10 @@ module mcb_out_tracker #(
       .cfg_socket_id(cfg_socket_id),
       .link_down    (link_down),
       .ent_valid    (ent_valid_q),
-      .ent_issue    (ent_issue_q & ~ent_behind_q),
+      .ent_issue    (ent_issue_q),
       .ent_link     (ent_link_q),
       .ent_fields   (issue_view),
-      .new_valid    (alloc_fire && !req_is_wb && !line_hit_q),
+      .new_valid    (alloc_fire && !req_is_wb),
       .new_opcode   (trk_req_opcode),
       .new_line     (req_line),
       .new_link     (trk_req_link),
@@ -498,6 +437,8 @@ module mcb_out_tracker #(
   wire [        EW-1:0] down_idx;
   wire                  down_comp;
   wire [   ENTRIES-1:0] ent_given;
+  wire [   RETIRES-1:0] retire_valid;
+  wire [RETIRES*EW-1:0] retire_idx;
   wire                  ldat_bad;
   wire                  lrsp_bad;
   wire                  ack_bad;
@@ -594,7 +535,6 @@ module mcb_out_tracker #(
       ent_answered_q <= {ENTRIES{1'b0}};
       ent_hold_q  <= {ENTRIES{1'b0}};
       ent_issue_q <= {ENTRIES{1'b0}};
-      ent_behind_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (alloc_fire && (free_idx == e[EW-1:0])) begin
@@ -607,11 +547,7 @@ module mcb_out_tracker #(
           ent_ack_q[e]   <= 1'b0;
           ent_answered_q[e] <= 1'b0;
           ent_issue_q[e] <= !req_is_wb && !issue_queued;
-          ent_behind_q[e] <= new_behind;
         end else begin
-          if (ent_wake[e]) begin
-            ent_behind_q[e] <= 1'b0;
-          end
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
           end
@@ -670,7 +606,6 @@ module mcb_out_tracker #(
         ent_op_q[e] <= trk_req_opcode;
         ent_txnid_q[e*TXNID_W+:TXNID_W] <= trk_req_txnid;
         ent_link_q[e*2+:2] <= trk_req_link;
-        ent_ahead_q[e*EW+:EW] <= line_ahead_q;
       end
       if (comp_read && (lrsp_idx == e[EW-1:0])) begin
         ent_fwd_link_q[e*2+:2] <= comp_fwd_link;
@@ -696,7 +631,7 @@ module mcb_out_tracker #(
     snp_hdr[MCB_HDR_FWD_BIT] = lrx_snp_hdr[MCB_HDR_FWD_BIT] && snp_fwd_open;
   end
 
-  // Remote-snoop table. An entry waiting behind another of its line is not seen by snoops.
+  // Remote-snoop table
   wire [ENTRIES-1:0] ent_partial = ent_read & (ent_data_q | ent_comp_q);
   wire               rsnp_rsp_valid;
   wire               rsnp_rsp_pop;
@@ -720,7 +655,7 @@ module mcb_out_tracker #(
       .lrx_snp_ready     (lrx_snp_ready),
       .lrx_snp_hdr       (snp_hdr),
       .lrx_snp_link      (lrx_snp_link),
-      .ent_valid         (ent_valid_q & ~ent_behind_q),
+      .ent_valid         (ent_valid_q),
       .ent_line          (ent_line_q),
       .ent_wb            (ent_wb),
       .ent_evict         (ent_evict),
