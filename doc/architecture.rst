@@ -1024,9 +1024,9 @@ die's answers and every ready. The proof therefore covers any order and timing
 of completions, retirements and link-down events, legal or not.
 
 The harness reaches a request held back while its line is live, with a free
-entry, at step 5, a read taken while its line is live at step 5, a link at
-its limit at step 6, and a full table and a second entry for a line after
-the first one retired at step 8 (``make formal-cover``).
+entry, at step 5, a link at its limit at step 6, and a full table and a
+second entry for a line after the first one retired at step 8 (``make
+formal-cover``).
 
 Link layer
 ----------
