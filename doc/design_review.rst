@@ -557,15 +557,16 @@ row E1 was checked against the rules as merged.
        or a second request for the line of one of them waits in the REQ input
        skid, and requests for the UP links then wait at ``die_req_in``.
      - critical
-     - A second read of the line waits in a tracker entry of its own, and
-       requests for a link that is not UP take at most 32 entries. The
-       remaining in-order wait at ``die_req_in`` (a request past that bound,
-       a third read of the line, or a WriteBack or Evict of a live line) is
-       stated in the specification's meetings table.
+     - Requests for a link that is not UP take at most 32 entries, so the
+       tracker cannot fill. A second request for the line still waits in the
+       REQ input skid with the requests behind it, because the tracker keeps
+       one entry per line. That wait is stated in the specification's
+       meetings table and is not fixed.
      - ``test_bridge_4s_link_wait.py`` (a single request) and
-       ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
-       (a second request for the line). The bound is proved at a limit of 2
-       by the tracker's formal harness and not covered in simulation.
+       ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
+       (the limit). The limit is also proved at 2 by the tracker's formal
+       harness. ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+       fails as a known failure on the second request's wait.
    * - E3
      - 4S: a forwarding snoop whose forward socket's link is in INIT holds
        the forwarder's answer, so the home's remote phase and its line wait

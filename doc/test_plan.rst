@@ -615,7 +615,17 @@ Replay and link-down
      - As above, with a second requester of socket 0 reading the line of
        socket 3 before the four. The four are sent and complete within the
        same bound of their issue, and both reads of the line complete, one
-       after the other, once link 2 is UP.
+       after the other, once link 2 is UP. This is a known failure, because
+       the second read waits in the REQ input skid and the four wait behind
+       it.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
+     - Socket 0 reads 32 lines of socket 3 while its link 2 is disabled, then
+       two lines of sockets 1 and 2, which are sent and complete within twice
+       the idle round trip plus 100 cycles. Two more reads for socket 3 and
+       two more for sockets 1 and 2 follow, and those two do not complete
+       within 2,000 cycles while link 2 stays disabled. Every read completes,
+       with data matching the golden memory, once link 2 is UP.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_writebacks_beside_link_without_credit``
      - In each of three rounds socket 0 holds four lines of socket 3 and four

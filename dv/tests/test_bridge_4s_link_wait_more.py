@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_4s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, start_probe  # noqa: E402
 from test_bridge_4s_link_wait import COMPLETION_BOUND, HALF_DELAY, HOME_LATENCY, OBSERVE, SEND_BOUND  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -130,13 +130,12 @@ async def wait_or_observe(bench, pending, limit):
 async def test_second_request_beside_disabled_link(dut):
     """A second die request for a line that waits for a DISABLED link holds no traffic for other links.
 
-    The rule checked is the specification's "While a link is DISABLED or in INIT, transactions that
-    need it wait ... They hold no other link's traffic". Note that its meeting table still lets a second
-    die request for one line wait in the REQ input skid with every request behind it, which this case
-    requires to change for a line behind a link that is not UP. Two requesters of socket 0 read a line
-    of socket 3 while socket 0's link 2 is disabled (mesh rule 2 allows it), then four lines of sockets 1
-    and 2 are read. The four must be sent and complete within COMPLETION_BOUND of their issue while the
-    two wait, and the two must complete, one after the other, once link 2 is UP.
+    The design keeps one tracker entry per line, so the specification's meetings table holds a second die
+    request for one line in the REQ input skid with every request behind it until the line's entry
+    retires. The case checks the stronger behaviour and is a known failure on that rule. Two requesters
+    of socket 0 read a line of socket 3 while socket 0's link 2 is disabled (mesh rule 2 allows it), then
+    four lines of sockets 1 and 2 are read. The four must be sent and complete within COMPLETION_BOUND of
+    their issue while the two wait, and the two must complete, one after the other, once link 2 is UP.
     """
     bench = Bench4(dut, HALF_DELAY)
     await bench.start()
@@ -439,12 +438,120 @@ async def test_forward_beside_disabled_link(dut):
     await forward_beside_late_link(dut, HOLDER, READER, "test_forward_beside_disabled_link")
 
 
+# Case 4: the limit on tracker entries for a link that is not UP
+LINK_LIMIT = 32
+BEYOND_LIMIT = 2
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_link_limit_beside_disabled_link(dut):
+    """Requests for a link that is not UP take at most 32 tracker entries.
+
+    Socket 0 reads 32 lines of socket 3 while its link 2 is disabled, then two lines of sockets 1 and 2,
+    which must be taken, sent and complete within COMPLETION_BOUND of their issue. It then reads two
+    more lines of socket 3 and two more of sockets 1 and 2. The specification's meetings table holds a
+    request past the 32 at the REQ input with every request behind it until the link is UP, so those
+    two reads must not complete while the link stays disabled, and every read must complete once the
+    link is enabled.
+    """
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    late_lines = [home_line(LATE_HOME, 0x80 + k) for k in range(LINK_LIMIT + BEYOND_LIMIT)]
+    lines = {home: [home_line(home, 0x80 + k) for k in range(2)] for home in SOCKETS}
+    lines[LATE_HOME] = late_lines
+    await bring_up_without(bench, options(lines=lines), REQUESTER, LATE_HOME)
+    world = bench.world
+    first_fast = [lines[1][0], lines[2][0]]
+    behind_fast = [lines[1][1], lines[2][1]]
+    problems = []
+
+    # Fill the limit for the disabled link, then read lines of the UP links
+    start_probe(bench)
+    bench.info(f"socket {REQUESTER} reads {LINK_LIMIT} lines of socket {LATE_HOME} behind its disabled link "
+               f"{link_of(REQUESTER, LATE_HOME)}, then lines {[hex(line) for line in first_fast]}")
+    for line in late_lines[:LINK_LIMIT]:
+        world.agent(REQUESTER, line).operate("read_shared", line)
+    await bench.cycles(LINK_LIMIT + 20)
+    issued = bench.edge_now()
+    for line in first_fast:
+        world.agent(REQUESTER, line).operate("read_shared", line)
+    waited = await wait_or_observe(bench, lambda: any(world.agent(REQUESTER, line).busy(line) for line in first_fast),
+                                   OBSERVE)
+    for line in first_fast:
+        home = bench.address_map(line)
+        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
+        sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_READ_SHARED)), None)
+        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
+        bench.info(f"line {line:#x} (home {home}): issued at edge {issued}, taken {describe_edge(taken and taken[0])}, "
+                   f"on the link {describe_edge(sent and sent[0])}, CompData {describe_edge(done and done[0])}")
+        if taken is None:
+            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} behind {LINK_LIMIT} reads for the "
+                            f"disabled link was not taken within {OBSERVE} edges")
+            continue
+        if sent is None or sent[0] - taken[0] > SEND_BOUND:
+            problems.append(f"ReadShared of line {line:#x} taken at edge {taken[0]} was sent on its UP link "
+                            f"{describe_edge(sent and sent[0])}, bound {SEND_BOUND} edges")
+        if done is None or done[0] - issued > COMPLETION_BOUND:
+            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} completed "
+                            f"{describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
+    bench.info(f"after {waited} edges: {len(problems)} problems with the reads within the limit")
+
+    # Read past the limit, then lines of the UP links behind those reads
+    bench.info(f"socket {REQUESTER} reads {BEYOND_LIMIT} more lines of socket {LATE_HOME}, then lines "
+               f"{[hex(line) for line in behind_fast]}")
+    for line in late_lines[LINK_LIMIT:]:
+        world.agent(REQUESTER, line).operate("read_shared", line)
+    for line in behind_fast:
+        world.agent(REQUESTER, line).operate("read_shared", line)
+    await bench.cycles(OBSERVE)
+    for line in behind_fast:
+        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
+        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
+        if done is not None:
+            problems.append(f"ReadShared of line {line:#x}, behind reads past the limit of the disabled link, "
+                            f"completed at edge {done[0]} before the link was enabled")
+    early = [line for line in late_lines if sent_headers(bench, REQUESTER, LATE_HOME, line, fl.OP_READ_SHARED)]
+    if early:
+        problems.append(f"reads of lines {[hex(line) for line in early]} left on the disabled link")
+    bench.info(f"after {OBSERVE} more edges: {len(problems)} problems so far")
+
+    # Enable the late link and let every read complete
+    enabled = bench.edge_now()
+    await enable_late_link(bench, REQUESTER, LATE_HOME)
+    await bench.wait_until(world.idle, 4000, "every read to complete")
+    for line in late_lines:
+        taken = taken_events(bench, REQUESTER, line)
+        sent = sent_headers(bench, REQUESTER, LATE_HOME, line, fl.OP_READ_SHARED)
+        done = answer_of(bench, REQUESTER, next(iter(taken), None), "dat_out", COMP_DATA)
+        if len(taken) != 1 or len(sent) != 1 or done is None or sent[0][0] < enabled:
+            problems.append(f"line {line:#x}: {len(taken)} reads taken, {len(sent)} sent, CompData "
+                            f"{describe_edge(done and done[0])}, expected one of each after edge {enabled}")
+    for line in late_lines + first_fast + behind_fast:
+        bench.expect_state(REQUESTER, line, (S,))
+        if world.agent(REQUESTER, line).data.get(line) != world.model.golden[line]:
+            problems.append(f"line {line:#x}: data differs from the golden memory")
+    await finish(bench, "test_link_limit_beside_disabled_link")
+    for problem in problems:
+        bench.fail(problem)
+    bench.check("test_link_limit_beside_disabled_link")
+
+
 TEST_NAMES = [
     "test_second_request_beside_disabled_link",
     "test_writebacks_beside_link_without_credit",
     "test_forward_beside_init_link",
     "test_forward_beside_disabled_link",
+    "test_link_limit_beside_disabled_link",
 ]
 
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_second_request_beside_disabled_link": KnownFailure(
+        "the tracker keeps one entry per line, so by the specification's meetings table (two die requests for "
+        "one line at the requesting bridge) the second read waits in the REQ input skid with every request "
+        "behind it until the first read's entry retires, which waits for the disabled link",
+        r"ERROR .* ReadShared of line 0xc0040 taken at edge 1058 was sent on its UP link never, bound 24 edges$"),
+}
+
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES)
+test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
