@@ -208,6 +208,12 @@ from the skid's ``out_next_data``) and registers the result, so
 ``trk_req_ready`` and ``die_req_in_ready`` come from registers. A request
 whose line is live waits in the REQ skid.
 
+The tracker's per-link limit on entries for a link that is not UP is a
+register per link (``trk_req_link_full``). The fabric port selects the bit of
+the head's decoded link and holds the head, lowering ``trk_req_valid`` and its
+own skid ready. The bit rises only in the cycle after the tracker takes a
+request for that link, so a raised ``trk_req_valid`` is never withdrawn.
+
 A lookup that meets the victim named in the same cycle's allocation answer is
 flagged by the filter (``flt_lk_victim``) from its own registers, and the
 snoop engine treats it as a busy line. The proxy's busy answer is a register.
@@ -515,8 +521,14 @@ after its line is freed. A die request takes an entry in the ``_s1`` cycle of
 the fabric port if its line is not live and an entry is free. Otherwise it
 waits in the REQ skid. The free entry is chosen a cycle ahead by
 ``mcb_rr_pick``, in rotating order. No link state enters
-``trk_req_ready``, so a request for a link that is not UP never holds the
-requests behind it.
+``trk_req_ready``. A request whose line is live holds the requests behind it
+while that line's entry waits, also when the entry waits for a link that is
+not UP.
+
+A count per link of the entries taken while that link is neither UP nor DOWN
+raises ``trk_req_link_full`` at 32. Entries of such a link cannot retire,
+because no message arrives on it and a link never returns from UP to INIT, so
+the count needs no decrement. It clears when the link is UP or DOWN.
 
 Requests without data leave through a four-entry issue queue per link in
 ``mcb_out_tracker_issue``. A new request goes straight into its link's queue
@@ -528,15 +540,14 @@ merged onto that link's own REQ output by a ``mcb_rr_merge``.
 A WriteBack waits for its WriteData, which is written to the 128 × 512-bit
 line buffer in the cycle it arrives, so the die DAT channel never waits on REQ
 credits. ``mcb_out_tracker_wb`` builds the WriteBack with its line in a
-two-entry send queue shared by all links. When the queue has room and the
+two-entry send queue of its link. When that queue has room and the
 WriteBack's link is UP or DOWN, the beat goes to it in the same cycle as its
-buffer write. Otherwise a rotating pick over the entries that hold data and
-whose link is UP or DOWN reads the buffer in a free port cycle, one read a
-cycle, and the header and line leave together as one REQ message. A WriteBack
-for a DISABLED or INIT link stays in the line buffer, so it never blocks the
-send queue. A WriteBack whose link has no REQ credit can still hold the send
-queue until that link takes it, because the transmitter takes a message only
-while its REQ queue has room.
+buffer write. Otherwise a rotating pick over the entries that hold data, whose
+link is UP or DOWN and whose link's queue has room for one more read reads
+the buffer in a free port cycle, one read a cycle, and the header and line
+leave together as one REQ message. A WriteBack for a DISABLED or INIT link
+stays in the line buffer. A WriteBack whose link has no REQ credit holds only
+its own link's send queue, so WriteBacks for the other links go on.
 
 Entry lines, opcodes, txnids, links and flags are flops, because the
 same-line CAM and the WriteData match compare all 128 entries at once.
@@ -578,7 +589,9 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
        goes to the die, including one that meets a read still waiting for its
        data.
 
-An entry frees, and its SNP credit returns, when its
+A snoop with fwd = 1 whose forward socket's link is DISABLED or in INIT has
+its fwd bit cleared at intake, so it is answered to the home as a snoop
+without forwarding. An entry frees, and its SNP credit returns, when its
 answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
@@ -996,9 +1009,12 @@ The harness ``mcb_out_tracker_formal`` drives the tracker's request ports
 through its own copy of the fabric port's REQ skid (``mcb_skid``), wired as in
 ``mcb_fabric_die_in``. The skid head drives ``trk_req_addr``,
 ``trk_req_opcode`` and ``trk_req_txnid``, and the skid's ``out_next_data``
-drives ``trk_req_next_addr``. Inside the tracker the harness reads only
-``ent_valid_q``, ``ent_line_q``, ``free_valid``, ``free_idx`` and
-``alloc_fire`` for the assertions, and ``issue_in_ready`` for a cover point.
+drives ``trk_req_next_addr``. The harness holds
+the head while ``trk_req_link_full`` is set for its link, as the fabric port
+does, and runs the tracker with a limit of 2 entries per link that is not UP.
+Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
+``ent_link_q``, ``free_valid``, ``free_idx``, ``alloc_fire`` and
+``wait_count_q`` for the assertions.
 
 .. list-table::
    :header-rows: 1
@@ -1010,17 +1026,24 @@ drives ``trk_req_next_addr``. Inside the tracker the harness reads only
      - No two live entries have the same line.
    * - ``a_req_line_untracked``
      - A request that the tracker takes has no live entry of its line.
+   * - ``a_link_share``
+     - A link that has been neither UP nor DOWN since reset holds no more
+       live entries than the limit.
+   * - ``a_link_count``
+     - The strengthening invariant of ``a_link_share`` described below.
    * - ``a_free_pick_fresh``
      - The free entry held by ``mcb_rr_pick`` is not live.
    * - ``a_alloc_free``
      - A request taken by the tracker gets an entry that is not live.
 
-``a_one_entry_per_line`` needs no strengthening invariant. On its own it is
-proved by induction at depth 3 and fails at depth 2, because the registered
-match ties the request at the skid head to the table of the cycle before.
-``a_req_line_untracked`` states that step at the tracker's request port.
-The tracker proof runs on bitwuzla because yices did not finish the
-induction step within the 600 s limit.
+The assertions are proved together by k-induction at depth 10.
+``a_req_line_untracked`` states at the tracker's request port the step that
+ties the request at the skid head to the table of the cycle before.
+``a_link_share`` is not inductive on its own, so ``a_link_count`` also
+asserts that the tracker's count of a link not yet opened is at least its
+live entries and at most the limit, and that ``trk_req_link_full`` is set
+exactly at the limit. The tracker proof runs on bitwuzla because yices did
+not finish the induction step within the 600 s limit.
 
 The die REQ input of the skid is free in every cycle. The harness models the
 rest of the fabric port as follows:
@@ -1040,8 +1063,8 @@ die's answers and every ready. The proof therefore covers any order and timing
 of completions, retirements and link-down events, legal or not.
 
 The harness reaches a request held back while its line is live, with a free
-entry and issue-queue room, at step 5, a second entry for a line after the
-first one retired at step 7, and a full table at step 8 (``make
+entry, at step 5, a link at its limit at step 6, and a full table and a
+second entry for a line after the first one retired at step 8 (``make
 formal-cover``).
 
 Link layer

@@ -557,16 +557,25 @@ row E1 was checked against the rules as merged.
        or a second request for the line of one of them waits in the REQ input
        skid, and requests for the UP links then wait at ``die_req_in``.
      - critical
-     - No fix. The per-entry wait is stated, and the stall of the shared
-       input is listed in the README's known issues.
-     - ``test_bridge_4s_link_wait.py`` covers the single request only
+     - Requests for a link that is not UP take at most 32 entries, so the
+       tracker cannot fill. A second request for the line still waits in the
+       REQ input skid with the requests behind it, because the tracker keeps
+       one entry per line. That wait is stated in the specification's
+       meetings table and is not fixed.
+     - ``test_bridge_4s_link_wait.py`` (a single request) and
+       ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
+       (the limit). The limit is also proved at 2 by the tracker's formal
+       harness. ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+       fails as a known failure on the second request's wait.
    * - E3
      - 4S: a forwarding snoop whose forward socket's link is in INIT holds
        the forwarder's answer, so the home's remote phase and its line wait
        until that link is UP.
      - critical
-     - No fix. Listed in the README's known issues.
-     - Not covered
+     - The forwarder answers such a snoop without forwarding, and the home
+       serves the requester as for any holder that did not forward.
+     - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``
+       and ``test_forward_beside_disabled_link``
    * - E4
      - A local-home snoop that meets an unanswered RELEASE waits while up to
        255 proxy filter requests are taken ahead of it.

@@ -925,8 +925,15 @@ finish towards the local home, and their responses are discarded by the DOWN
 transmitter.
 
 While a link is DISABLED or in INIT, transactions that need it wait in their
-tracker entries. They hold no other link's traffic, so requests, WriteBacks and
-CompAcks for the links that are UP are taken and sent as usual.
+tracker entries, and WriteBacks and CompAcks for the links that are UP are
+sent without waiting for them. Requests for such a link take at most 32
+tracker entries, which leaves at least 64 of the 128 entries to requests for
+the links that are UP. The die REQ channel is in order and has no retry, so a
+request that the bridge cannot take waits at the REQ input with every request
+behind it. A request for a link that is UP is therefore taken unless a request
+ahead of it on ``die_req_in`` waits for a link that is not UP, either as a
+request past the 32 or as a request for the line of a tracker entry that
+waits for that link (see `Meetings on one line or one resource`_).
 
 Coherence protocol
 ==================
@@ -1114,6 +1121,13 @@ A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
 and waits for the data while that link is up, whatever the state of the other
 links.
+
+A snooped socket whose link to Q is DISABLED or in INIT when the snoop
+arrives answers as if fwd were 0, so the forwarder never waits for a third
+link. Its answer to the home is SnpResp or SnpRespData with fwd = 0, and the
+home treats it as the answer of a holder that did not forward (see the
+outcomes of the remote phase). Dirty data thus reaches Q as the home's
+CompData (M), and otherwise the home phase runs.
 
 A read that has neither its data nor the Comp when the home's link goes DOWN
 completes with ``err`` = 1 at once, although a holder may still forward the
@@ -1460,12 +1474,17 @@ Meetings on one line or one resource
    * - Two die requests for one line at the requesting bridge
      - The second waits in the REQ input skid, and so does every request
        behind it. It is taken in the cycle after the first request's tracker
-       entry retires.
+       entry retires. If that entry waits for a link that is DISABLED or in
+       INIT, the requests behind the second, including those for the links
+       that are UP, wait until that link is UP or DOWN and the entry retires.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT
      - It waits in its tracker entry until the link is UP. Requests for other
        links are taken and sent without waiting for it.
+   * - 32 tracker entries hold requests for a link that is DISABLED or in INIT
+     - A further request for that link waits at the REQ input, and so does
+       every request behind it, until the link is UP or DOWN.
    * - Several requests for one link
      - Each link sends its requests without data from the tracker entries in
        rotating order, so such a request waits for at most one send of every
@@ -1473,9 +1492,8 @@ Meetings on one line or one resource
        it.
    * - No REQ, SNP, RSP or DAT credit on a link
      - Messages of that class wait in the transmitter. Other classes go on.
-       A WriteBack for that link can hold the tracker's two-entry WriteBack
-       send queue until the link takes it, so WriteBacks for other links can
-       wait for that link's next REQ credit.
+       WriteBacks for that link wait in the tracker without delaying
+       WriteBacks or requests for other links.
    * - Every proxy entry of a link busy
      - Cannot happen, because REQ credits equal the entries advertised.
    * - Remote-snoop table of a link full

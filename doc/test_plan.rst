@@ -635,6 +635,40 @@ Replay and link-down
        within twice the idle round trip plus 100 cycles while the first
        waits, and the first completes once link 2 is UP.
      - none
+   * - ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+     - As above, with a second requester of socket 0 reading the line of
+       socket 3 before the four. The four are sent and complete within the
+       same bound of their issue, and both reads of the line complete, one
+       after the other, once link 2 is UP. This is a known failure, because
+       the second read waits in the REQ input skid and the four wait behind
+       it.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
+     - Socket 0 reads 32 lines of socket 3 while its link 2 is disabled, then
+       two lines of sockets 1 and 2, which are sent and complete within twice
+       the idle round trip plus 100 cycles. Two more reads for socket 3 and
+       two more for sockets 1 and 2 follow, and those two do not complete
+       within 2,000 cycles while link 2 stays disabled. Every read completes,
+       with data matching the golden memory, once link 2 is UP.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_writebacks_beside_link_without_credit``
+     - In each of three rounds socket 0 holds four lines of socket 3 and four
+       of socket 1 in M. Home 3 is slowed to 1,500 cycles while socket 0 has
+       its whole REQ credit window of reads outstanding there, with 0, 4 or 8
+       more waiting for that credit. The die writes back the lines of socket
+       3, then those of socket 1. The WriteBacks to socket 1 complete within
+       208 cycles of their issue (L = 8 and a 20-cycle home), the others once
+       home 3 answers, and both homes' memories hold the written data.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_forward_beside_init_link``,
+       ``test_bridge_4s_link_wait_more.py::test_forward_beside_disabled_link``
+     - Socket 1 holds one line of socket 0 in M and one in E, and its link to
+       socket 2 is in INIT (or DISABLED). Socket 2 reads both lines, then
+       socket 3 does. Socket 2's reads complete within 416 cycles of their
+       issue and socket 3's within 832 (L = 8 and a 20-cycle home), with the
+       grants of the decision table for reads, and the data matches the
+       golden memory.
+     - none
    * - ``test_bridge_4s_req_fullrate.py::test_req_bursts_from_three_links``
      - Sockets 1, 2 and 3 each send home 0 exactly their REQ credits of
        ReadShared at full rate, in one cycle and staggered. Every read

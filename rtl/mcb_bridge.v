@@ -286,6 +286,7 @@ module mcb_bridge #(
   wire [125:0] trk_held_line;
   wire         trk_give_valid;
   wire [ 47:0] trk_give_addr;
+  wire [NUM_LINKS-1:0] trk_req_link_full;
 
   wire         trk_rsp_in_valid;
   wire         trk_rsp_in_ready;
@@ -482,6 +483,7 @@ module mcb_bridge #(
       .trk_held_line     (trk_held_line),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),
+      .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -887,6 +889,7 @@ module mcb_bridge #(
       .trk_held_line     (trk_held_line),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),
+      .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (trk_rsp_in_ready),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),

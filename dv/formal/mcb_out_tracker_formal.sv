@@ -3,7 +3,8 @@
 module mcb_out_tracker_formal #(
     parameter integer NUM_LINKS    = 3,
     parameter integer ENTRIES      = 4,
-    parameter integer RSNP_ENTRIES = 4
+    parameter integer RSNP_ENTRIES = 4,
+    parameter integer WAIT_ENTRIES = 2
 ) (
     input wire clk,
 
@@ -120,9 +121,11 @@ module mcb_out_tracker_formal #(
   assign {req_opcode_s1, req_line_s1, req_txnid_s1, req_remote_s1, req_link_s1} = req_data_s1;
   assign req_next_line = req_data_s0[LineLsb+:LineW];
 
-  // Route the head as the fabric port does
+  // Route the head as the fabric port does, holding it while its link's share is used up
+  wire [NUM_LINKS-1:0] trk_req_link_full;
+  wire        req_link_full_s1 = |(trk_req_link_full & (1 << req_link_s1));
   wire        req_to_trk_s1 = (req_opcode_s1 <= MCB_DREQ_EVICT) && req_remote_s1;
-  wire        trk_req_valid = req_valid_s1 && req_to_trk_s1;
+  wire        trk_req_valid = req_valid_s1 && req_to_trk_s1 && !req_link_full_s1;
   wire        trk_req_ready;
   wire [ 2:0] trk_req_opcode = req_opcode_s1;
   wire [47:0] trk_req_addr = {req_line_s1, {OffsetW{1'b0}}};
@@ -131,7 +134,7 @@ module mcb_out_tracker_formal #(
   wire [47:0] trk_req_next_addr = {req_next_line, {OffsetW{1'b0}}};
   wire        trk_take = trk_req_valid && trk_req_ready;
 
-  assign req_ready_s1 = req_to_trk_s1 ? trk_req_ready : err_ready;
+  assign req_ready_s1 = req_to_trk_s1 ? (trk_req_ready && !req_link_full_s1) : err_ready;
 
   // Decode a remote request to a link of the build
   always @* begin
@@ -144,7 +147,8 @@ module mcb_out_tracker_formal #(
   mcb_out_tracker #(
       .NUM_LINKS   (NUM_LINKS),
       .ENTRIES     (ENTRIES),
-      .RSNP_ENTRIES(RSNP_ENTRIES)
+      .RSNP_ENTRIES(RSNP_ENTRIES),
+      .WAIT_ENTRIES(WAIT_ENTRIES)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -163,6 +167,7 @@ module mcb_out_tracker_formal #(
       .trk_held_line     (trk_held_line),
       .trk_give_valid    (),
       .trk_give_addr     (),
+      .trk_req_link_full (trk_req_link_full),
       .trk_rsp_in_valid  (trk_rsp_in_valid),
       .trk_rsp_in_ready  (),
       .trk_rsp_in_opcode (trk_rsp_in_opcode),
@@ -267,6 +272,50 @@ module mcb_out_tracker_formal #(
   a_req_line_untracked :
   assert property (@(posedge clk) !started || !trk_take || !req_tracked);
 
+  // Requests for a link that has not yet been UP or DOWN take no more than their share of
+  // entries. The link state input is free, so a link that was UP is left out.
+  reg [NUM_LINKS-1:0] link_opened_q = {NUM_LINKS{1'b0}};
+  reg [NUM_LINKS-1:0] over_share;
+  reg [NUM_LINKS-1:0] count_off;
+  localparam integer WaitW = $clog2(WAIT_ENTRIES + 1);
+
+  always @(posedge clk) begin
+    if (!started) begin
+      link_opened_q <= {NUM_LINKS{1'b0}};
+    end else begin
+      link_opened_q <= link_opened_q | link_up | link_down_q;
+    end
+  end
+
+  always @* begin : share_scan
+    integer l;
+    integer e;
+    integer held;
+    integer count;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      count = u_dut.wait_count_q[l*WaitW+:WaitW];
+      held = 0;
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (ent_valid[e] && (u_dut.ent_link_q[e*2+:2] == l[1:0])) begin
+          held = held + 1;
+        end
+      end
+      over_share[l] = !link_opened_q[l] && !link_up[l] && !link_down_q[l] &&
+          (held > WAIT_ENTRIES);
+      count_off[l] = (count > WAIT_ENTRIES) ||
+          (trk_req_link_full[l] != (count == WAIT_ENTRIES)) ||
+          (!link_opened_q[l] && !link_up[l] && !link_down_q[l] && (held > count));
+    end
+  end
+
+  a_link_share :
+  assert property (@(posedge clk) !started || (over_share == {NUM_LINKS{1'b0}}));
+
+  // The count behind the limit covers every entry of a link not yet opened, which makes the
+  // share property inductive
+  a_link_count :
+  assert property (@(posedge clk) !started || (count_off == {NUM_LINKS{1'b0}}));
+
   // The held free pick is not live, and a taken request gets it
   a_free_pick_fresh :
   assert property (@(posedge clk) !started || !u_dut.free_valid || !ent_valid[u_dut.free_idx]);
@@ -294,6 +343,8 @@ module mcb_out_tracker_formal #(
   c_line_held :
   cover property (@(posedge clk) started && trk_req_valid && !trk_req_ready && req_tracked &&
       u_dut.free_valid);
+  c_link_share :
+  cover property (@(posedge clk) started && (trk_req_link_full != {NUM_LINKS{1'b0}}));
   c_line_again :
   cover property (@(posedge clk) started && first_gone_q && trk_take &&
       (req_line_s1 == first_line_q));

@@ -94,6 +94,7 @@ module mcb_fabric_port #(
     output wire [125:0] trk_held_line,
     input  wire         trk_give_valid,
     input  wire [ 47:0] trk_give_addr,
+    input  wire [NUM_LINKS-1:0] trk_req_link_full,
 
     // Tracker RSP and DAT in
     output wire       trk_rsp_in_valid,
@@ -280,6 +281,7 @@ module mcb_fabric_port #(
       .trk_held_line    (trk_held_line),
       .trk_give_valid   (trk_give_valid),
       .trk_give_addr    (trk_give_addr),
+      .trk_req_link_full(trk_req_link_full),
       .trk_rsp_in_valid (trk_rsp_in_valid),
       .trk_rsp_in_ready (trk_rsp_in_ready),
       .trk_rsp_in_opcode(trk_rsp_in_opcode),

@@ -3,7 +3,8 @@
 module mcb_out_tracker #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
-    parameter integer RSNP_ENTRIES = 64
+    parameter integer RSNP_ENTRIES = 64,
+    parameter integer WAIT_ENTRIES = 32
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -36,6 +37,8 @@ module mcb_out_tracker #(
     // Line of a die SnpRespData just taken, whose WriteBack may still be on its way in
     output wire        trk_give_valid,
     output wire [47:0] trk_give_addr,
+    // Links that take no more requests until they are UP or DOWN
+    output reg [NUM_LINKS-1:0] trk_req_link_full,
 
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
@@ -154,7 +157,8 @@ module mcb_out_tracker #(
   localparam integer EW = $clog2(ENTRIES);
   localparam integer RETIRES = 4;
   localparam integer ISSUE_DEPTH = 4;
-  localparam integer REQ_W = HDR_W + DATA_W + 2;
+  localparam integer REQ_W = HDR_W + DATA_W;
+  localparam integer WAIT_W = $clog2(WAIT_ENTRIES + 1);
 
   // Entry table
   reg [        ENTRIES-1:0] ent_valid_q;
@@ -262,6 +266,30 @@ module mcb_out_tracker #(
   assign trk_give_valid = give_valid;
   assign trk_give_addr  = {give_line, {OFFSET_W{1'b0}}};
 
+  // Count the entries taken for each link that is not yet UP or DOWN
+  reg [NUM_LINKS*WAIT_W-1:0] wait_count_q;
+
+  always @(posedge clk or negedge rst_n) begin : wait_counts
+    integer l;
+    reg [WAIT_W-1:0] count;
+    if (!rst_n) begin
+      wait_count_q      <= {(NUM_LINKS * WAIT_W) {1'b0}};
+      trk_req_link_full <= {NUM_LINKS{1'b0}};
+    end else begin
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        count = wait_count_q[l*WAIT_W+:WAIT_W];
+        if (link_up[l] || link_down[l]) begin
+          count = {WAIT_W{1'b0}};
+        end else if (alloc_fire && (trk_req_link == l[1:0]) &&
+                     (count != WAIT_ENTRIES[WAIT_W-1:0])) begin
+          count = count + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        end
+        wait_count_q[l*WAIT_W+:WAIT_W] <= count;
+        trk_req_link_full[l] <= (count == WAIT_ENTRIES[WAIT_W-1:0]);
+      end
+    end
+  end
+
   // Entry fields seen by the issue picks
   reg [ENTRIES*(3+LINE_W)-1:0] issue_view;
 
@@ -299,20 +327,22 @@ module mcb_out_tracker #(
   assign trk_dat_in_ready = in_srd ? rsnp_dat_ready : 1'b1;
 
   // WriteBacks and the line buffer
-  // A WriteBack is built only once its link is UP or DOWN, because the send queue is shared
+  // A WriteBack is built only once its link is UP or DOWN, so the link's send queue holds only
+  // WriteBacks that the link can take
   wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ent_open;
   wire               wd_open = |(wd_match & ent_open);
   wire               lb_rd_req;
   wire [     EW-1:0] lb_rd_idx;
   wire               lb_rd_grant;
   wire [ DATA_W-1:0] lb_rd_data;
-  wire               sent_valid;
-  wire [     EW-1:0] sent_idx;
-  wire               wb_send_valid;
-  wire               wb_send_pop;
-  wire [  REQ_W-1:0] wb_send_data;
+  wire                       sent_valid;
+  wire [             EW-1:0] sent_idx;
+  wire [      NUM_LINKS-1:0] wb_send_valid;
+  wire [      NUM_LINKS-1:0] wb_send_pop;
+  wire [NUM_LINKS*REQ_W-1:0] wb_send_data;
 
   mcb_out_tracker_wb #(
+      .NUM_LINKS(NUM_LINKS),
       .ENTRIES(ENTRIES),
       .LINE_W (LINE_W),
       .DATA_W (DATA_W),
@@ -601,6 +631,24 @@ module mcb_out_tracker #(
     end
   end
 
+  // Answer a forwarding snoop without forwarding while the link to the requester is DISABLED or
+  // in INIT, so that the home never waits for a third link
+  wire [          1:0] snp_fwd_link = socket_link(
+      lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2], cfg_socket_id
+  );
+  reg                  snp_fwd_open;
+  reg  [    HDR_W-1:0] snp_hdr;
+
+  always @* begin : fwd_link_state
+    integer l;
+    snp_fwd_open = 1'b0;
+    for (l = 0; l < NUM_LINKS; l = l + 1) begin
+      snp_fwd_open = snp_fwd_open || ((link_up[l] || link_down[l]) && (snp_fwd_link == l[1:0]));
+    end
+    snp_hdr = lrx_snp_hdr;
+    snp_hdr[MCB_HDR_FWD_BIT] = lrx_snp_hdr[MCB_HDR_FWD_BIT] && snp_fwd_open;
+  end
+
   // Remote-snoop table
   wire [ENTRIES-1:0] ent_partial = ent_read & (ent_data_q | ent_comp_q);
   wire               rsnp_rsp_valid;
@@ -623,7 +671,7 @@ module mcb_out_tracker #(
       .cfg_socket_id     (cfg_socket_id),
       .lrx_snp_valid     (lrx_snp_valid),
       .lrx_snp_ready     (lrx_snp_ready),
-      .lrx_snp_hdr       (lrx_snp_hdr),
+      .lrx_snp_hdr       (snp_hdr),
       .lrx_snp_link      (lrx_snp_link),
       .ent_valid         (ent_valid_q),
       .ent_line          (ent_line_q),
