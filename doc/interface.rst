@@ -783,26 +783,27 @@ sequenced flit, from the ``phy_tx_flit`` sampled 3 rising edges after the
 
 The epoch bit asks the peer for one replay each time it changes. It is 0 after
 reset, and the receiver toggles it when it enters the waiting state, so the
-first error sets it to 1. While it waits, the receiver keeps the reach, which
-is how far ahead of the expected number (seq minus expected) the last good
-sequenced flit was. Entering the waiting state on a bad CRC sets the reach to
-0, and on a sequence error sets it to the distance of that flit. Every later
-good sequenced flit ahead of the expected number sets it to its own distance,
-including a flit that toggles the epoch. The receiver toggles the epoch again
-when either of these arrives:
+first error sets it to 1. While it waits, the receiver toggles it again on the
+first flit that has a bad CRC, or is a good sequenced flit ahead of the
+expected number, among those sampled at ``phy_rx_flit`` R or more rising edges
+after the flit that caused the last toggle. R is the replay loop defined below.
+Such a flit was sent after the peer could have served the last request, so
+either the replayed copy of the expected flit was lost or the request did not
+reach the peer. Every flit that arrives sooner leaves the epoch alone, because
+the peer sent it before the replay it was asked for, and that replay resends
+it. A toggled epoch is carried from the ``phy_tx_flit`` sampled 3 rising edges
+after the flit that caused it, together with the request flag.
 
-* A good sequenced flit that lies ahead of the expected number by no more than
-  the reach. The peer has gone back to the expected flit, and that copy was
-  lost.
-* A flit with a bad CRC while the reach is 0, once in each waiting period. The
-  bad CRC that enters the waiting state does not use this request. The flit
-  may be the replayed copy of the expected flit, but it can also be a flit
-  that the peer sent before it went back, or an idle flit. Later bad CRCs of
-  the same waiting period do not toggle the epoch, so a run of corrupted idle
-  flits cannot drive the peer to its replay limit.
-
-Every other flit that arrives while the receiver waits leaves the epoch alone,
-because the replay already asked for resends it.
+The replay loop R is measured by the link, never programmed. Its transmitter
+times the ack round trip, which is the number of rising edges from the
+``phy_tx_flit`` that carries a new sequenced flit to the first ``phy_rx_flit``
+with a good CRC whose ack covers that flit. A measurement starts with each new
+sequenced flit sent while none is open, and the link keeps the least round trip
+measured since it went UP. R is that round trip plus 5, because a request
+leaves 3 edges after the flit that causes it and the peer's first replayed flit
+leaves 6 edges after the request arrives, against 4 edges for an ack. Until the
+first round trip has been measured, the receiver does not toggle the epoch
+again while it waits.
 
 Replay
 ------
@@ -814,7 +815,9 @@ epoch different from the last served epoch restarts transmission at the flit
 after that flit's ack (go-back-N) and sets the last served epoch to its epoch.
 A flit with the flag 1 and the last served epoch is ignored, so a request
 repeated in many flits causes exactly one replay, and each later toggle of the
-peer's epoch causes one more.
+peer's epoch causes one more. The first replayed flit is carried by the
+``phy_tx_flit`` sampled 6 rising edges after the ``phy_rx_flit`` with the
+request.
 
 Flits without the request keep the two sides in step. When every request flit
 of an error episode is lost and the timer recovers, the receiver's later flits
@@ -832,10 +835,12 @@ stays at zero while no flit is unacknowledged or the link is not UP. A replay by
 request does not restart it. The timer recovers a flit lost at the end of a
 burst, which no later sequenced flit reveals.
 
-Every replay start, by request or by timer, is counted and increments a
-consecutive-replay count. A request with a new epoch is a replay start even
-when no flit is unacknowledged.
-Any advance of the peer's ack clears that count.
+Every replay start, by request or by timer, is counted. A request with a new
+epoch is a replay start even when no flit is unacknowledged. Every replay start
+that has a flit to resend increments a consecutive-replay count, and any
+advance of the peer's ack clears that count. A request that finds every flit
+acknowledged, counting the ack it carries, leaves the count alone, so corrupted
+idle flits on a quiet link cannot drive the link to its replay limit.
 When the count reaches REPLAY_LIMIT + 1, the link goes DOWN and
 MCB_ERR_REPLAY_LIMIT is logged.
 
@@ -1906,7 +1911,7 @@ build unless stated.
      - as the filter-miss target
      - as the filter-miss target
    * - Replay loop of one corrupted flit
-     - L + 10
+     - L + 9
      - a corrupted copy of a sequenced flit that the receiver has not yet
        accepted, with no other fault until its next copy, sampled at the
        receiving ``phy_rx_flit``
@@ -1942,24 +1947,41 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
 * The replay targets use the sequential-read load with L = 100 and flits
   corrupted at random with probability 1/10,000 in each direction. A corrupted
   replayed copy starts a measurement of its own, and so does every flit
-  corrupted while the receiver waits. A request that follows a corrupted copy
-  within two flits delays the next copy of that flit by at most two cycles
-  beyond the loop of one corrupted flit, which is why that loop must stay
-  within L + 10. The completion bound holds for each measurement as long as a
-  flit carrying each request reaches the peer and no more than two flits in a
-  row are corrupted. Note that a second bad CRC before the first good
-  sequenced flit ahead of the expected one toggles the epoch again, so the
-  first request is carried only by the flits sent between the two toggles,
-  which can be a single flit. The replay timer recovers the flit instead in
-  these cases:
+  corrupted while the receiver waits. The loop of one corrupted flit is the
+  replay loop R of the receiver, built up as follows.
 
-  * When no sequenced flit follows the expected one (the end of a burst), a
-    second corrupted replayed copy in one waiting period.
-  * A waiting period whose bad-CRC request has been used while its reach is 0,
-    and which no replay can end because the peer had nothing to resend. This
-    happens when an idle flit is corrupted on a quiet link and a second idle
-    flit is corrupted before the next burst. The next corrupted sequenced flit
-    of that waiting period is not asked for again.
+  .. list-table::
+     :header-rows: 1
+     :widths: 70 30
+
+     * - Stage
+       - Rising edges
+     * - Corrupted flit at the receiving ``phy_rx_flit`` to the request at the
+         receiver's ``phy_tx_flit``
+       - 3
+     * - PHY, request direction
+       - L/2
+     * - Request at the sender's ``phy_rx_flit`` to the first replayed flit at
+         its ``phy_tx_flit``
+       - 6
+     * - PHY, data direction
+       - L/2
+     * - Loop of one corrupted flit
+       - L + 9
+
+  The completion bound adds 3 cycles for up to three flits in a row lost at the
+  start of a request. Every flit that the receiver sends while it waits carries
+  the request, and a new toggle comes no sooner than R after the previous one,
+  so the flits that carry one request span at least R cycles. A copy corrupted
+  less than R after the last toggle is resent by the replay of that toggle, no
+  later than R plus the lost request flits after its own arrival, because the
+  replay resends the flits in the order in which they first arrived. A copy
+  corrupted later makes a request of its own. The bound therefore holds for
+  any number of corrupted flits in the data direction, as long as the link
+  has measured its round trip and no more than three flits in a row are
+  corrupted in the request direction. The replay timer is needed only when the
+  request direction loses more, or when the peer stops sending after a lost
+  request.
 
   The throughput figure is measured as for sequential reads.
 
