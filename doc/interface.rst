@@ -791,8 +791,12 @@ Such a flit was sent after the peer could have served the last request, so
 either the replayed copy of the expected flit was lost or the request did not
 reach the peer. Every flit that arrives sooner leaves the epoch alone, because
 the peer sent it before the replay it was asked for, and that replay resends
-it. A toggled epoch is carried from the ``phy_tx_flit`` sampled 3 rising edges
-after the flit that caused it, together with the request flag.
+it. A bad CRC toggles the epoch again only if a flit with a good CRC has
+arrived since the last toggle. A direction that loses every flit for a whole
+loop is thus left to the peer's replay timer, so that it advances the peer's
+consecutive-replay count at the pace of the timer and not of the loop. A
+toggled epoch is carried from the ``phy_tx_flit`` sampled 3 rising edges after
+the flit that caused it, together with the request flag.
 
 The replay loop R is measured by the link, never programmed. Its transmitter
 times the ack round trip, which is the number of rising edges from the
@@ -1976,12 +1980,11 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   less than R after the last toggle is resent by the replay of that toggle, no
   later than R plus the lost request flits after its own arrival, because the
   replay resends the flits in the order in which they first arrived. A copy
-  corrupted later makes a request of its own. The bound therefore holds for
-  any number of corrupted flits in the data direction, as long as the link
-  has measured its round trip and no more than three flits in a row are
-  corrupted in the request direction. The replay timer is needed only when the
-  request direction loses more, or when the peer stops sending after a lost
-  request.
+  corrupted later makes a request of its own. The bound therefore holds as
+  long as the link has measured its round trip, no more than three flits in a
+  row are corrupted in the request direction, and fewer than R in a row in the
+  data direction. The replay timer is needed only when a direction loses more,
+  or when the peer stops sending after a lost request.
 
   The throughput figure is measured as for sequential reads.
 
