@@ -342,7 +342,7 @@ replay reaches it. Acks outside the outstanding window are ignored. Each
 change of the peer's epoch seen with the request flag starts a replay, and one
 that arrives while a replay runs starts it again from the peer's ack. The
 consecutive-replay count drives ``tx_replay_limit_hit``, which takes the link
-DOWN.
+DOWN. A request whose ack leaves nothing to resend does not advance the count.
 
 With REQ and DAT offered at full rate from both sides in ``test_full_rate``,
 the two directions carried 0.493 and 0.498 DAT lines per flit alongside the
@@ -374,14 +374,18 @@ are registered.
      - Messages are written to their class buffer at the next edge, so
        the consumer sees them three edges after the PHY.
 
-While the receiver waits, ``mcb_link_rx_state`` decides when to ask for another
-replay. ``reach_q`` holds the distance ahead of the expected number of the last
-good sequenced flit of the wait, 0 after a bad CRC that starts the wait, and
-``blind_used_q`` records that a later bad CRC has already asked again in this
-wait. A good flit no further ahead than ``reach_q``, or the first such bad CRC
-while ``reach_q`` is 0, toggles the epoch in the ``_s2`` cycle. The distance comes from the subtractor that the
-sequence check already has, so the toggle adds one 8-bit comparison to the
-request path into the transmitter's ``_s3``.
+While the receiver waits, ``mcb_link_rx_state`` asks for another replay only
+once a replay loop has passed since its last request. ``since_ask_q`` counts
+the cycles from the last toggle of the epoch, and ``due_q`` registers its
+comparison with the loop, so a bad CRC or a flit ahead toggles the epoch in the
+``_s2`` cycle through one gate on the request path into the transmitter's
+``_s3``. The loop comes from ``mcb_link_tx_replay``, which times the ack round
+trip of one new flit at a time, from the ``_s3`` cycle that sends it to the
+cycle its ack is accepted, and keeps the least count. A flit is new on the wire
+the first time its sequence number is sent, which for a flit squashed at a
+replay start is its replayed copy. The count starts at 2, so it ends one cycle
+above the round trip, which is the cycle by which the peer's replay answers
+later than its ack.
 
 The unpacker keeps the state of the last accepted flit only (the remaining data
 slots of a line and the part already received), so a dropped flit never

@@ -33,6 +33,9 @@ module mcb_link_formal #(
   localparam integer Depth = 4;
   localparam integer Classes = 4;
   localparam integer Lag = 2;
+
+  // Edges from a request in B's _s2 to the replayed flit in B's _s2, through Lag, A and the channel
+  localparam integer LoopCycles = 8;
   localparam [SEQ_W-1:0] Window = 1 << (SEQ_W - 1);
 
   // Bits that tell messages apart: opcode and tag of a header, and the tag of each data chunk
@@ -164,6 +167,8 @@ module mcb_link_formal #(
       .stat_replay(),
       .stat_replay_timeout(),
       .stat_credit_error(),
+      .tx_loop_valid(),
+      .tx_loop_cycles(),
       .phy_tx_valid(a_phy_valid),
       .phy_tx_flit(a_phy_flit),
       .rx_link_enabled(1'b1)
@@ -254,6 +259,8 @@ module mcb_link_formal #(
       .snp_credit_free(b_snp_free),
       .cfg_req_credits(8'(Credits)),
       .tx_replay_limit_hit(1'b0),
+      .tx_loop_valid(1'b1),
+      .tx_loop_cycles(16'(LoopCycles)),
       .tx_return_take(return_take),
       .tx_return_req(return_req),
       .tx_return_snp(return_snp),

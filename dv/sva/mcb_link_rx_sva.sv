@@ -8,7 +8,8 @@ module mcb_link_rx_sva #(
     parameter integer REQ_DEPTH = 128,
     parameter integer SNP_DEPTH = 64,
     parameter integer RSP_DEPTH = 128,
-    parameter integer DAT_DEPTH = 128
+    parameter integer DAT_DEPTH = 128,
+    parameter integer LOOP_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -96,6 +97,8 @@ module mcb_link_rx_sva #(
     input logic stat_seq_error,
     input logic stat_peer_reset,
     input logic tx_replay_limit_hit,
+    input logic tx_loop_valid,
+    input logic [LOOP_W-1:0] tx_loop_cycles,
     input logic stat_proto_error,
     input logic malformed_s2,
     input logic [2:0] drop_req_s3,
@@ -212,39 +215,53 @@ module mcb_link_rx_sva #(
   a_wait_requests :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> replay_req);
 
-  // Follow how far ahead the last good sequenced flit of the wait was
+  // Count the cycles since the last toggle of the epoch
   localparam [1:0] KindSeq = 2'd1;
 
-  logic [SEQ_W-1:0] reach_q;
-  logic blind_used_q;
   wire [SEQ_W-1:0] distance = ctrl_s2[SEQ_W-1:0] - expected_q;
   wire seq_ahead = (link_up || start_s2) && valid_s2 && crc_good_s2 && (ctrl_s2[29:28] == KindSeq) &&
       (distance != '0) && !distance[SEQ_W-1];
   wire crc_bad = link_up && valid_s2 && !crc_good_s2;
+  wire replay_start = replay_req && !waiting_q;
+  wire ask_again;
+
+  logic [LOOP_W:0] since_toggle_q;
+  logic loop_valid_q;
+  logic [LOOP_W-1:0] loop_cycles_q;
+  logic good_since_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reach_q <= '0;
-      blind_used_q <= 1'b0;
+      loop_valid_q  <= 1'b0;
+      loop_cycles_q <= '0;
     end else begin
-      if (seq_ahead) begin
-        reach_q <= distance;
-      end else if (crc_bad && !waiting_q) begin
-        reach_q <= '0;
+      loop_valid_q  <= tx_loop_valid;
+      loop_cycles_q <= tx_loop_cycles;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_toggle_q <= '0;
+      good_since_q <= 1'b0;
+    end else if (replay_start || ask_again) begin
+      since_toggle_q <= (LOOP_W + 1)'(1);
+      good_since_q <= 1'b0;
+    end else begin
+      if (since_toggle_q <= {1'b0, {LOOP_W{1'b1}}}) begin
+        since_toggle_q <= since_toggle_q + 1'b1;
       end
-      if (!waiting_q) begin
-        blind_used_q <= 1'b0;
-      end else if (crc_bad && (reach_q == '0)) begin
-        blind_used_q <= 1'b1;
+      if (valid_s2 && crc_good_s2) begin
+        good_since_q <= 1'b1;
       end
     end
   end
 
-  // Toggle the epoch when a request starts, and while waiting when the sender went back past the
-  // expected flit, or at the first bad CRC of the wait that comes before any sequenced flit ahead
-  wire replay_start = replay_req && !waiting_q;
-  wire ask_again = waiting_q && ((seq_ahead && (reach_q != '0) && (distance <= reach_q)) ||
-      (crc_bad && (reach_q == '0) && !blind_used_q));
+  // Toggle the epoch when a request starts, and while waiting on a flit ahead, or on a bad CRC after
+  // a good flit, once a measured replay loop has passed since the last toggle. The loop is taken a
+  // cycle late, as the receiver registers its comparison.
+  assign ask_again = waiting_q && (seq_ahead || (crc_bad && good_since_q)) && loop_valid_q &&
+      (since_toggle_q >= {1'b0, loop_cycles_q});
 
   a_epoch_toggle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -373,7 +390,8 @@ bind mcb_link_rx mcb_link_rx_sva #(
     .REQ_DEPTH(REQ_DEPTH),
     .SNP_DEPTH(SNP_DEPTH),
     .RSP_DEPTH(RSP_DEPTH),
-    .DAT_DEPTH(DAT_DEPTH)
+    .DAT_DEPTH(DAT_DEPTH),
+    .LOOP_W(LOOP_W)
 ) u_mcb_link_rx_sva (
     .*,
     .valid_s1(valid_s1),

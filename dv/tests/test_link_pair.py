@@ -18,6 +18,7 @@ if str(DV_DIR) not in sys.path:
 import simbuild  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.phy import PhyChannel  # noqa: E402
+from tlm.replay import ReplayLoop  # noqa: E402
 
 PERIOD_NS = 10
 SAMPLE_NS = 4
@@ -226,9 +227,10 @@ class ReceiverModel:
         self.last_accepted = 0xFF
         self.waiting = False
         self.epoch = 0
-        self.reach = 0
-        self.blind_used = False
+        self.toggled = None
+        self.good_since = False
         self.requests = 0
+        self.loop = ReplayLoop()
         self.up_cycle = None
         self.down_cycle = None
         self.down_reason = None
@@ -248,32 +250,29 @@ class ReceiverModel:
         self.init_seen_history.append(int(self.had_init))
         self.peer_ack_history.append(self.peer_ack)
 
-    def request(self):
+    def request(self, cycle):
         self.requests += 1
         self.epoch ^= 1
+        self.toggled = cycle
+        self.good_since = False
 
-    def error(self):
-        """A bad CRC: ask for a replay, and while waiting ask again once per wait while the reach is 0."""
+    def fault(self, cycle, bad_crc):
+        """A bad CRC or a flit ahead: ask when the wait starts, and again once a replay loop has passed since the
+        last request, a bad CRC only after a good flit."""
         self.errors += 1
         if not self.waiting:
             self.waiting = True
-            self.reach = 0
-            self.blind_used = False
-            self.request()
-        elif self.reach == 0 and not self.blind_used:
-            self.blind_used = True
-            self.request()
+            self.request(cycle)
+        elif self.loop.due(self.toggled, cycle) and (self.good_since or not bad_crc):
+            self.request(cycle)
 
-    def ahead(self, distance):
-        """A good sequenced flit ahead of the expected one: ask again when the sender went back that far."""
-        self.errors += 1
-        if not self.waiting:
-            self.waiting = True
-            self.blind_used = False
-            self.request()
-        elif self.reach and distance <= self.reach:
-            self.request()
-        self.reach = distance
+    def sent_new(self, seq, cycle):
+        """The own transmitter sent seq for the first time."""
+        if self.state == "up":
+            self.loop.sent_new(seq, cycle)
+
+    def ack_seen(self, ack, cycle):
+        self.loop.ack_seen(ack, cycle)
 
 
 class Direction:
@@ -691,8 +690,9 @@ class Env:
         if not fl.crc_ok(value):
             direction.crc_count += 1
             if rx.state == "up":
-                rx.error()
+                rx.fault(cycle, True)
             return
+        rx.good_since = True
         flit = fl.Flit.decode(value)
         if flit.kind == fl.KIND_INIT:
             if rx.state == "init":
@@ -716,6 +716,7 @@ class Env:
         if flit.ack != rx.peer_ack:
             rx.peer_ack_cycle = cycle
         rx.peer_ack = flit.ack
+        rx.ack_seen(flit.ack, cycle)
         if flit.kind != fl.KIND_SEQ:
             return
         if flit.seq == rx.expected:
@@ -725,7 +726,7 @@ class Env:
         else:
             if not rx.waiting:
                 direction.seq_error_count += 1
-            rx.ahead(fl.seq_distance(flit.seq, rx.expected))
+            rx.fault(cycle, False)
 
     def link_formed(self, direction, cycle):
         rx = direction.rx
@@ -846,6 +847,7 @@ class Env:
             return
 
         # Record a new sequenced flit
+        back.sent_new(flit.seq, cycle)
         direction.store[flit.seq] = flit.payload
         direction.next_new = (direction.next_new + 1) & 0xFF
         direction.new_flits += 1
@@ -1521,16 +1523,16 @@ async def test_replay_compound(dut):
 
     # Time the loop of one corrupted flit
     target = {}
-    single = await counted_case(env, "single", [original_rule(env, target)], 1, loop + 10, settle)
+    single = await counted_case(env, "single", [original_rule(env, target)], 1, loop + 9, settle)
 
     # Corrupt the first replayed copies of n and n+1
     target = {}
     await counted_case(env, "two replayed copies", [original_rule(env, target), copy_rule(env, target, 0, 1),
                                                      copy_rule(env, target, 1, 1)], 2, bound, settle)
 
-    # Corrupt the originals of n and n+1, which toggle the epoch twice
+    # Corrupt the originals of n and n+1; the second comes before the replay loop and asks nothing
     target = {}
-    await counted_case(env, "two originals", [original_rule(env, target), copy_rule(env, target, 1, 0)], 2, bound,
+    await counted_case(env, "two originals", [original_rule(env, target), copy_rule(env, target, 1, 0)], 1, bound,
                        settle)
 
     # Corrupt the replayed copies of n and n+2 around a good copy of n+1
@@ -1540,7 +1542,7 @@ async def test_replay_compound(dut):
 
     env.stop_traffic()
     await env.quiesce()
-    env.info(f"figure: loop of one corrupted flit {max(single)} cycles, target L + 10 = {loop + 10}")
+    env.info(f"figure: loop of one corrupted flit {max(single)} cycles, target L + 9 = {loop + 9}")
     env.credits_conserved()
     env.check("replay compound")
 
@@ -1556,16 +1558,17 @@ async def test_replay_quiet_wait(dut):
     set_consumers(env, ready=1.0, lifetime=(1, 20))
     await env.quiesce()
 
-    # Corrupt two idle flits on the quiet link
+    # Corrupt two idle flits on the quiet link, more than a replay loop apart
+    rx = env.ab.rx
+    requests = rx.requests
     for step in range(2):
         env.info(f"quiet link: corrupting idle flit {step + 1}")
         env.ab.channel.add_rule(lambda f, i, c: f.kind == fl.KIND_IDLE)
         await wait_rule_used(env, env.ab.channel, 100, "an idle flit")
         await env.cycles(3000)
-    rx = env.ab.rx
-    env.info(f"B waiting {rx.waiting}, reach {rx.reach}, bad-CRC request used {rx.blind_used}, requests {rx.requests}")
-    if not (rx.waiting and rx.reach == 0 and rx.blind_used):
-        env.error("B is not waiting with reach 0 and its bad-CRC request used, so the case was not set up")
+    env.info(f"B waiting {rx.waiting}, replay loop {rx.loop.at(env.cycle)}, requests {rx.requests - requests}")
+    if not (rx.waiting and rx.requests - requests == 2):
+        env.error("B is not waiting after asking on both corrupted idle flits, so the case was not set up")
 
     # Corrupt the first flit of the next burst
     target = {}
@@ -1590,10 +1593,10 @@ async def test_replay_request_single_carrier(dut):
     set_traffic(env, {fl.REQ: 0.5, fl.DAT: 0.4})
     await env.cycles(300)
 
-    # Corrupt the originals of n and n+1 and the one flit of B that carries the first request
+    # Corrupt the originals of n and n+1 and the first flit of B that carries the request
     target = {}
-    await counted_case(env, "first request in one flit", [original_rule(env, target), copy_rule(env, target, 1, 0)],
-                       2, bound, loop + 1500, reverse_rules=[lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1])
+    await counted_case(env, "first request flit lost", [original_rule(env, target), copy_rule(env, target, 1, 0)],
+                       1, bound, loop + 1500, reverse_rules=[lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1])
     env.stop_traffic()
     await env.quiesce()
     env.credits_conserved()
@@ -2481,15 +2484,7 @@ def test_names_complete():
 
 
 # Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_replay_quiet_wait": simbuild.KnownFailure(
-        "a wait that used its bad-CRC request on an idle flit leaves the next lost flit to the replay timer",
-        r"ERROR .* cycle 7919: first flit after a quiet wait: seq 19 next copy after 1025 cycles, bound 112$"),
-    "test_replay_request_single_carrier": simbuild.KnownFailure(
-        "two bad CRCs in a row toggle the epoch twice, so losing the one flit that carries the first request leaves "
-        "the flit to the replay timer",
-        r"ERROR .* cycle 2067: first request in one flit: seq 249 next copy after 1135 cycles, bound 112$"),
-}
+KNOWN_FAILURES = {}
 
 
 # Run each test in its own simulator so that an assertion stop fails only that test

@@ -6,6 +6,43 @@ from collections import deque
 from . import flit as fl
 
 
+class ReplayLoop:
+    """The replay loop that a receiver counts: the least ack round trip of its own transmitter, plus 5.
+
+    Times are PHY port edges. A measurement runs from the edge a new sequenced flit is sampled at
+    phy_tx_flit to the edge the first good flit whose ack covers it is sampled at phy_rx_flit. A
+    finished measurement reaches the receiver's wait decision 3 edges later, and the next one can
+    start 5 edges later.
+    """
+
+    def __init__(self):
+        self.probe = None
+        self.free = 0
+        self.value = None
+        self.updates = deque()
+
+    def sent_new(self, seq, stamp):
+        if self.probe is None and stamp >= self.free:
+            self.probe = (seq, stamp)
+
+    def ack_seen(self, ack, stamp):
+        if self.probe is not None and (ack - self.probe[0]) & fl.SEQ_MASK < 128:
+            self.updates.append((stamp + 3, stamp - self.probe[1] + 5))
+            self.probe = None
+            self.free = stamp + 5
+
+    def at(self, stamp):
+        while self.updates and self.updates[0][0] <= stamp:
+            _, value = self.updates.popleft()
+            self.value = value if self.value is None else min(self.value, value)
+        return self.value
+
+    def due(self, toggled, stamp):
+        """True when a replay loop has passed from the request made at edge toggled to edge stamp."""
+        loop = self.at(stamp)
+        return loop is not None and stamp - toggled >= loop
+
+
 class ReplayMeter:
     """Random corruption of one bench link direction, with the replay time of every corrupted copy.
 
@@ -15,7 +52,9 @@ class ReplayMeter:
     edge the next copy with the same seq is sampled there, good or corrupted again. Episodes follow
     the receiver's waiting state: one starts at a bad CRC while not waiting and ends when the
     expected seq arrives good. Requests follow the receiver's epoch, which toggles when an episode
-    starts and again while waiting by the rules of the interface specification.
+    starts and again while waiting by the rules of the interface specification, timed by the replay
+    loop of the receiver, which the meter takes from the opposite direction's new flits and this
+    direction's acks.
     """
 
     def __init__(self, watch, seed, probability):
@@ -31,8 +70,9 @@ class ReplayMeter:
         self.episodes = 0
         self.requests = 0
         self.waiting = False
-        self.reach = 0
-        self.blind_used = False
+        self.toggled = None
+        self.good_since = False
+        self.loop = ReplayLoop()
         self.episode_faults = 0
         self.compound = 0
         self.last_fault = None
@@ -40,6 +80,13 @@ class ReplayMeter:
         self._receive = watch.receive
         self.channel.push = self.push
         watch.receive = self.receive
+        opposite = watch.opposite
+        self._new_flit = opposite.new_flit
+        opposite.new_flit = self.opposite_new_flit
+
+    def opposite_new_flit(self, stamp, flit, payload):
+        self.loop.sent_new(flit.seq, stamp)
+        self._new_flit(stamp, flit, payload)
 
     def stop(self):
         """Stop corrupting; flits already on the wire are still measured."""
@@ -58,30 +105,24 @@ class ReplayMeter:
             self.replays.append({"seq": seq, "start": start, "end": stamp, "took": stamp - start, "fault": fault,
                                  "again": corrupted, "isolated": None})
 
-    def bad_crc(self):
-        if not self.waiting:
-            self.waiting = True
-            self.episodes += 1
-            self.episode_faults = 1
-            self.reach = 0
-            self.blind_used = False
-            self.requests += 1
-            return
-        self.episode_faults += 1
-        if self.reach == 0 and not self.blind_used:
-            self.blind_used = True
-            self.requests += 1
+    def request(self, stamp):
+        self.requests += 1
+        self.toggled = stamp
+        self.good_since = False
 
-    def ahead(self, distance):
+    def fault(self, stamp, bad_crc):
+        """A bad CRC or a good flit ahead: a request when the wait starts, and again once a replay loop has passed
+        since the last one, a bad CRC only after a good flit."""
         if not self.waiting:
             self.waiting = True
             self.episodes += 1
             self.episode_faults = 1
-            self.blind_used = False
-            self.requests += 1
-        elif self.reach and distance <= self.reach:
-            self.requests += 1
-        self.reach = distance
+            self.request(stamp)
+            return
+        if bad_crc:
+            self.episode_faults += 1
+        if self.loop.due(self.toggled, stamp) and (self.good_since or not bad_crc):
+            self.request(stamp)
 
     def receive(self, stamp, valid, value):
         record = None
@@ -102,13 +143,16 @@ class ReplayMeter:
             self.corrupted.append(fault)
             self.last_fault = fault
             if watch.rx_armed:
-                self.bad_crc()
+                self.fault(stamp, True)
                 if original.kind == fl.KIND_SEQ:
                     self.copy_seen(original.seq, stamp, True)
                     if (original.seq - expected) & fl.SEQ_MASK < 128:
                         self.pending[original.seq] = (stamp, fault)
         elif valid and fl.crc_ok(value):
+            self.good_since = True
             flit = fl.Flit.decode(value)
+            if flit.kind in (fl.KIND_IDLE, fl.KIND_SEQ) and watch.rx_armed:
+                self.loop.ack_seen(flit.ack, stamp)
             if flit.kind == fl.KIND_SEQ and watch.rx_armed:
                 self.copy_seen(flit.seq, stamp, False)
                 distance = (flit.seq - expected) & fl.SEQ_MASK
@@ -117,7 +161,7 @@ class ReplayMeter:
                         self.compound += 1
                     self.waiting = False
                 elif 0 < distance < 128:
-                    self.ahead(distance)
+                    self.fault(stamp, False)
         self._receive(stamp, valid, value)
 
 

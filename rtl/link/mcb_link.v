@@ -91,6 +91,12 @@ module mcb_link #(
   wire [      7:0] return_rsp;
   wire [      7:0] return_dat;
 
+  // Replay loop measured by the transmitter
+  localparam integer LoopW = 16;
+
+  wire             loop_valid;
+  wire [LoopW-1:0] loop_cycles;
+
   // Credit returns the transmitter takes
   wire             return_take;
   wire [      2:0] return_take_req;
@@ -104,7 +110,8 @@ module mcb_link #(
       .REQ_CREDITS_MAX(REQ_CREDITS_MAX),
       .SNP_CREDITS    (SNP_CREDITS),
       .RSP_CREDITS    (RSP_CREDITS),
-      .DAT_CREDITS    (DAT_CREDITS)
+      .DAT_CREDITS    (DAT_CREDITS),
+      .LOOP_W         (LoopW)
   ) u_tx (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -150,6 +157,8 @@ module mcb_link #(
       .stat_replay         (stat_replay),
       .stat_replay_timeout (stat_replay_timeout),
       .stat_credit_error   (stat_credit_error),
+      .tx_loop_valid       (loop_valid),
+      .tx_loop_cycles      (loop_cycles),
       .phy_tx_valid        (phy_tx_valid),
       .phy_tx_flit         (phy_tx_flit)
   );
@@ -163,7 +172,8 @@ module mcb_link #(
       .REQ_DEPTH  (REQ_CREDITS_MAX),
       .SNP_DEPTH  (SNP_CREDITS),
       .RSP_DEPTH  (RSP_DEPTH),
-      .DAT_DEPTH  (DAT_DEPTH)
+      .DAT_DEPTH  (DAT_DEPTH),
+      .LOOP_W     (LoopW)
   ) u_rx (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -188,6 +198,8 @@ module mcb_link #(
       .cfg_req_credits    (cfg_req_credits),
       .cfg_link_enable    (cfg_link_enable),
       .tx_replay_limit_hit(replay_limit_hit),
+      .tx_loop_valid      (loop_valid),
+      .tx_loop_cycles     (loop_cycles),
       .tx_return_take     (return_take),
       .tx_return_req      (return_take_req),
       .tx_return_snp      (return_take_snp),

@@ -1,34 +1,37 @@
 // Link receive state and sequence check
 
 module mcb_link_rx_state #(
-    parameter integer SEQ_W = 8
+    parameter integer SEQ_W  = 8,
+    parameter integer LOOP_W = 16
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             valid_s2,
-    input  wire             crc_good_s2,
-    input  wire [     31:0] ctrl_s2,
-    input  wire             tx_replay_limit_hit,
-    input  wire             cfg_link_enable,
-    output wire             accept_s2,
-    output wire             start_s2,
-    output wire             kind_error_s2,
-    output wire             link_up,
-    output wire             link_down,
-    output wire             init_seen,
-    output wire [SEQ_W-1:0] ack_seq,
-    output wire             replay_req,
-    output wire             replay_epoch,
-    output reg              peer_valid,
-    output reg  [SEQ_W-1:0] peer_ack,
-    output reg              peer_replay_req,
-    output reg              peer_replay_epoch,
-    output reg              peer_credit_valid,
-    output reg  [     11:0] peer_credit,
-    output reg              stat_crc_error,
-    output reg              stat_seq_error,
-    output reg              stat_peer_reset,
-    output wire             link_enabled
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              valid_s2,
+    input  wire              crc_good_s2,
+    input  wire [      31:0] ctrl_s2,
+    input  wire              tx_replay_limit_hit,
+    input  wire              tx_loop_valid,
+    input  wire [LOOP_W-1:0] tx_loop_cycles,
+    input  wire              cfg_link_enable,
+    output wire              accept_s2,
+    output wire              start_s2,
+    output wire              kind_error_s2,
+    output wire              link_up,
+    output wire              link_down,
+    output wire              init_seen,
+    output wire [ SEQ_W-1:0] ack_seq,
+    output wire              replay_req,
+    output wire              replay_epoch,
+    output reg               peer_valid,
+    output reg  [ SEQ_W-1:0] peer_ack,
+    output reg               peer_replay_req,
+    output reg               peer_replay_epoch,
+    output reg               peer_credit_valid,
+    output reg  [      11:0] peer_credit,
+    output reg               stat_crc_error,
+    output reg               stat_seq_error,
+    output reg               stat_peer_reset,
+    output wire              link_enabled
 );
 
   // Only the control field layout is used here
@@ -48,8 +51,9 @@ module mcb_link_rx_state #(
   reg peer_started_q;
   reg waiting_q;
   reg epoch_q;
-  reg [SEQ_W-1:0] reach_q;
-  reg blind_used_q;
+  reg [LOOP_W-1:0] since_ask_q;
+  reg due_q;
+  reg good_seen_q;
   reg [SEQ_W-1:0] ack_q;
   reg [SEQ_W-1:0] expected_q;
 
@@ -82,15 +86,19 @@ module mcb_link_rx_state #(
   wire fault_s2 = seq_gap_s2 || crc_fault_s2;
   wire waiting_next = fault_s2 || (waiting_q && !accept_s2);
 
-  // Ask again while waiting when a replay has gone past the expected flit
-  // reach_q holds how far ahead the last good sequenced flit of the wait was, a toggling one
-  // included, and is 0 after a bad CRC that starts the wait. A flit no further ahead shows that
-  // the sender went back and lost its copy of the expected flit. With reach_q at 0 a bad CRC may be
-  // that copy, and it asks again once per wait so that corrupted idle flits cannot use up replays.
-  wire went_back_s2 = seq_gap_s2 && (reach_q != {SEQ_W{1'b0}}) && (seq_diff_s2 <= reach_q);
-  wire blind_crc_s2 = crc_fault_s2 && (reach_q == {SEQ_W{1'b0}}) && !blind_used_q;
-  wire ask_s2 = waiting_q ? (went_back_s2 || blind_crc_s2) : fault_s2;
+  // Ask again while waiting only once a replay loop has passed since the last request
+  // A fault that arrives sooner was sent before the peer could serve that request, and its replay
+  // resends it. due_q is registered from the count so that the request path sees a single flop. A
+  // bad CRC also needs a good flit since the last request, so that a dead direction is left to the
+  // peer's timer and does not run up its replay count once a loop.
+  wire again_s2 = due_q && (seq_gap_s2 || (crc_fault_s2 && good_seen_q));
+  wire ask_s2 = waiting_q ? again_s2 : fault_s2;
   wire epoch_next = epoch_q ^ ask_s2;
+
+  wire [LOOP_W-1:0] since_step = (&since_ask_q) ? since_ask_q : since_ask_q + 1'b1;
+  wire [LOOP_W-1:0] since_first = {{(LOOP_W - 1) {1'b0}}, 1'b1};
+  wire due_after_step = tx_loop_valid && (since_step >= tx_loop_cycles);
+  wire due_after_ask = tx_loop_valid && (since_first >= tx_loop_cycles);
 
   assign accept_s2 = up_s2 && seq_kind_s2 && in_order_s2;
   assign start_s2 = start_init_s2 || start_flit_s2;
@@ -144,19 +152,17 @@ module mcb_link_rx_state #(
     if (!rst_n) begin
       waiting_q <= 1'b0;
       epoch_q <= 1'b0;
-      reach_q <= {SEQ_W{1'b0}};
-      blind_used_q <= 1'b0;
+      since_ask_q <= {LOOP_W{1'b0}};
+      due_q <= 1'b0;
+      good_seen_q <= 1'b0;
       ack_q <= {SEQ_W{1'b1}};
       expected_q <= {SEQ_W{1'b0}};
     end else begin
       waiting_q <= waiting_next && (state_next != StateDown);
-      epoch_q   <= epoch_next;
-      if (seq_gap_s2) begin
-        reach_q <= seq_diff_s2;
-      end else if (crc_fault_s2 && !waiting_q) begin
-        reach_q <= {SEQ_W{1'b0}};
-      end
-      blind_used_q <= waiting_q && (blind_used_q || blind_crc_s2);
+      epoch_q <= epoch_next;
+      since_ask_q <= ask_s2 ? since_first : since_step;
+      due_q <= ask_s2 ? due_after_ask : due_after_step;
+      good_seen_q <= !ask_s2 && (good_seen_q || good_s2);
       if (accept_s2) begin
         ack_q <= seq_s2;
         expected_q <= expected_q + 1'b1;

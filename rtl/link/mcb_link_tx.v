@@ -10,7 +10,8 @@ module mcb_link_tx #(
     parameter integer SNP_CREDITS     = 64,
     parameter integer RSP_CREDITS     = 128,
     parameter integer DAT_CREDITS     = 128,
-    parameter integer QUEUE_DEPTH     = 4
+    parameter integer QUEUE_DEPTH     = 4,
+    parameter integer LOOP_W          = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,6 +66,10 @@ module mcb_link_tx #(
     output wire        stat_replay,
     output wire        stat_replay_timeout,
     output wire        stat_credit_error,
+
+    // Replay loop for the own receiver
+    output wire              tx_loop_valid,
+    output wire [LOOP_W-1:0] tx_loop_cycles,
 
     // PHY
     output wire         phy_tx_valid,
@@ -331,9 +336,17 @@ module mcb_link_tx #(
   wire [ SEQ_W-1:0] replay_seq_s2;
   wire [StoreW-1:0] replay_data_s2;
 
+  // Sequenced flit that stage 3 sends, new or replayed
+  wire              sent_valid_s3;
+  wire [ SEQ_W-1:0] sent_seq_s3;
+
+  assign sent_valid_s3 = flit_send_s2 || replay_send_s2;
+  assign sent_seq_s3   = flit_send_s2 ? flit_seq_s2 : replay_seq_s2;
+
   mcb_link_tx_replay #(
       .SEQ_W  (SEQ_W),
-      .STORE_W(StoreW)
+      .STORE_W(StoreW),
+      .LOOP_W (LOOP_W)
   ) u_replay (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -348,12 +361,16 @@ module mcb_link_tx #(
       .seq_next            (seq_next),
       .build_enable        (build_enable),
       .squash              (squash),
+      .sent_valid          (sent_valid_s3),
+      .sent_seq            (sent_seq_s3),
       .store_valid         (store_valid),
       .store_seq           (store_seq),
       .store_data          (store_data),
       .replay_send_s2      (replay_send_s2),
       .replay_seq_s2       (replay_seq_s2),
       .replay_data_s2      (replay_data_s2),
+      .loop_valid          (tx_loop_valid),
+      .loop_cycles         (tx_loop_cycles),
       .tx_replay_limit_hit (tx_replay_limit_hit),
       .stat_replay         (stat_replay),
       .stat_replay_timeout (stat_replay_timeout)

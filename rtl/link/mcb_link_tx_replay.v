@@ -2,7 +2,8 @@
 
 module mcb_link_tx_replay #(
     parameter integer SEQ_W   = 8,
-    parameter integer STORE_W = 556
+    parameter integer STORE_W = 556,
+    parameter integer LOOP_W  = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +25,10 @@ module mcb_link_tx_replay #(
     output wire             build_enable,
     output wire             squash,
 
+    // Sequenced flit in the output stage
+    input wire             sent_valid,
+    input wire [SEQ_W-1:0] sent_seq,
+
     // Replay buffer write
     input wire               store_valid,
     input wire [  SEQ_W-1:0] store_seq,
@@ -33,6 +38,10 @@ module mcb_link_tx_replay #(
     output wire               replay_send_s2,
     output wire [  SEQ_W-1:0] replay_seq_s2,
     output wire [STORE_W-1:0] replay_data_s2,
+
+    // Replay loop measured from the ack round trip
+    output wire              loop_valid,
+    output wire [LOOP_W-1:0] loop_cycles,
 
     // Status
     output wire tx_replay_limit_hit,
@@ -64,6 +73,12 @@ module mcb_link_tx_replay #(
   reg                limit_hit_q;
   reg                stat_replay_q;
   reg                stat_timeout_q;
+  reg  [  SEQ_W-1:0] wire_next_q;
+  reg                probe_open_q;
+  reg  [  SEQ_W-1:0] probe_seq_q;
+  reg  [ LOOP_W-1:0] probe_count_q;
+  reg                loop_valid_q;
+  reg  [ LOOP_W-1:0] loop_q;
 
   // Accept acks inside the outstanding window only
   wire [  SEQ_W-1:0] outstanding;
@@ -194,9 +209,12 @@ module mcb_link_tx_replay #(
   end
 
   // Replay timer and consecutive replay count
+  // A request that finds every flit acknowledged resends nothing and leaves the count alone.
+  wire               replay_counted;
   wire [StreakW-1:0] streak_new;
 
-  assign streak_new = replay_start ?
+  assign replay_counted = replay_start && (replay_from != seq_next_q);
+  assign streak_new = replay_counted ?
       (ack_progress ? {{(StreakW - 1) {1'b0}}, 1'b1} :
        (&streak_q) ? streak_q : streak_q + {{(StreakW - 1) {1'b0}}, 1'b1}) :
       (ack_progress ? {StreakW{1'b0}} : streak_q);
@@ -220,6 +238,55 @@ module mcb_link_tx_replay #(
       end
       stat_replay_q  <= replay_start;
       stat_timeout_q <= timer_start;
+    end
+  end
+
+  // Time the ack round trip of one new flit at a time and keep the least replay loop
+  // The count starts at 2 so that it ends at the round trip plus the one cycle by which a replay
+  // answers later than an ack, which is the loop that the own receiver counts.
+  localparam [LOOP_W-1:0] ProbeFirst = 2;
+
+  // A flit is new on the wire the first time its seq is sent, which for a flit squashed at a replay
+  // start is its replayed copy.
+  wire sent_new;
+  wire probe_start;
+  wire probe_done;
+  wire [SEQ_W-1:0] probe_distance;
+
+  assign sent_new = link_active && sent_valid && (sent_seq == wire_next_q);
+  assign probe_distance = probe_seq_q - peer_ack_q;
+  assign probe_done = probe_open_q && ack_accept && (probe_distance <= ack_distance);
+  assign probe_start = sent_new && !probe_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_next_q <= {SEQ_W{1'b0}};
+      probe_open_q <= 1'b0;
+      probe_seq_q <= {SEQ_W{1'b0}};
+      probe_count_q <= {LOOP_W{1'b0}};
+      loop_valid_q <= 1'b0;
+      loop_q <= {LOOP_W{1'b1}};
+    end else begin
+      if (sent_new) begin
+        wire_next_q <= wire_next_q + SeqOne;
+      end
+      if (!link_active || probe_done) begin
+        probe_open_q <= 1'b0;
+      end else if (probe_start) begin
+        probe_open_q <= 1'b1;
+        probe_seq_q  <= sent_seq;
+      end
+      if (probe_start) begin
+        probe_count_q <= ProbeFirst;
+      end else if (!(&probe_count_q)) begin
+        probe_count_q <= probe_count_q + 1'b1;
+      end
+      if (probe_done) begin
+        loop_valid_q <= 1'b1;
+        if (probe_count_q < loop_q) begin
+          loop_q <= probe_count_q;
+        end
+      end
     end
   end
 
@@ -248,6 +315,8 @@ module mcb_link_tx_replay #(
   assign seq_next = seq_next_q;
   assign replay_send_s2 = read_send_s2_q;
   assign replay_seq_s2 = read_seq_s2_q;
+  assign loop_valid = loop_valid_q;
+  assign loop_cycles = loop_q;
   assign tx_replay_limit_hit = limit_hit_q;
   assign stat_replay = stat_replay_q;
   assign stat_replay_timeout = stat_timeout_q;
