@@ -1,0 +1,468 @@
+# Link pair replays with several faults
+
+import copy
+import re
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+
+DV_DIR = Path(__file__).resolve().parents[1]
+if str(DV_DIR) not in sys.path:
+    sys.path.insert(0, str(DV_DIR))
+
+import simbuild  # noqa: E402
+from test_link_pair import (  # noqa: E402
+    LinkCheckError,
+    explain_replay,
+    link_pair_build,
+    new_env,
+    set_consumers,
+    set_traffic,
+    start_clock,
+)
+from tlm import flit as fl  # noqa: E402
+
+HALF = 50
+LOOP = 2 * HALF
+BOUND = LOOP + 12
+REPLAY_TIMER = 1024
+
+# Cycles after F in which the second fault is swept
+SPAN = 2 * LOOP + 20
+
+# Traffic of the steady shape and of the bursts
+RATES = {fl.REQ: 0.5, fl.DAT: 0.4}
+
+
+class Shape:
+    """A traffic shape around the corrupted flit F, which is always an A->B sequenced flit."""
+
+    name = ""
+
+    def __init__(self, env):
+        self.env = env
+
+    async def prepare(self):
+        pass
+
+    def first_rule(self, target):
+        """Rule on the A->B channel that picks F and notes its seq and send cycle in target."""
+        env = self.env
+
+        def rule(flit, index, cycle):
+            if "cycle" in target or flit.kind != fl.KIND_SEQ or flit.seq != env.ab.next_new:
+                return False
+            if not self.is_first(flit):
+                return False
+            target.update(cycle=cycle, seq=flit.seq)
+            return True
+        return rule
+
+    def is_first(self, flit):
+        return any(flit.slots)
+
+    def begin(self):
+        pass
+
+    async def finish(self):
+        pass
+
+
+class QuietIntoBurst(Shape):
+    """Idle flits only, then a burst from A whose first sequenced flit is F."""
+
+    name = "quiet into burst"
+
+    async def prepare(self):
+        self.env.stop_traffic()
+        await self.env.quiesce(settle=LOOP + 60)
+
+    def is_first(self, flit):
+        return True
+
+    def begin(self):
+        set_traffic(self.env, RATES, sides="a", budget=110)
+
+    async def finish(self):
+        self.env.stop_traffic()
+        await self.env.quiesce(settle=LOOP + 60)
+
+
+class Steady(Shape):
+    """Sequenced traffic both ways, F any A flit with slots."""
+
+    name = "steady"
+
+    async def prepare(self):
+        set_traffic(self.env, RATES)
+
+
+class BurstIntoQuiet(Shape):
+    """A short burst from A whose last sequenced flit is F, then idle flits."""
+
+    name = "burst into quiet"
+
+    async def prepare(self):
+        self.env.stop_traffic()
+        await self.env.quiesce(settle=LOOP + 60)
+
+    def is_first(self, flit):
+        # F completes every message A has taken and A has nothing more to send
+        env = self.env
+        if any(source.busy for source in env.a.sources):
+            return False
+        messages, _, _ = copy.deepcopy(env.ab.unpacker).feed(flit.slots)
+        return len(messages) == sum(len(queue) for queue in env.ab.offered)
+
+    def begin(self):
+        set_traffic(self.env, RATES, sides="a", budget=20)
+
+    async def finish(self):
+        self.env.stop_traffic()
+        await self.env.quiesce(settle=LOOP + 60)
+
+
+def offset_rule(target, offset):
+    """Rule for the flit sent `offset` cycles after F."""
+    return lambda flit, index, cycle: "cycle" in target and cycle == target["cycle"] + offset
+
+
+def copy_rule(target, numbers):
+    """Rule for the replayed copies of F whose numbers (1 for the first) are given."""
+    seen = {"copies": 0}
+
+    def rule(flit, index, cycle):
+        if "seq" not in target or flit.kind != fl.KIND_SEQ or flit.seq != target["seq"] or cycle == target["cycle"]:
+            return False
+        seen["copies"] += 1
+        return seen["copies"] in numbers
+    return rule
+
+
+def describe(places):
+    """Places as text; a value may be "n" for a swept place."""
+    names = {
+        "ab": "A->B @+{}",
+        "ba": "B->A @+{}",
+        "copy": "copy {}",
+        "before": "A->B {} before the burst",
+    }
+    return " + ".join(names[kind].format(value) for kind, value in places)
+
+
+async def settle_receivers(env, limit):
+    """Wait until neither receiver waits. A receiver that waits for a flit not yet sent gets one message from its
+    peer, because the wait otherwise lasts until the next burst and would change the next point."""
+    nudged = set()
+    start = env.cycle
+    while True:
+        waiting = [direction for direction in (env.ab, env.ba) if direction.rx.waiting]
+        if not waiting:
+            return
+        for direction in waiting:
+            if direction.rx.expected == direction.next_new and direction.name not in nudged:
+                source = direction.sender.sources[fl.RSP]
+                source.queue.append(source.make())
+                nudged.add(direction.name)
+        if env.cycle - start > limit:
+            env.error(f"receivers still waiting {limit} cycles after the faults: "
+                      f"{[direction.name for direction in waiting]}")
+            return
+        await env.cycles(1)
+
+
+async def run_point(env, shape, places):
+    """Corrupt F and the flits at places, and check every corrupted copy and the replay timers."""
+    label = f"{shape.name}, F + {describe(places)}"
+
+    # Drop the records of earlier points, which every copy measurement would scan again
+    for direction in (env.ab, env.ba):
+        direction.channel.log.clear()
+
+    errors = len(env.errors)
+    since = env.cycle
+    timeouts = {name: env.sides[name].stats["replay_timeout"] for name in "ab"}
+    target = {}
+
+    # Corrupt flits sent the given numbers of cycles before the shape begins
+    lead = max((value for kind, value in places if kind == "before"), default=0)
+    start = env.cycle + 1 + lead
+    for kind, value in places:
+        if kind == "before":
+            env.ab.channel.add_rule(lambda flit, index, cycle, when=start - value: cycle == when)
+    await env.cycles(lead)
+
+    env.ab.channel.add_rule(shape.first_rule(target))
+
+    # Place the copy rule ahead of the offset rules so that it counts every copy of F
+    numbers = {value for kind, value in places if kind == "copy"}
+    if numbers:
+        env.ab.channel.add_rule(copy_rule(target, numbers), count=len(numbers))
+    for kind, value in places:
+        if kind in ("ab", "ba"):
+            channel = env.ba.channel if kind == "ba" else env.ab.channel
+            channel.add_rule(offset_rule(target, value))
+    shape.begin()
+    await env.wait_until(lambda: "cycle" in target, 3000, f"{label}: flit F")
+    await env.cycles(SPAN + 2)
+
+    # Give the copies of F time to come, by the replay timer if need be
+    limit = env.cycle + 2 * REPLAY_TIMER + 4 * LOOP
+    while env.ab.channel.rules and env.cycle < limit:
+        await env.cycles(1)
+    unused = len(env.ab.channel.rules) + len(env.ba.channel.rules)
+    if unused:
+        env.error(f"{label}: {unused} faults were not placed")
+    for direction in (env.ab, env.ba):
+        direction.channel.clear_faults()
+    await settle_receivers(env, 2 * REPLAY_TIMER + 4 * LOOP)
+    await env.cycles(LOOP + 40)
+
+    # Check every corrupted copy that its receiver still needed
+    found_first = False
+    copies = []
+    for direction in (env.ab, env.ba):
+        for cycle_out, seq, took, again in env.copy_times(direction):
+            if cycle_out < since:
+                continue
+            copies.append(f"{direction.name} seq {seq} {took}")
+            if direction is env.ab and seq == target["seq"] and cycle_out == target["cycle"] + HALF:
+                found_first = True
+            if took is None:
+                env.error(f"{label}: {direction.name} seq {seq} corrupted at cycle {cycle_out} was never sent again")
+            elif took > BOUND:
+                explain_replay(env, direction, cycle_out, cycle_out + took)
+                env.error(f"{label}: {direction.name} seq {seq} corrupted at cycle {cycle_out}, next copy after "
+                          f"{took} cycles, bound {BOUND}")
+    if not found_first:
+        env.error(f"{label}: F (seq {target['seq']}) was not seen corrupted at B")
+    for name in "ab":
+        side = env.sides[name]
+        if side.stats["replay_timeout"] != timeouts[name]:
+            env.error(f"{label}: {side.upper} replayed by timer, every replay must come from a request")
+    await shape.finish()
+    failed = len(env.errors) > errors
+    env.info(f"point {label}: {'FAILED' if failed else 'passed'}, next copies {', '.join(copies)}")
+    return failed
+
+
+def ranges(values):
+    """Sorted integers as compact ranges, for example 3-5, 9."""
+    groups = []
+    for value in sorted(values):
+        if groups and value == groups[-1][1] + 1:
+            groups[-1][1] = value
+        else:
+            groups.append([value, value])
+    return ", ".join(str(low) if low == high else f"{low}-{high}" for low, high in groups)
+
+
+async def sweep(dut, seed, points, label):
+    """Run every point of a sweep on one link, then fail with the points that broke a check."""
+    await start_clock(dut)
+    env = await new_env(dut, seed, half_delay=HALF, replay_timer=REPLAY_TIMER)
+    await env.link_up(400)
+    set_consumers(env, ready=1.0, lifetime=(1, 20))
+    failed = []
+    for number, (key, shape_class, places) in enumerate(points):
+        shape = shape_class(env)
+        await shape.prepare()
+        if await run_point(env, shape, places):
+            failed.append(key)
+        if number % 20 == 19:
+            env.info(f"{label}: {number + 1} of {len(points)} points run, {len(failed)} failed")
+    env.stop_traffic()
+    await env.quiesce()
+    errors = len(env.errors)
+    env.counters_match()
+    env.credits_conserved()
+    env.info(f"stats A {env.a.stats} B {env.b.stats}")
+    later = len(env.errors) - errors
+    if failed:
+        raise LinkCheckError(f"{label}: {len(failed)} of {len(points)} points fail at {listing(failed)}"
+                             + (f", and {later} checks after the sweep" if later else ""))
+    env.check(label)
+
+
+def listing(keys):
+    """Failed points: sweep offsets as ranges, or each group of named points with its swept offsets."""
+    if all(isinstance(key, int) for key in keys):
+        return ranges(keys)
+    groups = {}
+    for name, offset in keys:
+        groups.setdefault(name, []).append(offset)
+    return "; ".join(name if offsets == [None] else f"{name} at n = {ranges(offsets)}" for name, offsets in groups.items())
+
+
+def second_fault(shape_class, direction):
+    first = 1 if direction == "ab" else 0
+    return [(offset, shape_class, [(direction, offset)]) for offset in range(first, SPAN + 1)]
+
+
+def three_faults(*groups):
+    """Named points of three faults. Each group gives a shape, the fixed places and the kind and offsets of its swept
+    place."""
+    points = []
+    for shape_class, fixed, kind, offsets in groups:
+        name = f"{shape_class.name}, F + {describe(list(fixed) + ([(kind, 'n')] if kind else []))}"
+        for offset in offsets:
+            places = list(fixed) + ([(kind, offset)] if kind else [])
+            points.append(((name, offset), shape_class, places))
+    return points
+
+
+# Tests
+@cocotb.test()
+async def test_quiet_burst_forward(dut):
+    """Quiet link into a burst: F is the burst's first flit, and a second A->B flit is corrupted."""
+    await sweep(dut, 3101, second_fault(QuietIntoBurst, "ab"), "quiet into burst, second fault A->B")
+
+
+@cocotb.test()
+async def test_quiet_burst_reverse(dut):
+    """Quiet link into a burst: F is the burst's first flit, and a B->A flit is corrupted."""
+    await sweep(dut, 3102, second_fault(QuietIntoBurst, "ba"), "quiet into burst, second fault B->A")
+
+
+@cocotb.test()
+async def test_steady_forward(dut):
+    """Steady traffic both ways: F and a second A->B flit are corrupted."""
+    await sweep(dut, 3201, second_fault(Steady, "ab"), "steady, second fault A->B")
+
+
+@cocotb.test()
+async def test_steady_reverse(dut):
+    """Steady traffic both ways: F and a B->A flit are corrupted."""
+    await sweep(dut, 3202, second_fault(Steady, "ba"), "steady, second fault B->A")
+
+
+@cocotb.test()
+async def test_burst_quiet_forward(dut):
+    """A burst into a quiet link: F is the burst's last flit, and a second A->B flit is corrupted."""
+    await sweep(dut, 3301, second_fault(BurstIntoQuiet, "ab"), "burst into quiet, second fault A->B")
+
+
+@cocotb.test()
+async def test_burst_quiet_reverse(dut):
+    """A burst into a quiet link: F is the burst's last flit, and a B->A flit is corrupted."""
+    await sweep(dut, 3302, second_fault(BurstIntoQuiet, "ba"), "burst into quiet, second fault B->A")
+
+
+# A B->A flit sent 0 to 15 cycles after F reaches B, around the one flit that carries B's first request when F and
+# the flit after it both arrive corrupted
+CARRIERS = range(HALF, HALF + 16)
+
+
+@cocotb.test()
+async def test_three_single_carrier(dut):
+    """F and the A->B flit after it are corrupted, and so is one B->A flit around B's first request.
+
+    Two bad CRCs in a row toggle B's epoch twice, so the first request may ride in one flit. The specification
+    bounds the replay only while a flit carrying each request reaches the peer, so the requirement (every copy
+    within L + 12, no replay by the timer) is the expectation here.
+    """
+    await sweep(dut, 3401, three_faults(
+        (Steady, [("ab", 1)], "ba", CARRIERS),
+        (QuietIntoBurst, [("ab", 1)], "ba", CARRIERS),
+        (BurstIntoQuiet, [("ab", 1)], "ba", CARRIERS),
+    ), "three faults, F + 1 and a request carrier")
+
+
+@cocotb.test()
+async def test_three_burst_end(dut):
+    """F is the last flit of a burst, and two more A->B flits are corrupted in the wait: both replayed copies, or an
+    idle flit and the first replayed copy.
+
+    With no flit after F the waiting receiver asks again only on a bad CRC, once per wait. The specification lists
+    the second corrupted replayed copy outside the replay bound, and does not cover the idle flit, so the
+    requirement (every copy within L + 12, no replay by the timer) is the expectation here.
+    """
+    await sweep(dut, 3402, three_faults(
+        (BurstIntoQuiet, [("copy", 1), ("copy", 2)], None, [None]),
+        (BurstIntoQuiet, [("copy", 1)], "ab", range(1, 9)),
+    ), "three faults at a burst end")
+
+
+@cocotb.test()
+async def test_three_quiet_wait(dut):
+    """Two idle A->B flits are corrupted on a quiet link, and then F, the first flit of the next burst.
+
+    The first idle flit starts a wait that no replay can end, and the second uses its bad-CRC request. When that
+    request is served before the burst, F is not asked for again. The specification lists the case outside the replay bound, so the requirement (every copy within
+    L + 12, no replay by the timer) is the expectation here.
+    """
+    await sweep(dut, 3403, three_faults(
+        (QuietIntoBurst, [("before", 400)], "before", (350, 300, 250, 200, 150, 130, 120, 110, 100, 50, 8, 1)),
+    ), "three faults, two idle flits before a burst")
+
+
+@cocotb.test()
+async def test_three_recovered(dut):
+    """F and two more A->B flits are corrupted where later sequenced flits let the receiver ask again: both replayed
+    copies of F, or F + 1 and the first replayed copy of F."""
+    await sweep(dut, 3404, three_faults(
+        (Steady, [("copy", 1), ("copy", 2)], None, [None]),
+        (Steady, [("ab", 1), ("copy", 1)], None, [None]),
+        (QuietIntoBurst, [("copy", 1), ("copy", 2)], None, [None]),
+        (QuietIntoBurst, [("ab", 1), ("copy", 1)], None, [None]),
+        (Steady, [("ab", 2), ("copy", 1), ("copy", 2)], None, [None]),
+    ), "three faults, recovered by request")
+
+
+# Runner entry
+TEST_NAMES = [
+    "test_quiet_burst_forward",
+    "test_quiet_burst_reverse",
+    "test_steady_forward",
+    "test_steady_reverse",
+    "test_burst_quiet_forward",
+    "test_burst_quiet_reverse",
+    "test_three_single_carrier",
+    "test_three_burst_end",
+    "test_three_quiet_wait",
+    "test_three_recovered",
+]
+
+
+def sweep_failure(reason, message):
+    """A known failure that ends in exactly this list of failed points."""
+    return simbuild.KnownFailure(reason, rf"^LinkCheckError: {re.escape(message)}$")
+
+
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_three_single_carrier": sweep_failure(
+        "when F and the flit after it both arrive corrupted, the receiver's first replay request rides in one flit, "
+        "and losing that flit leaves both flits to the replay timer (1,025 to 1,135 cycles at L = 100)",
+        "three faults, F + 1 and a request carrier: 3 of 48 points fail at steady, F + A->B @+1 + B->A @+n at n = 53; "
+        "quiet into burst, F + A->B @+1 + B->A @+n at n = 53; burst into quiet, F + A->B @+1 + B->A @+n at n = 53"),
+    "test_three_burst_end": sweep_failure(
+        "after the last flit of a burst the waiting receiver asks again only once per wait, so a second corrupted "
+        "replayed copy, or a corrupted idle flit right after F and then a corrupted replayed copy, leaves F to the "
+        "replay timer (916 and 1,024 cycles at L = 100)",
+        "three faults at a burst end: 2 of 9 points fail at burst into quiet, F + copy 1 + copy 2; "
+        "burst into quiet, F + copy 1 + A->B @+n at n = 1"),
+    "test_three_quiet_wait": sweep_failure(
+        "two corrupted idle flits on a quiet link use up the wait's bad-CRC request, so a corrupted first flit of a "
+        "burst that starts 110 or more cycles later is not asked for again and waits 1,025 cycles for the replay timer",
+        "three faults, two idle flits before a burst: 8 of 12 points fail at quiet into burst, "
+        "F + A->B 400 before the burst + A->B n before the burst at n = 110, 120, 130, 150, 200, 250, 300, 350"),
+}
+
+
+def test_names_complete():
+    """Every cocotb test of the module has its own pytest case."""
+    defined = [name for name in globals() if name.startswith("test_") and name not in PYTEST_ONLY]
+    assert sorted(defined) == sorted(TEST_NAMES), set(defined) ^ set(TEST_NAMES)
+
+
+# Run each test in its own simulator so that an assertion stop fails only that test
+@pytest.mark.parametrize("name,known_failure", [pytest.param(name, simbuild.known_failure_of(name, 1, KNOWN_FAILURES),
+                                                             id=name) for name in TEST_NAMES])
+def test_link_pair_faults(name, known_failure):
+    simbuild.run(link_pair_build(), Path(__file__).stem, name, known_failure=known_failure)
+
+
+PYTEST_ONLY = ("test_names_complete", "test_link_pair_faults")
