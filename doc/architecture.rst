@@ -1048,6 +1048,8 @@ The channel and the return path are modelled as follows:
   the flit that carries them is lost. Credit returns reach A two cycles after B
   gives them up and are never lost, because the reverse link sequences and
   replays them.
+* B's receiver is given the replay loop of this channel and return path, 8
+  cycles, in place of the measurement of a transmitter of its own.
 * The replay timer is a value from 0 to 15 chosen at reset, and the replay
   limit is 255.
 * Offers, consumer readiness and the freeing of REQ and SNP entries at B are
@@ -1057,7 +1059,7 @@ The channel and the return path are modelled as follows:
 
 Synthesis of the model keeps only the bits that reach an assertion, which
 leaves about 2,000 flops. B first asks again for a replay while it waits at
-step 8 (``c_asked_again``), inside the proof's depth. The first replayed
+step 15 (``c_asked_again``), inside the proof's depth. The first replayed
 delivery is reached at step 20,
 a WriteBack line that ends in the flit of a new REQ header also at step 20, a
 repeat of the last accepted flit at the receiver at step 21, a sequence wrap

@@ -588,34 +588,36 @@ row E1 was checked against the rules as merged.
        request, so the corrupted first flit of the next burst is recovered
        only by the replay timer, after about 1,030 cycles.
      - major
-     - No fix. A receiver-side count of the loop latency is needed. The
-       specification lists the case outside the replay bound.
-     - ``test_link_pair.py::test_replay_quiet_wait`` (known failure)
+     - The receiver counts the replay loop, taken from its transmitter's
+       measured ack round trip, and asks again on a bad CRC once a loop has
+       passed since its last request. A request that finds nothing to resend
+       does not advance the consecutive-replay count.
+     - ``test_link_pair.py::test_replay_quiet_wait``
    * - E7
      - With a corrupted replayed copy, or two corrupted flits in a row, the
        next copy comes one or two cycles after the single-flit loop, which
        the specification bounded only by L + 12.
      - major
-     - The single-flit loop is bounded by L + 10 in the specification, which
-       leaves the two cycles, and it is measured at 109 cycles at L = 100.
+     - The specification gives the single-flit loop stage by stage as L + 9,
+       which leaves three cycles for lost request flits, and it is measured
+       at 109 cycles at L = 100.
      - ``test_link_pair.py::test_replay_compound``
    * - E8
      - A bad CRC before the first good sequenced flit ahead of the expected
        one toggles the epoch a second time, so the first request is carried
        by one flit, and its loss leaves recovery to the replay timer.
      - major
-     - No fix. The sentence that such flits leave the epoch alone was
-       removed, and the case is excluded from the bound by its condition that
-       a flit carrying each request reaches the peer.
-     - ``test_link_pair.py::test_replay_request_single_carrier`` (known
-       failure)
+     - A waiting receiver toggles the epoch again only once a replay loop
+       has passed since its last toggle, so every request is carried for a
+       whole loop.
+     - ``test_link_pair.py::test_replay_request_single_carrier``
    * - E9
      - The text left open what the reach is set to by the flit that toggles
        the epoch and by a sequence-error entry, and whether the bad CRC that
        starts a wait uses its one further request.
      - minor
-     - The specification states all three as the RTL, the checker and the
-       reference receiver do them.
+     - Superseded by the replay-loop rule of E6 and E8, which has no reach
+       and no once-per-wait request.
      - ``test_link_pair.py::test_replay_compound``
    * - E10
      - An APB access cycle under way when ``rst_n`` falls is held through the

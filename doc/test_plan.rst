@@ -953,19 +953,20 @@ every delivered message and the credit count on each side.
        starts none. The replay time is reported against L + 12.
    * - ``test_link_pair.py::test_replay_compound``
      - A single corrupted flit is followed by its replayed copy within
-       L + 10 cycles. The replayed copies of n and n+1, the originals of n and
+       L + 9 cycles. The replayed copies of n and n+1, the originals of n and
        n+1, and the replayed copies of n and n+2 around a good copy of n+1 are
        corrupted in turn. Each next copy arrives within L + 12 cycles, and the
-       receiver asks for, and the sender starts, exactly two replays.
+       receiver asks for, and the sender starts, exactly two replays, or one
+       for the originals, whose second bad CRC comes within the replay loop.
    * - ``test_link_pair.py::test_replay_quiet_wait``
-     - Two idle flits are corrupted on a quiet link, and then the first flit
-       of the next burst. Its next copy is expected within L + 12 cycles. This
-       is a known failure, because the replay timer recovers the flit.
+     - Two idle flits are corrupted on a quiet link, more than a replay loop
+       apart, and then the first flit of the next burst. The receiver asks on
+       each, and the next copy of the flit arrives within L + 12 cycles with
+       no replay by the timer.
    * - ``test_link_pair.py::test_replay_request_single_carrier``
-     - The originals of n and n+1 are corrupted, and so is the one flit that
-       carries the receiver's first request. The next copies are expected
-       within L + 12 cycles. This is a known failure, because the replay timer
-       recovers them.
+     - The originals of n and n+1 are corrupted, and so is the first flit
+       that carries the receiver's request. The receiver asks once, and the
+       next copies arrive within L + 12 cycles with no replay by the timer.
    * - ``test_link_pair.py::test_idle_ack_lost``
      - The only acknowledge is lost while the sender has no REQ credits. The
        replay timer recovers with no duplicate delivered.

@@ -1,7 +1,6 @@
 # Link pair replays with several faults
 
 import copy
-import re
 import sys
 from pathlib import Path
 
@@ -359,9 +358,7 @@ CARRIERS = range(HALF, HALF + 16)
 async def test_three_single_carrier(dut):
     """F and the A->B flit after it are corrupted, and so is one B->A flit around B's first request.
 
-    Two bad CRCs in a row toggle B's epoch twice, so the first request may ride in one flit. The specification
-    bounds the replay only while a flit carrying each request reaches the peer, so the requirement (every copy
-    within L + 12, no replay by the timer) is the expectation here.
+    The requirement (every copy within L + 12, no replay by the timer) is the expectation here.
     """
     await sweep(dut, 3401, three_faults(
         (Steady, [("ab", 1)], "ba", CARRIERS),
@@ -375,9 +372,8 @@ async def test_three_burst_end(dut):
     """F is the last flit of a burst, and two more A->B flits are corrupted in the wait: both replayed copies, or an
     idle flit and the first replayed copy.
 
-    With no flit after F the waiting receiver asks again only on a bad CRC, once per wait. The specification lists
-    the second corrupted replayed copy outside the replay bound, and does not cover the idle flit, so the
-    requirement (every copy within L + 12, no replay by the timer) is the expectation here.
+    With no flit after F the waiting receiver can ask again only on a bad CRC. The requirement (every copy within
+    L + 12, no replay by the timer) is the expectation here.
     """
     await sweep(dut, 3402, three_faults(
         (BurstIntoQuiet, [("copy", 1), ("copy", 2)], None, [None]),
@@ -389,9 +385,8 @@ async def test_three_burst_end(dut):
 async def test_three_quiet_wait(dut):
     """Two idle A->B flits are corrupted on a quiet link, and then F, the first flit of the next burst.
 
-    The first idle flit starts a wait that no replay can end, and the second uses its bad-CRC request. When that
-    request is served before the burst, F is not asked for again. The specification lists the case outside the replay bound, so the requirement (every copy within
-    L + 12, no replay by the timer) is the expectation here.
+    The first idle flit starts a wait that no replay can end, and the second asks again within it. The requirement
+    (every copy within L + 12, no replay by the timer) is the expectation here.
     """
     await sweep(dut, 3403, three_faults(
         (QuietIntoBurst, [("before", 400)], "before", (350, 300, 250, 200, 150, 130, 120, 110, 100, 50, 8, 1)),
@@ -426,30 +421,8 @@ TEST_NAMES = [
 ]
 
 
-def sweep_failure(reason, message):
-    """A known failure that ends in exactly this list of failed points."""
-    return simbuild.KnownFailure(reason, rf"^LinkCheckError: {re.escape(message)}$")
-
-
 # Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_three_single_carrier": sweep_failure(
-        "when F and the flit after it both arrive corrupted, the receiver's first replay request rides in one flit, "
-        "and losing that flit leaves both flits to the replay timer (1,025 to 1,135 cycles at L = 100)",
-        "three faults, F + 1 and a request carrier: 3 of 48 points fail at steady, F + A->B @+1 + B->A @+n at n = 53; "
-        "quiet into burst, F + A->B @+1 + B->A @+n at n = 53; burst into quiet, F + A->B @+1 + B->A @+n at n = 53"),
-    "test_three_burst_end": sweep_failure(
-        "after the last flit of a burst the waiting receiver asks again only once per wait, so a second corrupted "
-        "replayed copy, or a corrupted idle flit right after F and then a corrupted replayed copy, leaves F to the "
-        "replay timer (916 and 1,024 cycles at L = 100)",
-        "three faults at a burst end: 2 of 9 points fail at burst into quiet, F + copy 1 + copy 2; "
-        "burst into quiet, F + copy 1 + A->B @+n at n = 1"),
-    "test_three_quiet_wait": sweep_failure(
-        "two corrupted idle flits on a quiet link use up the wait's bad-CRC request, so a corrupted first flit of a "
-        "burst that starts 110 or more cycles later is not asked for again and waits 1,025 cycles for the replay timer",
-        "three faults, two idle flits before a burst: 8 of 12 points fail at quiet into burst, "
-        "F + A->B 400 before the burst + A->B n before the burst at n = 110, 120, 130, 150, 200, 250, 300, 350"),
-}
+KNOWN_FAILURES = {}
 
 
 def test_names_complete():
