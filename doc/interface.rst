@@ -805,9 +805,11 @@ with a good CRC whose ack covers that flit. A measurement starts with each new
 sequenced flit sent while none is open, and the link keeps the least round trip
 measured since it went UP. R is that round trip plus 5, because a request
 leaves 3 edges after the flit that causes it and the peer's first replayed flit
-leaves 6 edges after the request arrives, against 4 edges for an ack. Until the
-first round trip has been measured, the receiver does not toggle the epoch
-again while it waits.
+leaves 6 edges after the request arrives, against 4 edges for an ack. A
+measurement that ends with the flit sampled at edge *m* applies to flits
+sampled from edge *m* + 3 on, and the next one starts with a new flit sampled
+at edge *m* + 5 or later. Until the first round trip has been measured, the
+receiver does not toggle the epoch again while it waits.
 
 Replay
 ------
