@@ -121,6 +121,8 @@ what it will check.
      - The snoop filter alone, in three parameter sets.
    * - ``test_link_pair.py``
      - The link units alone, joined through the PHY model.
+   * - ``test_link_pair_faults.py``
+     - Replays of the link units with two and three corrupted flits.
    * - ``test_bridge_2s.py``
      - Coherence, decode errors, resets and the idle latency and read
        throughput of the 2S build.
@@ -1012,6 +1014,37 @@ every delivered message and the credit count on each side.
      - Flit coding against the CRC examples of the interface specification,
        and a packing round trip.
    * - ``test_link_pair.py::test_names_complete``
+     - Every cocotb test has its own pytest case.
+   * - ``test_link_pair_faults.py::test_quiet_burst_forward``,
+       ``test_quiet_burst_reverse``, ``test_steady_forward``,
+       ``test_steady_reverse``, ``test_burst_quiet_forward``,
+       ``test_burst_quiet_reverse``
+     - At L = 100 one A->B flit F is corrupted: the first flit of a burst on
+       a quiet link, a flit of steady traffic both ways, or the last flit of
+       a burst. A second corruption is swept over every flit sent in the next
+       2L + 20 cycles, A->B or B->A. Every corrupted copy that its receiver
+       still needs is followed by its next copy within L + 12 cycles, and
+       neither side replays by its timer.
+   * - ``test_link_pair_faults.py::test_three_single_carrier``
+     - In each shape F and the A->B flit after it are corrupted, and so is
+       one B->A flit sent 0 to 15 cycles after F reaches B. Checked as
+       above. This is a known failure, because losing the one flit that
+       carries the first request leaves F to the replay timer.
+   * - ``test_link_pair_faults.py::test_three_burst_end``
+     - F is the last flit of a burst, and both its replayed copies, or an
+       idle flit 1 to 8 cycles after F and the first replayed copy, are
+       corrupted. Checked as above. This is a known failure, because the
+       replay timer recovers F.
+   * - ``test_link_pair_faults.py::test_three_quiet_wait``
+     - Two idle flits are corrupted on a quiet link, 400 and 1 to 350 cycles
+       before a burst, and then F, the burst's first flit. Checked as above.
+       This is a known failure, because the replay timer recovers F when the
+       second idle flit is 110 cycles or more before the burst.
+   * - ``test_link_pair_faults.py::test_three_recovered``
+     - Both replayed copies of F, or the flit after F and the first replayed
+       copy, are corrupted in steady traffic and at the start of a burst,
+       where later flits let the receiver ask again. Checked as above.
+   * - ``test_link_pair_faults.py::test_names_complete``
      - Every cocotb test has its own pytest case.
 
 Cover points
