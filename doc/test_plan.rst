@@ -1043,7 +1043,10 @@ every delivered message and the credit count on each side.
    * - ``test_link_pair_faults.py::test_three_recovered``
      - Both replayed copies of F, or the flit after F and the first replayed
        copy, are corrupted in steady traffic and at the start of a burst,
-       where later flits let the receiver ask again. Checked as above.
+       where later flits let the receiver ask again. F and the two flits
+       after it are corrupted in each shape. The first replayed copy and one
+       B->A flit around the first carrier of the next request are corrupted
+       in steady traffic and at the end of a burst. Checked as above.
    * - ``test_link_pair_faults.py::test_names_complete``
      - Every cocotb test has its own pytest case.
 

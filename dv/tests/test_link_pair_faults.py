@@ -398,16 +398,29 @@ async def test_three_quiet_wait(dut):
     ), "three faults, two idle flits before a burst")
 
 
+# A B->A flit sent 0 to 13 cycles after B asks for F again, when the first replayed copy of F is corrupted
+SECOND_CARRIERS = range(LOOP + HALF + 8, LOOP + HALF + 22)
+
+
 @cocotb.test()
 async def test_three_recovered(dut):
-    """F and two more A->B flits are corrupted where later sequenced flits let the receiver ask again: both replayed
-    copies of F, or F + 1 and the first replayed copy of F."""
+    """Three-fault points that the receiver's requests recover.
+
+    Both replayed copies of F, or the flit after F and the first replayed copy, are corrupted where later sequenced
+    flits let the receiver ask again. F and the two flits after it are corrupted in each shape. The first replayed copy
+    of F and one B->A flit around the first carrier of the next request are corrupted in steady traffic and at the end
+    of a burst.
+    """
     await sweep(dut, 3404, three_faults(
         (Steady, [("copy", 1), ("copy", 2)], None, [None]),
         (Steady, [("ab", 1), ("copy", 1)], None, [None]),
         (QuietIntoBurst, [("copy", 1), ("copy", 2)], None, [None]),
         (QuietIntoBurst, [("ab", 1), ("copy", 1)], None, [None]),
-        (Steady, [("ab", 2), ("copy", 1), ("copy", 2)], None, [None]),
+        (Steady, [("ab", 1), ("ab", 2)], None, [None]),
+        (QuietIntoBurst, [("ab", 1), ("ab", 2)], None, [None]),
+        (BurstIntoQuiet, [("ab", 1), ("ab", 2)], None, [None]),
+        (Steady, [("copy", 1)], "ba", SECOND_CARRIERS),
+        (BurstIntoQuiet, [("copy", 1)], "ba", SECOND_CARRIERS),
     ), "three faults, recovered by request")
 
 
