@@ -293,7 +293,8 @@ def listing(keys):
     groups = {}
     for name, offset in keys:
         groups.setdefault(name, []).append(offset)
-    return "; ".join(name if offsets == [None] else f"{name} at n = {ranges(offsets)}" for name, offsets in groups.items())
+    return "; ".join(name if offsets == [None] else f"{name} at n = {ranges(offsets)}"
+                     for name, offsets in groups.items())
 
 
 def second_fault(shape_class, direction):
@@ -390,8 +391,8 @@ async def test_three_quiet_wait(dut):
     """Two idle A->B flits are corrupted on a quiet link, and then F, the first flit of the next burst.
 
     The first idle flit starts a wait that no replay can end, and the second uses its bad-CRC request. When that
-    request is served before the burst, F is not asked for again. The specification lists the case outside the replay bound, so the requirement (every copy within
-    L + 12, no replay by the timer) is the expectation here.
+    request is served before the burst, F is not asked for again. The specification lists the case outside the replay
+    bound, so the requirement (every copy within L + 12, no replay by the timer) is the expectation here.
     """
     await sweep(dut, 3403, three_faults(
         (QuietIntoBurst, [("before", 400)], "before", (350, 300, 250, 200, 150, 130, 120, 110, 100, 50, 8, 1)),
@@ -448,7 +449,7 @@ def sweep_failure(reason, message):
 KNOWN_FAILURES = {
     "test_three_single_carrier": sweep_failure(
         "when F and the flit after it both arrive corrupted, the receiver's first replay request rides in one flit, "
-        "and losing that flit leaves both flits to the replay timer (1,025 to 1,135 cycles at L = 100)",
+        "and losing that flit leaves the lost sequenced flits to the replay timer (1,025 to 1,135 cycles at L = 100)",
         "three faults, F + 1 and a request carrier: 3 of 48 points fail at steady, F + A->B @+1 + B->A @+n at n = 53; "
         "quiet into burst, F + A->B @+1 + B->A @+n at n = 53; burst into quiet, F + A->B @+1 + B->A @+n at n = 53"),
     "test_three_burst_end": sweep_failure(
