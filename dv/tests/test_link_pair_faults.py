@@ -377,8 +377,9 @@ async def test_three_burst_end(dut):
     idle flit and the first replayed copy.
 
     With no flit after F the waiting receiver asks again only on a bad CRC, once per wait. The specification lists
-    the second corrupted replayed copy outside the replay bound, and does not cover the idle flit, so the
-    requirement (every copy within L + 12, no replay by the timer) is the expectation here.
+    the second corrupted replayed copy outside the replay bound, so there the requirement (every copy within
+    L + 12, no replay by the timer) is the expectation. An idle flit and the first replayed copy lie inside the
+    bound as stated, since every request reaches the peer and no more than two flits in a row are corrupted.
     """
     await sweep(dut, 3402, three_faults(
         (BurstIntoQuiet, [("copy", 1), ("copy", 2)], None, [None]),
