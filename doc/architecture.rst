@@ -375,17 +375,21 @@ are registered.
        the consumer sees them three edges after the PHY.
 
 While the receiver waits, ``mcb_link_rx_state`` asks for another replay only
-once a replay loop has passed since its last request. ``since_ask_q`` counts
-the cycles from the last toggle of the epoch, and ``due_q`` registers its
-comparison with the loop, so a bad CRC or a flit ahead toggles the epoch in the
-``_s2`` cycle through one gate on the request path into the transmitter's
-``_s3``. The loop comes from ``mcb_link_tx_replay``, which times the ack round
+once the replay of its last request must have begun. ``since_ask_q`` counts the
+cycles from the last request, and ``loop_passed_q``, ``due_seq_q`` and ``due_q``
+register its comparison with the loop, the loop plus 2 and the loop plus 3, so a
+flit ahead or a bad CRC toggles the epoch in the ``_s2`` cycle through one gate
+on the request path into the transmitter's ``_s3``. A fault after the loop that
+does not ask yet sets ``ask_pending_q``, which asks at ``due_q`` if the wait has
+not ended. ``carried_q`` counts the cycles since the last toggle up to 4. Below
+4 it keeps the request flag raised and stops a new wait from toggling the epoch
+again. The loop comes from ``mcb_link_tx_replay``, which times the ack round
 trip of one new flit at a time, from the ``_s3`` cycle that sends it to the
-cycle its ack is accepted, and keeps the least count. A flit is new on the wire
-the first time its sequence number is sent, which for a flit squashed at a
-replay start is its replayed copy. The count starts at 2, so it ends one cycle
-above the round trip, which is the cycle by which the peer's replay answers
-later than its ack.
+cycle its ack is accepted, drops the round trip at a replay start, and keeps the
+least count. A flit is new on the wire the first time its sequence number is
+sent, which for a flit squashed at a replay start is its replayed copy. The
+count starts at 2, so it ends one cycle above the round trip, which is the cycle
+by which the peer's replay answers later than its ack.
 
 The unpacker keeps the state of the last accepted flit only (the remaining data
 slots of a line and the part already received), so a dropped flit never

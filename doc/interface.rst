@@ -783,20 +783,33 @@ sequenced flit, from the ``phy_tx_flit`` sampled 3 rising edges after the
 
 The epoch bit asks the peer for one replay each time it changes. It is 0 after
 reset, and the receiver toggles it when it enters the waiting state, so the
-first error sets it to 1. While it waits, the receiver toggles it again on the
-first flit that has a bad CRC, or is a good sequenced flit ahead of the
-expected number, among those sampled at ``phy_rx_flit`` R or more rising edges
-after the flit that caused the last toggle. R is the replay loop defined below.
-Such a flit was sent after the peer could have served the last request, so
-either the replayed copy of the expected flit was lost or the request did not
-reach the peer. Every flit that arrives sooner leaves the epoch alone, because
-the peer sent it before the replay it was asked for, and that replay resends
-it. A bad CRC toggles the epoch again only if a flit with a good CRC has
-arrived since the last toggle. A direction that loses every flit for a whole
-loop is thus left to the peer's replay timer, so that it advances the peer's
-consecutive-replay count at the pace of the timer and not of the loop. A
-toggled epoch is carried from the ``phy_tx_flit`` sampled 3 rising edges after
-the flit that caused it, together with the request flag.
+first error sets it to 1. A toggled epoch is carried from the ``phy_tx_flit``
+sampled 3 rising edges after the flit that caused it, together with the request
+flag. The flag stays 1 in the 4 flits that follow a toggle even if the wait has
+ended, because a flit with the new epoch and the flag 0 would set the peer's
+last served epoch without a replay. A wait that starts less than 4 rising edges
+after the last toggle does not toggle again, because the peer may not have seen
+that toggle yet, and a second one could return the epoch to the value that the
+peer last served. Its flits carry the request of the last toggle, which the
+peer either has not served yet or has served from an ack that does not cover
+the flit that started the new wait.
+
+While it waits, the receiver toggles the epoch again on the first good
+sequenced flit ahead of the expected number sampled at ``phy_rx_flit`` R + 2 or
+more rising edges after the last request, or on the first flit with a bad CRC
+sampled R + 3 or more edges after it. The last request is the flit that caused
+the last toggle or started the wait, and R is the replay loop defined below.
+Up to three lost flits that carry the request each delay the replay by one
+edge, and the last sequenced flit that the peer sends before a replay arrives
+2 edges ahead of the first replayed flit. A flit that arrives sooner may have
+been sent before the peer served the request, and that replay resends it, so
+it leaves the epoch alone. If such a flit arrives R or more edges after the
+last request and the receiver still waits R + 3 edges after it, the epoch is
+toggled at that edge whether or not a flit arrives. A bad CRC counts only if a
+flit with a good CRC has arrived since the last request. A direction that loses
+every flit for a whole loop is thus left to the peer's replay timer, so that it
+advances the peer's consecutive-replay count at the pace of the timer and not
+of the loop.
 
 The replay loop R is measured by the link, never programmed. Its transmitter
 times the ack round trip, which is the number of rising edges from the
@@ -808,8 +821,13 @@ leaves 3 edges after the flit that causes it and the peer's first replayed flit
 leaves 6 edges after the request arrives, against 4 edges for an ack. A
 measurement that ends with the flit sampled at edge *m* applies to flits
 sampled from edge *m* + 3 on, and the next one starts with a new flit sampled
-at edge *m* + 5 or later. Until the first round trip has been measured, the
-receiver does not toggle the epoch again while it waits.
+at edge *m* + 5 or later. A replay start of the transmitter drops the open
+measurement, because a peer that dropped the flit acks it only after a replay.
+The next one then starts as if a measurement had ended at the replay start.
+The first round trip is therefore measured L + 4 edges after the first new
+sequenced flit that the link sends once UP with no replay start within its
+round trip. Until then the receiver toggles the epoch only when a wait starts,
+and a lost replayed copy is recovered by the peer's replay timer.
 
 Replay
 ------
@@ -1976,17 +1994,24 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
        - L + 9
 
   The completion bound adds 3 cycles for up to three flits in a row lost at the
-  start of a request. Every flit that the receiver sends while it waits carries
-  the request, and a new toggle comes no sooner than R after the previous one,
-  so the flits that carry one request span at least R cycles. A copy corrupted
-  less than R after the last toggle is resent by the replay of that toggle, no
-  later than R plus the lost request flits after its own arrival, because the
-  replay resends the flits in the order in which they first arrived. A copy
-  corrupted later makes a request of its own. The bound therefore holds as
-  long as the link has measured its round trip, no more than three flits in a
-  row are corrupted in the request direction, and fewer than R in a row in the
-  data direction. The replay timer is needed only when a direction loses more,
-  or when the peer stops sending after a lost request.
+  start of a request. A copy corrupted less than R + 3 after the last request
+  is resent by the replay of that request, no later than R plus the lost
+  request flits after its own arrival, because the replay resends the flits in
+  the order in which they first arrived. A copy corrupted later makes a request
+  of its own at once. A replayed copy that arrives less than R + 3 after the
+  last request, when k flits of that request were lost, makes its request on
+  the next flit ahead from R + 2 on, or at R + 3, so at most 3 − k cycles after
+  it arrives, and at most 2 when the peer keeps sending. Its next copy comes
+  within L + 12 if the new request loses no more than k flits, or no more than
+  one while the peer keeps sending, and within L + 15 otherwise. The bound
+  holds as long as the link has measured its round trip, no more than three
+  flits in a row are corrupted in the request direction, fewer than R in a row
+  in the data direction, and no more than REPLAY_LIMIT copies of one flit are
+  corrupted. The replay that one more
+  corrupted copy needs raises the consecutive-replay count to REPLAY_LIMIT + 1,
+  and the link goes DOWN. The replay timer is needed only when a direction
+  loses more, before the first round trip is measured, or when the peer stops
+  sending after a lost request.
 
   The throughput figure is measured as for sequential reads.
 

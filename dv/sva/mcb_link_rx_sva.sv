@@ -215,20 +215,30 @@ module mcb_link_rx_sva #(
   a_wait_requests :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q |-> replay_req);
 
-  // Count the cycles since the last toggle of the epoch
+  // Count the cycles since the last request and since the last toggle of the epoch
   localparam [1:0] KindSeq = 2'd1;
+  localparam logic [LOOP_W:0] LossSlack = 3;
+  localparam logic [LOOP_W:0] SeqSlack = 2;
+  localparam integer CarriedEnough = 4;
 
   wire [SEQ_W-1:0] distance = ctrl_s2[SEQ_W-1:0] - expected_q;
   wire seq_ahead = (link_up || start_s2) && valid_s2 && crc_good_s2 && (ctrl_s2[29:28] == KindSeq) &&
       (distance != '0) && !distance[SEQ_W-1];
   wire crc_bad = link_up && valid_s2 && !crc_good_s2;
-  wire replay_start = replay_req && !waiting_q;
+  wire fault = seq_ahead || crc_bad;
+  wire enter = fault && !waiting_q;
+  wire cause = seq_ahead || (crc_bad && good_since_q);
+  wire ask_enter;
   wire ask_again;
+  wire toggle = ask_enter || ask_again;
+  wire renew = enter || ask_again;
 
-  logic [LOOP_W:0] since_toggle_q;
+  logic [LOOP_W:0] since_request_q;
+  logic [2:0] since_toggle_q;
   logic loop_valid_q;
   logic [LOOP_W-1:0] loop_cycles_q;
   logic good_since_q;
+  logic pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,35 +250,56 @@ module mcb_link_rx_sva #(
     end
   end
 
+  wire loop_passed = loop_valid_q && (since_request_q >= {1'b0, loop_cycles_q});
+  wire loop_late = loop_valid_q && (since_request_q >= {1'b0, loop_cycles_q} + LossSlack);
+  wire loop_seq = loop_valid_q && (since_request_q >= {1'b0, loop_cycles_q} + SeqSlack);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_toggle_q <= '0;
+      since_request_q <= '0;
+      since_toggle_q <= 3'(CarriedEnough);
       good_since_q <= 1'b0;
-    end else if (replay_start || ask_again) begin
-      since_toggle_q <= (LOOP_W + 1)'(1);
-      good_since_q <= 1'b0;
+      pending_q <= 1'b0;
     end else begin
-      if (since_toggle_q <= {1'b0, {LOOP_W{1'b1}}}) begin
+      if (renew) begin
+        since_request_q <= (LOOP_W + 1)'(1);
+        good_since_q <= 1'b0;
+      end else begin
+        if (since_request_q <= {1'b0, {LOOP_W{1'b1}}}) begin
+          since_request_q <= since_request_q + 1'b1;
+        end
+        if (valid_s2 && crc_good_s2) begin
+          good_since_q <= 1'b1;
+        end
+      end
+      if (toggle) begin
+        since_toggle_q <= 3'd1;
+      end else if (since_toggle_q < 3'(CarriedEnough)) begin
         since_toggle_q <= since_toggle_q + 1'b1;
       end
-      if (valid_s2 && crc_good_s2) begin
-        good_since_q <= 1'b1;
-      end
+      pending_q <= (fault || (waiting_q && !accept_s2)) && !renew &&
+          (pending_q || (waiting_q && loop_passed && cause));
     end
   end
 
-  // Toggle the epoch when a request starts, and while waiting on a flit ahead, or on a bad CRC after
-  // a good flit, once a measured replay loop has passed since the last toggle. The loop is taken a
-  // cycle late, as the receiver registers its comparison.
-  assign ask_again = waiting_q && (seq_ahead || (crc_bad && good_since_q)) && loop_valid_q &&
-      (since_toggle_q >= {1'b0, loop_cycles_q});
+  // Toggle the epoch when a wait starts, once the last toggle has been carried past the loss
+  // allowance, and while waiting on a flit ahead once a measured replay loop plus 2 has passed since
+  // the last request, or on a bad CRC after a good flit once the loop plus the loss allowance has
+  // passed. A fault from one loop on asks at that point if the wait lasts. The loop is taken a cycle late, as the receiver registers
+  // its comparison.
+  assign ask_enter = enter && (since_toggle_q >= 3'(CarriedEnough));
+  assign ask_again = waiting_q && ((loop_seq && seq_ahead) ||
+      (loop_late && ((crc_bad && good_since_q) || (pending_q && !accept_s2))));
 
   a_epoch_toggle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_start || ask_again |-> $changed(replay_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n) toggle |-> $changed(replay_epoch));
   a_epoch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !toggle |-> $stable(replay_epoch));
+
+  // Carry a toggled epoch with the request flag past the loss allowance
+  a_request_carried :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !replay_start && !ask_again |-> $stable(replay_epoch));
+      link_up && (since_toggle_q < 3'(CarriedEnough)) |-> replay_req);
 
   // Keep pending credit returns between zero and the advertised amount
   a_req_pending_max :

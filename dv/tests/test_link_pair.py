@@ -18,7 +18,7 @@ if str(DV_DIR) not in sys.path:
 import simbuild  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.phy import PhyChannel  # noqa: E402
-from tlm.replay import ReplayLoop  # noqa: E402
+from tlm.replay import AskRule  # noqa: E402
 
 PERIOD_NS = 10
 SAMPLE_NS = 4
@@ -226,11 +226,8 @@ class ReceiverModel:
         self.expected = 0
         self.last_accepted = 0xFF
         self.waiting = False
-        self.epoch = 0
-        self.toggled = None
-        self.good_since = False
-        self.requests = 0
-        self.loop = ReplayLoop()
+        self.accepted_now = False
+        self.rule = AskRule()
         self.up_cycle = None
         self.down_cycle = None
         self.down_reason = None
@@ -245,26 +242,37 @@ class ReceiverModel:
         self.bad_arrivals = {}
         self.errors = 0
 
+    @property
+    def epoch(self):
+        return self.rule.epoch
+
+    @property
+    def requests(self):
+        return self.rule.requests
+
+    @property
+    def loop(self):
+        return self.rule.loop
+
+    def begin_edge(self):
+        self.accepted_now = False
+        self.rule.begin(self.waiting)
+
+    def end_edge(self, cycle):
+        self.rule.end(cycle, self.waiting, self.accepted_now)
+
     def record(self):
-        self.view_history.append((self.last_accepted, int(self.waiting), self.epoch))
+        flag = self.rule.flag(self.waiting) if self.state == "up" else int(self.waiting)
+        self.view_history.append((self.last_accepted, flag, self.epoch))
         self.init_seen_history.append(int(self.had_init))
         self.peer_ack_history.append(self.peer_ack)
 
-    def request(self, cycle):
-        self.requests += 1
-        self.epoch ^= 1
-        self.toggled = cycle
-        self.good_since = False
-
     def fault(self, cycle, bad_crc):
-        """A bad CRC or a flit ahead: ask when the wait starts, and again once a replay loop has passed since the
-        last request, a bad CRC only after a good flit."""
+        """A bad CRC or a flit ahead: the wait starts, and the ask rule decides at the end of the edge whether the
+        epoch toggles."""
         self.errors += 1
-        if not self.waiting:
-            self.waiting = True
-            self.request(cycle)
-        elif self.loop.due(self.toggled, cycle) and (self.good_since or not bad_crc):
-            self.request(cycle)
+        self.waiting = True
+        self.rule.fault(bad_crc)
 
     def sent_new(self, seq, cycle):
         """The own transmitter sent seq for the first time."""
@@ -658,10 +666,12 @@ class Env:
         # Flits reach an enabled receiver from the second cycle after the enable is driven
         if rx.state == "disabled" and receiver.enable_cycle is not None and cycle >= receiver.enable_cycle + 2:
             rx.state = "init"
+        rx.begin_edge()
         if valid and rx.state not in ("down", "disabled"):
             if rx.state == "up" and not fl.crc_ok(value):
                 rx.bad_arrivals[cycle] = rx.expected
             self.receive_flit(direction, value, cycle)
+        rx.end_edge(cycle)
         rx.record()
 
         # Compare link state with the design
@@ -692,7 +702,7 @@ class Env:
             if rx.state == "up":
                 rx.fault(cycle, True)
             return
-        rx.good_since = True
+        rx.rule.good_since = True
         flit = fl.Flit.decode(value)
         if flit.kind == fl.KIND_INIT:
             if rx.state == "init":
@@ -716,6 +726,7 @@ class Env:
         if flit.ack != rx.peer_ack:
             rx.peer_ack_cycle = cycle
         rx.peer_ack = flit.ack
+        rx.rule.replay_seen(cycle, flit.flag, flit.epoch)
         rx.ack_seen(flit.ack, cycle)
         if flit.kind != fl.KIND_SEQ:
             return
@@ -739,6 +750,7 @@ class Env:
         rx.expected = (rx.expected + 1) & 0xFF
         rx.last_accepted = flit.seq
         rx.waiting = False
+        rx.accepted_now = True
         rx.accept_times.setdefault(flit.seq, []).append(cycle)
         for c in CLASSES:
             rx.credits[c] += flit.credits[c]

@@ -12,8 +12,14 @@ class ReplayLoop:
     Times are PHY port edges. A measurement runs from the edge a new sequenced flit is sampled at
     phy_tx_flit to the edge the first good flit whose ack covers it is sampled at phy_rx_flit. A
     finished measurement reaches the receiver's wait decision 3 edges later, and the next one can
-    start 5 edges later.
+    start 5 edges later. A measurement that spans a replay start of the own transmitter is dropped,
+    and the next one can start 5 edges after the flit with the request.
     """
+
+    # Edges beyond the loop that a waiting receiver lets pass before it asks again, for lost
+    # carriers and, for a flit ahead, for the lead of the peer's last flit before a replay
+    LOSS_SLACK = 3
+    SEQ_SLACK = 2
 
     def __init__(self):
         self.probe = None
@@ -31,16 +37,90 @@ class ReplayLoop:
             self.probe = None
             self.free = stamp + 5
 
+    def replay_started(self, stamp):
+        """The own transmitter started a replay on the request in the flit sampled at edge stamp."""
+        self.probe = None
+        self.free = max(self.free, stamp + 5)
+
     def at(self, stamp):
         while self.updates and self.updates[0][0] <= stamp:
             _, value = self.updates.popleft()
             self.value = value if self.value is None else min(self.value, value)
         return self.value
 
-    def due(self, toggled, stamp):
-        """True when a replay loop has passed from the request made at edge toggled to edge stamp."""
+    def due(self, toggled, stamp, slack=0):
+        """True when a replay loop, plus slack, has passed from the request made at edge toggled to edge stamp."""
         loop = self.at(stamp)
-        return loop is not None and stamp - toggled >= loop
+        return loop is not None and stamp - toggled >= loop + slack
+
+
+class AskRule:
+    """When a receiver toggles its epoch, by the rules of the interface specification.
+
+    Call begin at every edge before the flit, fault for a bad CRC or a good flit ahead while the
+    link is UP, and end after the flit with the waiting state that the flit leaves.
+    """
+
+    CARRIED_ENOUGH = ReplayLoop.LOSS_SLACK + 1
+
+    def __init__(self):
+        self.loop = ReplayLoop()
+        self.epoch = 0
+        self.requests = 0
+        self.toggled = None
+        self.good_since = False
+        self.pending = False
+        self.carried = self.CARRIED_ENOUGH
+        self.served = 0
+        self.was_waiting = False
+        self.fault_now = False
+        self.cause_now = False
+        self.ahead_now = False
+
+    def begin(self, waiting):
+        self.was_waiting = waiting
+        self.fault_now = False
+        self.cause_now = False
+        self.ahead_now = False
+
+    def fault(self, bad_crc):
+        self.fault_now = True
+        self.cause_now = self.cause_now or not bad_crc or self.good_since
+        self.ahead_now = self.ahead_now or not bad_crc
+
+    def end(self, stamp, waiting, accepted):
+        """Return True when the epoch toggles at this edge."""
+        near = self.toggled is not None and self.loop.due(self.toggled, stamp)
+        due = self.toggled is not None and self.loop.due(self.toggled, stamp, ReplayLoop.LOSS_SLACK)
+        due_seq = self.toggled is not None and self.loop.due(self.toggled, stamp, ReplayLoop.SEQ_SLACK)
+        if self.was_waiting:
+            ask = (due_seq and self.ahead_now) or (due and (self.cause_now or (self.pending and not accepted)))
+            renew = ask
+        else:
+            ask = self.fault_now and self.carried >= self.CARRIED_ENOUGH
+            renew = self.fault_now
+        self.pending = waiting and not renew and (self.pending or (self.was_waiting and near and self.cause_now))
+        if ask:
+            self.carried = 1
+        elif self.carried < self.CARRIED_ENOUGH:
+            self.carried += 1
+        if renew:
+            self.toggled = stamp
+            self.good_since = False
+        if ask:
+            self.epoch ^= 1
+            self.requests += 1
+        return ask
+
+    def flag(self, waiting):
+        """The request flag after this edge: set while waiting and until a toggled epoch has been carried enough."""
+        return int(waiting or self.carried < self.CARRIED_ENOUGH)
+
+    def replay_seen(self, stamp, flag, epoch):
+        """A good flit of the peer at edge stamp: a request with a new epoch starts a replay of the own transmitter."""
+        if flag and epoch != self.served:
+            self.loop.replay_started(stamp)
+        self.served = epoch
 
 
 class ReplayMeter:
@@ -68,11 +148,8 @@ class ReplayMeter:
         self.replays = []
         self.corrupted = []
         self.episodes = 0
-        self.requests = 0
         self.waiting = False
-        self.toggled = None
-        self.good_since = False
-        self.loop = ReplayLoop()
+        self.rule = AskRule()
         self.episode_faults = 0
         self.compound = 0
         self.last_fault = None
@@ -84,8 +161,12 @@ class ReplayMeter:
         self._new_flit = opposite.new_flit
         opposite.new_flit = self.opposite_new_flit
 
+    @property
+    def requests(self):
+        return self.rule.requests
+
     def opposite_new_flit(self, stamp, flit, payload):
-        self.loop.sent_new(flit.seq, stamp)
+        self.rule.loop.sent_new(flit.seq, stamp)
         self._new_flit(stamp, flit, payload)
 
     def stop(self):
@@ -105,26 +186,26 @@ class ReplayMeter:
             self.replays.append({"seq": seq, "start": start, "end": stamp, "took": stamp - start, "fault": fault,
                                  "again": corrupted, "isolated": None})
 
-    def request(self, stamp):
-        self.requests += 1
-        self.toggled = stamp
-        self.good_since = False
-
     def fault(self, stamp, bad_crc):
-        """A bad CRC or a good flit ahead: a request when the wait starts, and again once a replay loop has passed
-        since the last one, a bad CRC only after a good flit."""
+        """A bad CRC or a good flit ahead: the wait starts, and the ask rule decides at the end of the edge whether
+        the epoch toggles."""
         if not self.waiting:
             self.waiting = True
             self.episodes += 1
             self.episode_faults = 1
-            self.request(stamp)
-            return
-        if bad_crc:
+        elif bad_crc:
             self.episode_faults += 1
-        if self.loop.due(self.toggled, stamp) and (self.good_since or not bad_crc):
-            self.request(stamp)
+        self.rule.fault(bad_crc)
 
     def receive(self, stamp, valid, value):
+        self.rule.begin(self.waiting)
+        accepted = self.take(stamp, valid, value)
+        self.rule.end(stamp, self.waiting, accepted)
+        self._receive(stamp, valid, value)
+
+    def take(self, stamp, valid, value):
+        """Follow one edge of the receiver; True when it accepts the expected flit."""
+        accepted = False
         record = None
         while self.flight and self.flight[0].cycle_out < stamp:
             self.flight.popleft()
@@ -149,10 +230,11 @@ class ReplayMeter:
                     if (original.seq - expected) & fl.SEQ_MASK < 128:
                         self.pending[original.seq] = (stamp, fault)
         elif valid and fl.crc_ok(value):
-            self.good_since = True
+            self.rule.good_since = True
             flit = fl.Flit.decode(value)
             if flit.kind in (fl.KIND_IDLE, fl.KIND_SEQ) and watch.rx_armed:
-                self.loop.ack_seen(flit.ack, stamp)
+                self.rule.replay_seen(stamp, flit.flag, flit.epoch)
+                self.rule.loop.ack_seen(flit.ack, stamp)
             if flit.kind == fl.KIND_SEQ and watch.rx_armed:
                 self.copy_seen(flit.seq, stamp, False)
                 distance = (flit.seq - expected) & fl.SEQ_MASK
@@ -160,9 +242,10 @@ class ReplayMeter:
                     if self.episode_faults > 1:
                         self.compound += 1
                     self.waiting = False
+                    accepted = True
                 elif 0 < distance < 128:
                     self.fault(stamp, False)
-        self._receive(stamp, valid, value)
+        return accepted
 
 
 def isolate(meters):

@@ -45,6 +45,13 @@ module mcb_link_rx_state #(
   localparam [1:0] StateDown = 2'd3;
   localparam integer CreditW = 4 * MCB_CREDIT_W;
 
+  // Request carriers that may be lost in a row, the lead of the peer's last flit before a replay,
+  // and the carriers that outlast the loss
+  localparam [LOOP_W:0] LossSlack = 3;
+  localparam [LOOP_W:0] SeqSlack = 2;
+  localparam integer CarryW = 3;
+  localparam [CarryW-1:0] CarryEnough = 3'd4;
+
   reg [1:0] state_q;
   reg [1:0] state_next;
   reg init_seen_q;
@@ -52,8 +59,12 @@ module mcb_link_rx_state #(
   reg waiting_q;
   reg epoch_q;
   reg [LOOP_W-1:0] since_ask_q;
+  reg loop_passed_q;
+  reg due_seq_q;
   reg due_q;
+  reg ask_pending_q;
   reg good_seen_q;
+  reg [CarryW-1:0] carried_q;
   reg [SEQ_W-1:0] ack_q;
   reg [SEQ_W-1:0] expected_q;
 
@@ -86,19 +97,43 @@ module mcb_link_rx_state #(
   wire fault_s2 = seq_gap_s2 || crc_fault_s2;
   wire waiting_next = fault_s2 || (waiting_q && !accept_s2);
 
-  // Ask again while waiting only once a replay loop has passed since the last request
-  // A fault that arrives sooner was sent before the peer could serve that request, and its replay
-  // resends it. due_q is registered from the count so that the request path sees a single flop. A
-  // bad CRC also needs a good flit since the last request, so that a dead direction is left to the
-  // peer's timer and does not run up its replay count once a loop.
-  wire again_s2 = due_q && (seq_gap_s2 || (crc_fault_s2 && good_seen_q));
-  wire ask_s2 = waiting_q ? again_s2 : fault_s2;
-  wire epoch_next = epoch_q ^ ask_s2;
+  // Ask again while waiting only once the replay of the last request must have begun
+  // Up to LossSlack carriers of a request can be lost, so a bad CRC that arrives before the loop
+  // plus LossSlack may be a flit sent ahead of that replay, and its replay resends it. The peer's
+  // last sequenced flit before a replay leads the first replayed flit by SeqSlack edges, so a flit
+  // ahead counts from the loop plus SeqSlack. A fault from one loop on is held in ask_pending_q and
+  // asks at the full wait if the wait has not ended. A bad CRC also needs a good flit since the last
+  // request, so that a dead direction is left to the peer's timer and does not run up its replay
+  // count once a loop.
+  wire crc_cause_s2 = crc_fault_s2 && good_seen_q;
+  wire again_cause_s2 = seq_gap_s2 || crc_cause_s2;
+  wire again_s2 = (due_seq_q && seq_gap_s2) ||
+      (due_q && (crc_cause_s2 || (ask_pending_q && !accept_s2)));
 
+  // Toggle on entering a wait only once the last epoch has been carried past the loss allowance
+  // Otherwise the epoch could return to the value that the peer last served before any carrier of
+  // the toggle reached it. The new wait then asks with the request already carried. The flag stays
+  // raised until then even if the wait has ended, because a flit with the new epoch and no flag
+  // would update the peer's served epoch without a replay.
+  wire carried_enough = (carried_q >= CarryEnough);
+  wire enter_s2 = fault_s2 && !waiting_q;
+  wire ask_s2 = waiting_q ? again_s2 : (enter_s2 && carried_enough);
+  wire renew_s2 = waiting_q ? again_s2 : fault_s2;
+  wire epoch_next = epoch_q ^ ask_s2;
+  wire ask_pending_next = waiting_next && !renew_s2 &&
+      (ask_pending_q || (loop_passed_q && again_cause_s2));
+
+  // Compare the time since the last request with the loop and with the loop plus the loss slack
   wire [LOOP_W-1:0] since_step = (&since_ask_q) ? since_ask_q : since_ask_q + 1'b1;
   wire [LOOP_W-1:0] since_first = {{(LOOP_W - 1) {1'b0}}, 1'b1};
-  wire due_after_step = tx_loop_valid && (since_step >= tx_loop_cycles);
-  wire due_after_ask = tx_loop_valid && (since_first >= tx_loop_cycles);
+  wire [LOOP_W:0] loop_seq = {1'b0, tx_loop_cycles} + SeqSlack;
+  wire [LOOP_W:0] loop_late = {1'b0, tx_loop_cycles} + LossSlack;
+  wire passed_after_step = tx_loop_valid && (since_step >= tx_loop_cycles);
+  wire passed_after_ask = tx_loop_valid && (since_first >= tx_loop_cycles);
+  wire seq_after_step = tx_loop_valid && ({1'b0, since_step} >= loop_seq);
+  wire seq_after_ask = tx_loop_valid && ({1'b0, since_first} >= loop_seq);
+  wire due_after_step = tx_loop_valid && ({1'b0, since_step} >= loop_late);
+  wire due_after_ask = tx_loop_valid && ({1'b0, since_first} >= loop_late);
 
   assign accept_s2 = up_s2 && seq_kind_s2 && in_order_s2;
   assign start_s2 = start_init_s2 || start_flit_s2;
@@ -153,16 +188,28 @@ module mcb_link_rx_state #(
       waiting_q <= 1'b0;
       epoch_q <= 1'b0;
       since_ask_q <= {LOOP_W{1'b0}};
+      loop_passed_q <= 1'b0;
+      due_seq_q <= 1'b0;
       due_q <= 1'b0;
+      ask_pending_q <= 1'b0;
       good_seen_q <= 1'b0;
+      carried_q <= CarryEnough;
       ack_q <= {SEQ_W{1'b1}};
       expected_q <= {SEQ_W{1'b0}};
     end else begin
       waiting_q <= waiting_next && (state_next != StateDown);
       epoch_q <= epoch_next;
-      since_ask_q <= ask_s2 ? since_first : since_step;
-      due_q <= ask_s2 ? due_after_ask : due_after_step;
-      good_seen_q <= !ask_s2 && (good_seen_q || good_s2);
+      since_ask_q <= renew_s2 ? since_first : since_step;
+      loop_passed_q <= renew_s2 ? passed_after_ask : passed_after_step;
+      due_seq_q <= renew_s2 ? seq_after_ask : seq_after_step;
+      due_q <= renew_s2 ? due_after_ask : due_after_step;
+      ask_pending_q <= ask_pending_next;
+      good_seen_q <= !renew_s2 && (good_seen_q || good_s2);
+      if (ask_s2) begin
+        carried_q <= {{(CarryW - 1) {1'b0}}, 1'b1};
+      end else if (!carried_enough) begin
+        carried_q <= carried_q + 1'b1;
+      end
       if (accept_s2) begin
         ack_q <= seq_s2;
         expected_q <= expected_q + 1'b1;
@@ -202,7 +249,7 @@ module mcb_link_rx_state #(
   // Raise the replay request in the cycle the error is found, to save a cycle of the replay
   // loop. It drops only with the registered state, so it always pairs with the acknowledge
   // that goes out with it.
-  assign replay_req = waiting_q || fault_s2;
+  assign replay_req = waiting_q || fault_s2 || (!carried_enough && (state_q == StateUp));
   assign replay_epoch = epoch_next;
 
   assign link_up = (state_q == StateUp);

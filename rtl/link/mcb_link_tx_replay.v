@@ -247,15 +247,19 @@ module mcb_link_tx_replay #(
   localparam [LOOP_W-1:0] ProbeFirst = 2;
 
   // A flit is new on the wire the first time its seq is sent, which for a flit squashed at a replay
-  // start is its replayed copy.
+  // start is its replayed copy. A round trip that spans a replay start is dropped, because a peer
+  // that drops the flit acks it only after a replay.
   wire sent_new;
   wire probe_start;
+  wire probe_spoiled;
   wire probe_done;
   wire [SEQ_W-1:0] probe_distance;
 
   assign sent_new = link_active && sent_valid && (sent_seq == wire_next_q);
   assign probe_distance = probe_seq_q - peer_ack_q;
-  assign probe_done = probe_open_q && ack_accept && (probe_distance <= ack_distance);
+  assign probe_spoiled = replay_start;
+  assign probe_done = probe_open_q && ack_accept && (probe_distance <= ack_distance) &&
+      !probe_spoiled;
   assign probe_start = sent_new && !probe_open_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -270,7 +274,7 @@ module mcb_link_tx_replay #(
       if (sent_new) begin
         wire_next_q <= wire_next_q + SeqOne;
       end
-      if (!link_active || probe_done) begin
+      if (!link_active || probe_done || probe_spoiled) begin
         probe_open_q <= 1'b0;
       end else if (probe_start) begin
         probe_open_q <= 1'b1;
