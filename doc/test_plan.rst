@@ -1044,6 +1044,22 @@ every delivered message and the credit count on each side.
        after it are corrupted in each shape. The first replayed copy and one
        B->A flit around the first carrier of the next request are corrupted
        in steady traffic and at the end of a burst. Checked as above.
+   * - ``test_link_pair_faults.py::test_retoggle_before_replay``
+     - A sends at full rate. F and the first three B->A flits that carry
+       B's request are corrupted, so the replay reaches B R + 3 cycles after
+       F. An A->B sequenced flit sent 100 to 108 cycles after F is corrupted,
+       and one sent 109 to 111 cycles after F arrives good and ahead before
+       the replay. Checked as above.
+   * - ``test_link_pair_faults.py::test_short_wait_epoch``
+     - On a quiet link the idle flit before a burst and the burst's second
+       flit F are corrupted, so B leaves its first wait on the burst's first
+       flit and waits again one cycle later. The two B->A flits that follow
+       B's first request are corrupted. Checked as above.
+   * - ``test_link_pair_faults.py::test_loop_after_replayed_probe``
+     - B's first sequenced flit is corrupted, so its round trip contains a
+       replay, and so is the B flit that opens the next round trip. A's
+       first new flit after that and its first replayed copy are corrupted.
+       Checked as above, with the credit and counter checks of a sweep.
    * - ``test_link_pair_faults.py::test_names_complete``
      - Every cocotb test has its own pytest case.
 

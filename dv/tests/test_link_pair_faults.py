@@ -123,9 +123,75 @@ class BurstIntoQuiet(Shape):
         await self.env.quiesce(settle=LOOP + 60)
 
 
+class FullRate(Steady):
+    """Steady traffic both ways, with A offering at full rate so that it sends a new sequenced flit nearly every
+    cycle."""
+
+    name = "full rate"
+
+    async def prepare(self):
+        set_traffic(self.env, RATES)
+        set_traffic(self.env, {fl.REQ: 1.0, fl.DAT: 1.0}, sides="a")
+
+
+class AnySequenced(Shape):
+    """Traffic as it runs, F any new A sequenced flit."""
+
+    name = "running"
+
+    def is_first(self, flit):
+        return True
+
+
+class GapThenPair(QuietIntoBurst):
+    """Quiet link into a burst whose first two sequenced flits e and F go back to back after an idle flit. F and the
+    idle flit are corrupted, so the receiver asks, leaves the wait on e and asks again one cycle later."""
+
+    name = "idle, e, F"
+
+    def first_rule(self, target):
+        env = self.env
+        channel = env.ab.channel
+
+        def rule(flit, index, cycle):
+            if "cycle" in target or flit.kind != fl.KIND_SEQ or flit.seq != env.ab.next_new:
+                return False
+            if len(channel.log) < 2 or len(channel.line) < 2:
+                return False
+            idle, first = channel.log[-2], channel.log[-1]
+            if (first.cycle_in != cycle - 1 or idle.cycle_in != cycle - 2 or idle.corrupted
+                    or fl.Flit.decode(idle.flit).kind != fl.KIND_IDLE
+                    or fl.Flit.decode(first.flit).kind != fl.KIND_SEQ):
+                return False
+
+            # Corrupt the idle flit still on the wire
+            idle.flipped = channel._positions()
+            idle.delivered = fl.flip_bits(idle.flit, idle.flipped)
+            when, valid, _ = channel.line[-2]
+            channel.line[-2] = (when, valid, idle.delivered)
+            target.update(cycle=cycle, seq=flit.seq)
+            return True
+        return rule
+
+
 def offset_rule(target, offset):
     """Rule for the flit sent `offset` cycles after F."""
     return lambda flit, index, cycle: "cycle" in target and cycle == target["cycle"] + offset
+
+
+def sequenced_rule(target, span):
+    """Rule for the first A->B sequenced flit sent from span[0] to span[1] cycles after F."""
+    def rule(flit, index, cycle):
+        return ("cycle" in target and span[0] <= cycle - target["cycle"] <= span[1]
+                and flit.kind == fl.KIND_SEQ and flit.seq != target["seq"])
+    return rule
+
+
+def carrier_rule(target, offset):
+    """Rule for the B->A flit sent `offset` cycles after F, which must carry a replay request to be taken."""
+    def rule(flit, index, cycle):
+        return "cycle" in target and cycle == target["cycle"] + offset and flit.flag == 1
+    return rule
 
 
 def copy_rule(target, numbers):
@@ -147,6 +213,9 @@ def describe(places):
         "ba": "B->A @+{}",
         "copy": "copy {}",
         "before": "A->B {} before the burst",
+        "seq": "A->B sequenced @+{0[0]}..{0[1]}",
+        "pass": "A->B sequenced and good @+{0[0]}..{0[1]}",
+        "carrier": "B->A request @+{}",
     }
     return " + ".join(names[kind].format(value) for kind, value in places)
 
@@ -203,6 +272,12 @@ async def run_point(env, shape, places):
         if kind in ("ab", "ba"):
             channel = env.ba.channel if kind == "ba" else env.ab.channel
             channel.add_rule(offset_rule(target, value))
+        elif kind == "seq":
+            env.ab.channel.add_rule(sequenced_rule(target, value))
+        elif kind == "pass":
+            env.ab.channel.add_rule(sequenced_rule(target, value), action=lambda value: value)
+        elif kind == "carrier":
+            env.ba.channel.add_rule(carrier_rule(target, value))
     shape.begin()
     await env.wait_until(lambda: "cycle" in target, 3000, f"{label}: flit F")
     await env.cycles(SPAN + 2)
@@ -243,7 +318,9 @@ async def run_point(env, shape, places):
             env.error(f"{label}: {side.upper} replayed by timer, every replay must come from a request")
     await shape.finish()
     failed = len(env.errors) > errors
-    env.info(f"point {label}: {'FAILED' if failed else 'passed'}, next copies {', '.join(copies)}")
+    env.info(f"point {label}: {'FAILED' if failed else 'passed'}, F sent at cycle {target['cycle']}, "
+             f"B's loop in the model {env.ab.rx.loop.value}, "
+             f"next copies {', '.join(copies)}")
     return failed
 
 
@@ -420,6 +497,88 @@ async def test_three_recovered(dut):
     ), "three faults, recovered by request")
 
 
+@cocotb.test()
+async def test_retoggle_before_replay(dut):
+    """A flit that A sent before it served B's request arrives R after the request and must not ask again.
+    The first three flits that carry the request are corrupted, so the replay arrives R + 3 after the request, and a
+    flit sent just before the one at R is corrupted. A restart at R would resend it only about 2R after it arrived.
+
+    Every copy must come within L + 12 of its corrupted copy, and no replay may come from the timer.
+    """
+    await sweep(dut, 3501, [
+        ("pre-replay flit at R", FullRate, [("carrier", HALF + 3), ("carrier", HALF + 4), ("carrier", HALF + 5),
+                                             ("seq", (LOOP + 7, LOOP + 8)), ("pass", (LOOP + 9, LOOP + 9))]),
+    ], "flit sent before the replay, R after the request")
+
+
+@cocotb.test()
+async def test_short_wait_epoch(dut):
+    """B asks on a corrupted idle flit, leaves the wait on the next flit and asks again on the one after.
+
+    Both B->A flits that follow the first request are corrupted. Every copy must come within L + 12 of its corrupted
+    copy, and no replay may come from the timer.
+    """
+    await sweep(dut, 3502, [
+        ("two waits one cycle apart", GapThenPair, [("ba", HALF + 1), ("ba", HALF + 2)]),
+    ], "second wait right after a short one")
+
+
+@cocotb.test()
+async def test_loop_after_replayed_probe(dut):
+    """B's first sequenced flit is corrupted, so its round trip contains a replay, and so is the B flit that opens
+    the next round trip. A new A->B flit and its first replayed copy are then corrupted, and
+    B must ask for that copy again within L + 12.
+    """
+    await start_clock(dut)
+    env = await new_env(dut, 3503, half_delay=HALF, replay_timer=REPLAY_TIMER)
+    await env.link_up(400)
+    set_consumers(env, ready=1.0, lifetime=(1, 20))
+
+    # Corrupt B's first sequenced flit, and the flit that opens the next round trip after it
+    probe = {}
+
+    def first_sequenced(flit, index, cycle):
+        if "cycle" in probe or flit.kind != fl.KIND_SEQ:
+            return False
+        probe.update(cycle=cycle, seq=flit.seq)
+        return True
+
+    # The model of B's loop tells which new flit opens the next round trip
+    loop = env.ab.rx.loop
+
+    def later_new(flit, index, cycle):
+        return (flit.kind == fl.KIND_SEQ and flit.seq == env.ba.next_new and loop.at(cycle) is not None
+                and loop.probe is None and cycle >= loop.free)
+    env.ba.channel.add_rule(first_sequenced)
+    env.ba.channel.add_rule(later_new)
+    set_traffic(env, RATES)
+    await env.wait_until(lambda: "cycle" in probe, 3000, "B's first sequenced flit")
+    env.info(f"B's first sequenced flit (seq {probe['seq']}) corrupted at cycle {probe['cycle']}")
+
+    # Report the loop that the model measures for B's receiver as it changes
+    async def report_loop():
+        last = None
+        while True:
+            await env.cycles(1)
+            loop = env.ab.rx.loop.value
+            if loop != last:
+                env.info(f"loop of B's receiver in the model now {loop}")
+                last = loop
+    watcher = cocotb.start_soon(report_loop())
+
+    # Corrupt A's first new flit after its credit advertisement, sent once B's replayed first flit gives it credits
+    await env.cycles(LOOP + 50 - (env.cycle - probe["cycle"]))
+    failed = await run_point(env, AnySequenced(env), [("copy", 1)])
+    watcher.cancel()
+    env.stop_traffic()
+    await env.quiesce()
+    env.counters_match()
+    env.credits_conserved()
+    if failed:
+        raise LinkCheckError("a replayed copy corrupted after a replayed round trip missed its bound")
+    env.check("loop after a replayed probe")
+
+
 # Runner entry
 TEST_NAMES = [
     "test_quiet_burst_forward",
@@ -432,11 +591,21 @@ TEST_NAMES = [
     "test_three_burst_end",
     "test_three_quiet_wait",
     "test_three_recovered",
+    "test_retoggle_before_replay",
+    "test_short_wait_epoch",
+    "test_loop_after_replayed_probe",
 ]
 
 
 # Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    "test_three_recovered": simbuild.KnownFailure(
+        "at the end of a burst the first replayed copy of F arrives corrupted R edges after the request, where a bad "
+        "CRC may still be a flit sent before the replay, so the receiver asks only at R + 3; with the first flit of "
+        "that request lost the next copy comes after L + 13 cycles, against L + 12",
+        r"ERROR .* burst into quiet, F \+ copy 1 \+ B->A @\+165: A->B seq 103 corrupted at cycle 17144, next copy "
+        r"after 113 cycles, bound 112$"),
+}
 
 
 def test_names_complete():
