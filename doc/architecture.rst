@@ -1063,7 +1063,7 @@ The channel and the return path are modelled as follows:
 
 Synthesis of the model keeps only the bits that reach an assertion, which
 leaves about 2,000 flops. B first asks again for a replay while it waits at
-step 15 (``c_asked_again``), inside the proof's depth. The first replayed
+step 18 (``c_asked_again``), inside the proof's depth. The first replayed
 delivery is reached at step 20,
 a WriteBack line that ends in the flit of a new REQ header also at step 20, a
 repeat of the last accepted flit at the receiver at step 21, a sequence wrap
