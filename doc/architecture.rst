@@ -349,7 +349,7 @@ replay reaches it. Acks outside the outstanding window are ignored. Each
 change of the peer's epoch seen with the request flag starts a replay, and one
 that arrives while a replay runs starts it again from the peer's ack. The
 consecutive-replay count drives ``tx_replay_limit_hit``, which takes the link
-DOWN.
+DOWN. A request whose ack leaves nothing to resend does not advance the count.
 
 With REQ and DAT offered at full rate from both sides in ``test_full_rate``,
 the two directions carried 0.493 and 0.498 DAT lines per flit alongside the
@@ -381,14 +381,22 @@ are registered.
      - Messages are written to their class buffer at the next edge, so
        the consumer sees them three edges after the PHY.
 
-While the receiver waits, ``mcb_link_rx_state`` decides when to ask for another
-replay. ``reach_q`` holds the distance ahead of the expected number of the last
-good sequenced flit of the wait, 0 after a bad CRC that starts the wait, and
-``blind_used_q`` records that a later bad CRC has already asked again in this
-wait. A good flit no further ahead than ``reach_q``, or the first such bad CRC
-while ``reach_q`` is 0, toggles the epoch in the ``_s2`` cycle. The distance comes from the subtractor that the
-sequence check already has, so the toggle adds one 8-bit comparison to the
-request path into the transmitter's ``_s3``.
+While the receiver waits, ``mcb_link_rx_state`` asks for another replay only
+once the replay of its last request must have begun. ``since_ask_q`` counts the
+cycles from the last request, and ``loop_passed_q``, ``due_seq_q`` and ``due_q``
+register its comparison with the loop, the loop plus 2 and the loop plus 3, so a
+flit ahead or a bad CRC toggles the epoch in the ``_s2`` cycle through one gate
+on the request path into the transmitter's ``_s3``. A fault after the loop that
+does not ask yet sets ``ask_pending_q``, which asks at ``due_q`` if the wait has
+not ended. ``carried_q`` counts the cycles since the last toggle up to 4. Below
+4 it keeps the request flag raised and stops a new wait from toggling the epoch
+again. The loop comes from ``mcb_link_tx_replay``, which times the ack round
+trip of one new flit at a time, from the ``_s3`` cycle that sends it to the
+cycle its ack is accepted, drops the round trip at a replay start, and keeps the
+least count. A flit is new on the wire the first time its sequence number is
+sent, which for a flit squashed at a replay start is its replayed copy. The
+count starts at 2, so it ends one cycle above the round trip, which is the cycle
+by which the peer's replay answers later than its ack.
 
 The unpacker keeps the state of the last accepted flit only (the remaining data
 slots of a line and the part already received), so a dropped flit never
@@ -1106,6 +1114,8 @@ The channel and the return path are modelled as follows:
   the flit that carries them is lost. Credit returns reach A two cycles after B
   gives them up and are never lost, because the reverse link sequences and
   replays them.
+* B's receiver is given the replay loop of this channel and return path, 8
+  cycles, in place of the measurement of a transmitter of its own.
 * The replay timer is a value from 0 to 15 chosen at reset, and the replay
   limit is 255.
 * Offers, consumer readiness and the freeing of REQ and SNP entries at B are
@@ -1115,7 +1125,7 @@ The channel and the return path are modelled as follows:
 
 Synthesis of the model keeps only the bits that reach an assertion, which
 leaves about 2,000 flops. B first asks again for a replay while it waits at
-step 8 (``c_asked_again``), inside the proof's depth. The first replayed
+step 18 (``c_asked_again``), inside the proof's depth. The first replayed
 delivery is reached at step 20,
 a WriteBack line that ends in the flit of a new REQ header also at step 20, a
 repeat of the last accepted flit at the receiver at step 21, a sequence wrap

@@ -785,26 +785,51 @@ sequenced flit, from the ``phy_tx_flit`` sampled 3 rising edges after the
 
 The epoch bit asks the peer for one replay each time it changes. It is 0 after
 reset, and the receiver toggles it when it enters the waiting state, so the
-first error sets it to 1. While it waits, the receiver keeps the reach, which
-is how far ahead of the expected number (seq minus expected) the last good
-sequenced flit was. Entering the waiting state on a bad CRC sets the reach to
-0, and on a sequence error sets it to the distance of that flit. Every later
-good sequenced flit ahead of the expected number sets it to its own distance,
-including a flit that toggles the epoch. The receiver toggles the epoch again
-when either of these arrives:
+first error sets it to 1. A toggled epoch is carried from the ``phy_tx_flit``
+sampled 3 rising edges after the flit that caused it, together with the request
+flag. The flag stays 1 in the 4 flits that follow a toggle even if the wait has
+ended, because a flit with the new epoch and the flag 0 would set the peer's
+last served epoch without a replay. A wait that starts less than 4 rising edges
+after the last toggle does not toggle again, because the peer may not have seen
+that toggle yet, and a second one could return the epoch to the value that the
+peer last served. Its flits carry the request of the last toggle, which the
+peer either has not served yet or has served from an ack that does not cover
+the flit that started the new wait.
 
-* A good sequenced flit that lies ahead of the expected number by no more than
-  the reach. The peer has gone back to the expected flit, and that copy was
-  lost.
-* A flit with a bad CRC while the reach is 0, once in each waiting period. The
-  bad CRC that enters the waiting state does not use this request. The flit
-  may be the replayed copy of the expected flit, but it can also be a flit
-  that the peer sent before it went back, or an idle flit. Later bad CRCs of
-  the same waiting period do not toggle the epoch, so a run of corrupted idle
-  flits cannot drive the peer to its replay limit.
+While it waits, the receiver toggles the epoch again on the first good
+sequenced flit ahead of the expected number sampled at ``phy_rx_flit`` R + 2 or
+more rising edges after the last request, or on the first flit with a bad CRC
+sampled R + 3 or more edges after it. The last request is the flit that caused
+the last toggle or started the wait, and R is the replay loop defined below.
+Up to three lost flits that carry the request each delay the replay by one
+edge, and the last sequenced flit that the peer sends before a replay arrives
+2 edges ahead of the first replayed flit. A flit that arrives sooner may have
+been sent before the peer served the request, and that replay resends it, so
+it leaves the epoch alone. If such a flit arrives R or more edges after the
+last request and the receiver still waits R + 3 edges after it, the epoch is
+toggled at that edge whether or not a flit arrives. A bad CRC counts only if a
+flit with a good CRC has arrived since the last request. A direction that loses
+every flit for a whole loop is thus left to the peer's replay timer, so that it
+advances the peer's consecutive-replay count at the pace of the timer and not
+of the loop.
 
-Every other flit that arrives while the receiver waits leaves the epoch alone,
-because the replay already asked for resends it.
+The replay loop R is measured by the link, never programmed. Its transmitter
+times the ack round trip, which is the number of rising edges from the
+``phy_tx_flit`` that carries a new sequenced flit to the first ``phy_rx_flit``
+with a good CRC whose ack covers that flit. A measurement starts with each new
+sequenced flit sent while none is open, and the link keeps the least round trip
+measured since it went UP. R is that round trip plus 5, because a request
+leaves 3 edges after the flit that causes it and the peer's first replayed flit
+leaves 6 edges after the request arrives, against 4 edges for an ack. A
+measurement that ends with the flit sampled at edge *m* applies to flits
+sampled from edge *m* + 3 on, and the next one starts with a new flit sampled
+at edge *m* + 5 or later. A replay start of the transmitter drops the open
+measurement, because a peer that dropped the flit acks it only after a replay.
+The next one then starts as if a measurement had ended at the replay start.
+The first round trip is therefore measured L + 4 edges after the first new
+sequenced flit that the link sends once UP with no replay start within its
+round trip. Until then the receiver toggles the epoch only when a wait starts,
+and a lost replayed copy is recovered by the peer's replay timer.
 
 Replay
 ------
@@ -816,7 +841,9 @@ epoch different from the last served epoch restarts transmission at the flit
 after that flit's ack (go-back-N) and sets the last served epoch to its epoch.
 A flit with the flag 1 and the last served epoch is ignored, so a request
 repeated in many flits causes exactly one replay, and each later toggle of the
-peer's epoch causes one more.
+peer's epoch causes one more. The first replayed flit is carried by the
+``phy_tx_flit`` sampled 6 rising edges after the ``phy_rx_flit`` with the
+request.
 
 Flits without the request keep the two sides in step. When every request flit
 of an error episode is lost and the timer recovers, the receiver's later flits
@@ -834,10 +861,12 @@ stays at zero while no flit is unacknowledged or the link is not UP. A replay by
 request does not restart it. The timer recovers a flit lost at the end of a
 burst, which no later sequenced flit reveals.
 
-Every replay start, by request or by timer, is counted and increments a
-consecutive-replay count. A request with a new epoch is a replay start even
-when no flit is unacknowledged.
-Any advance of the peer's ack clears that count.
+Every replay start, by request or by timer, is counted. A request with a new
+epoch is a replay start even when no flit is unacknowledged. Every replay start
+that has a flit to resend increments a consecutive-replay count, and any
+advance of the peer's ack clears that count. A request that finds every flit
+acknowledged, counting the ack it carries, leaves the count alone, so corrupted
+idle flits on a quiet link cannot drive the link to its replay limit.
 When the count reaches REPLAY_LIMIT + 1, the link goes DOWN and
 MCB_ERR_REPLAY_LIMIT is logged.
 
@@ -1953,7 +1982,7 @@ build unless stated.
      - as the filter-miss target
      - as the filter-miss target
    * - Replay loop of one corrupted flit
-     - L + 10
+     - L + 9
      - a corrupted copy of a sequenced flit that the receiver has not yet
        accepted, with no other fault until its next copy, sampled at the
        receiving ``phy_rx_flit``
@@ -1989,24 +2018,47 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
 * The replay targets use the sequential-read load with L = 100 and flits
   corrupted at random with probability 1/10,000 in each direction. A corrupted
   replayed copy starts a measurement of its own, and so does every flit
-  corrupted while the receiver waits. A request that follows a corrupted copy
-  within two flits delays the next copy of that flit by at most two cycles
-  beyond the loop of one corrupted flit, which is why that loop must stay
-  within L + 10. The completion bound holds for each measurement as long as a
-  flit carrying each request reaches the peer and no more than two flits in a
-  row are corrupted. Note that a second bad CRC before the first good
-  sequenced flit ahead of the expected one toggles the epoch again, so the
-  first request is carried only by the flits sent between the two toggles,
-  which can be a single flit. The replay timer recovers the flit instead in
-  these cases:
+  corrupted while the receiver waits. The loop of one corrupted flit is the
+  replay loop R of the receiver, built up as follows.
 
-  * When no sequenced flit follows the expected one (the end of a burst), a
-    second corrupted replayed copy in one waiting period.
-  * A waiting period whose bad-CRC request has been used while its reach is 0,
-    and which no replay can end because the peer had nothing to resend. This
-    happens when an idle flit is corrupted on a quiet link and a second idle
-    flit is corrupted before the next burst. The next corrupted sequenced flit
-    of that waiting period is not asked for again.
+  .. list-table::
+     :header-rows: 1
+     :widths: 70 30
+
+     * - Stage
+       - Rising edges
+     * - Corrupted flit at the receiving ``phy_rx_flit`` to the request at the
+         receiver's ``phy_tx_flit``
+       - 3
+     * - PHY, request direction
+       - L/2
+     * - Request at the sender's ``phy_rx_flit`` to the first replayed flit at
+         its ``phy_tx_flit``
+       - 6
+     * - PHY, data direction
+       - L/2
+     * - Loop of one corrupted flit
+       - L + 9
+
+  The completion bound adds 3 cycles for up to three flits in a row lost at the
+  start of a request. A copy corrupted less than R + 3 after the last request
+  is resent by the replay of that request, no later than R plus the lost
+  request flits after its own arrival, because the replay resends the flits in
+  the order in which they first arrived. A copy corrupted later makes a request
+  of its own at once. A replayed copy that arrives less than R + 3 after the
+  last request, when k flits of that request were lost, makes its request on
+  the next flit ahead from R + 2 on, or at R + 3, so at most 3 − k cycles after
+  it arrives, and at most 2 when the peer keeps sending. Its next copy comes
+  within L + 12 if the new request loses no more than k flits, or no more than
+  one while the peer keeps sending, and within L + 15 otherwise. The bound
+  holds as long as the link has measured its round trip, no more than three
+  flits in a row are corrupted in the request direction, fewer than R in a row
+  in the data direction, and no more than REPLAY_LIMIT copies of one flit are
+  corrupted. The replay that one more
+  corrupted copy needs raises the consecutive-replay count to REPLAY_LIMIT + 1,
+  and the link goes DOWN. The replay timer is needed only when a direction
+  loses more, before the first round trip is measured, or when the peer stops
+  sending after a lost request.
 
   The throughput figure is measured as for sequential reads.
 

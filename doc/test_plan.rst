@@ -121,6 +121,8 @@ what it will check.
      - The snoop filter alone, in three parameter sets.
    * - ``test_link_pair.py``
      - The link units alone, joined through the PHY model.
+   * - ``test_link_pair_faults.py``
+     - Replays of the link units with two and three corrupted flits.
    * - ``test_bridge_2s.py``
      - Coherence, decode errors, resets and the idle latency and read
        throughput of the 2S build.
@@ -1011,19 +1013,20 @@ every delivered message and the credit count on each side.
        starts none. The replay time is reported against L + 12.
    * - ``test_link_pair.py::test_replay_compound``
      - A single corrupted flit is followed by its replayed copy within
-       L + 10 cycles. The replayed copies of n and n+1, the originals of n and
+       L + 9 cycles. The replayed copies of n and n+1, the originals of n and
        n+1, and the replayed copies of n and n+2 around a good copy of n+1 are
        corrupted in turn. Each next copy arrives within L + 12 cycles, and the
-       receiver asks for, and the sender starts, exactly two replays.
+       receiver asks for, and the sender starts, exactly two replays, or one
+       for the originals, whose second bad CRC comes within the replay loop.
    * - ``test_link_pair.py::test_replay_quiet_wait``
-     - Two idle flits are corrupted on a quiet link, and then the first flit
-       of the next burst. Its next copy is expected within L + 12 cycles. This
-       is a known failure, because the replay timer recovers the flit.
+     - Two idle flits are corrupted on a quiet link, more than a replay loop
+       apart, and then the first flit of the next burst. The receiver asks on
+       each, and the next copy of the flit arrives within L + 12 cycles with
+       no replay by the timer.
    * - ``test_link_pair.py::test_replay_request_single_carrier``
-     - The originals of n and n+1 are corrupted, and so is the one flit that
-       carries the receiver's first request. The next copies are expected
-       within L + 12 cycles. This is a known failure, because the replay timer
-       recovers them.
+     - The originals of n and n+1 are corrupted, and so is the first flit
+       that carries the receiver's request. The receiver asks once, and the
+       next copies arrive within L + 12 cycles with no replay by the timer.
    * - ``test_link_pair.py::test_idle_ack_lost``
      - The only acknowledge is lost while the sender has no REQ credits. The
        replay timer recovers with no duplicate delivered.
@@ -1070,6 +1073,52 @@ every delivered message and the credit count on each side.
      - Flit coding against the CRC examples of the interface specification,
        and a packing round trip.
    * - ``test_link_pair.py::test_names_complete``
+     - Every cocotb test has its own pytest case.
+   * - ``test_link_pair_faults.py::test_quiet_burst_forward``,
+       ``test_quiet_burst_reverse``, ``test_steady_forward``,
+       ``test_steady_reverse``, ``test_burst_quiet_forward``,
+       ``test_burst_quiet_reverse``
+     - At L = 100 one A->B flit F is corrupted: the first flit of a burst on
+       a quiet link, a flit of steady traffic both ways, or the last flit of
+       a burst. A second corruption is swept over every flit sent in the next
+       2L + 20 cycles, A->B or B->A. Every corrupted copy that its receiver
+       still needs is followed by its next copy within L + 12 cycles, and
+       neither side replays by its timer.
+   * - ``test_link_pair_faults.py::test_three_single_carrier``
+     - In each shape F and the A->B flit after it are corrupted, and so is
+       one B->A flit sent 0 to 15 cycles after F reaches B. Checked as
+       above.
+   * - ``test_link_pair_faults.py::test_three_burst_end``
+     - F is the last flit of a burst, and both its replayed copies, or an
+       idle flit 1 to 8 cycles after F and the first replayed copy, are
+       corrupted. Checked as above.
+   * - ``test_link_pair_faults.py::test_three_quiet_wait``
+     - Two idle flits are corrupted on a quiet link, 400 and 1 to 350 cycles
+       before a burst, and then F, the burst's first flit. Checked as above.
+   * - ``test_link_pair_faults.py::test_three_recovered``
+     - Both replayed copies of F, or the flit after F and the first replayed
+       copy, are corrupted in steady traffic and at the start of a burst,
+       where later flits let the receiver ask again. F and the two flits
+       after it are corrupted in each shape. The first replayed copy and one
+       B->A flit around the first carrier of the next request are corrupted
+       in steady traffic and at the end of a burst. Checked as above.
+   * - ``test_link_pair_faults.py::test_retoggle_before_replay``
+     - A sends at full rate. F and the first three B->A flits that carry
+       B's request are corrupted, so the replay reaches B R + 3 cycles after
+       F. An A->B sequenced flit sent 100 to 108 cycles after F is corrupted,
+       and one sent 109 to 111 cycles after F arrives good and ahead before
+       the replay. Checked as above.
+   * - ``test_link_pair_faults.py::test_short_wait_epoch``
+     - On a quiet link the idle flit before a burst and the burst's second
+       flit F are corrupted, so B leaves its first wait on the burst's first
+       flit and waits again one cycle later. The two B->A flits that follow
+       B's first request are corrupted. Checked as above.
+   * - ``test_link_pair_faults.py::test_loop_after_replayed_probe``
+     - B's first sequenced flit is corrupted, so its round trip contains a
+       replay, and so is the B flit that opens the next round trip. A's
+       first new flit after that and its first replayed copy are corrupted.
+       Checked as above, with the credit and counter checks of a sweep.
+   * - ``test_link_pair_faults.py::test_names_complete``
      - Every cocotb test has its own pytest case.
 
 Cover points

@@ -18,6 +18,7 @@ if str(DV_DIR) not in sys.path:
 import simbuild  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.phy import PhyChannel  # noqa: E402
+from tlm.replay import AskRule  # noqa: E402
 
 PERIOD_NS = 10
 SAMPLE_NS = 4
@@ -225,10 +226,8 @@ class ReceiverModel:
         self.expected = 0
         self.last_accepted = 0xFF
         self.waiting = False
-        self.epoch = 0
-        self.reach = 0
-        self.blind_used = False
-        self.requests = 0
+        self.accepted_now = False
+        self.rule = AskRule()
         self.up_cycle = None
         self.down_cycle = None
         self.down_reason = None
@@ -243,37 +242,45 @@ class ReceiverModel:
         self.bad_arrivals = {}
         self.errors = 0
 
+    @property
+    def epoch(self):
+        return self.rule.epoch
+
+    @property
+    def requests(self):
+        return self.rule.requests
+
+    @property
+    def loop(self):
+        return self.rule.loop
+
+    def begin_edge(self):
+        self.accepted_now = False
+        self.rule.begin(self.waiting)
+
+    def end_edge(self, cycle):
+        self.rule.end(cycle, self.waiting, self.accepted_now)
+
     def record(self):
-        self.view_history.append((self.last_accepted, int(self.waiting), self.epoch))
+        flag = self.rule.flag(self.waiting) if self.state == "up" else int(self.waiting)
+        self.view_history.append((self.last_accepted, flag, self.epoch))
         self.init_seen_history.append(int(self.had_init))
         self.peer_ack_history.append(self.peer_ack)
 
-    def request(self):
-        self.requests += 1
-        self.epoch ^= 1
-
-    def error(self):
-        """A bad CRC: ask for a replay, and while waiting ask again once per wait while the reach is 0."""
+    def fault(self, cycle, bad_crc):
+        """A bad CRC or a flit ahead: the wait starts, and the ask rule decides at the end of the edge whether the
+        epoch toggles."""
         self.errors += 1
-        if not self.waiting:
-            self.waiting = True
-            self.reach = 0
-            self.blind_used = False
-            self.request()
-        elif self.reach == 0 and not self.blind_used:
-            self.blind_used = True
-            self.request()
+        self.waiting = True
+        self.rule.fault(bad_crc)
 
-    def ahead(self, distance):
-        """A good sequenced flit ahead of the expected one: ask again when the sender went back that far."""
-        self.errors += 1
-        if not self.waiting:
-            self.waiting = True
-            self.blind_used = False
-            self.request()
-        elif self.reach and distance <= self.reach:
-            self.request()
-        self.reach = distance
+    def sent_new(self, seq, cycle):
+        """The own transmitter sent seq for the first time."""
+        if self.state == "up":
+            self.loop.sent_new(seq, cycle)
+
+    def ack_seen(self, ack, cycle):
+        self.loop.ack_seen(ack, cycle)
 
 
 class Direction:
@@ -659,10 +666,12 @@ class Env:
         # Flits reach an enabled receiver from the second cycle after the enable is driven
         if rx.state == "disabled" and receiver.enable_cycle is not None and cycle >= receiver.enable_cycle + 2:
             rx.state = "init"
+        rx.begin_edge()
         if valid and rx.state not in ("down", "disabled"):
             if rx.state == "up" and not fl.crc_ok(value):
                 rx.bad_arrivals[cycle] = rx.expected
             self.receive_flit(direction, value, cycle)
+        rx.end_edge(cycle)
         rx.record()
 
         # Compare link state with the design
@@ -691,8 +700,9 @@ class Env:
         if not fl.crc_ok(value):
             direction.crc_count += 1
             if rx.state == "up":
-                rx.error()
+                rx.fault(cycle, True)
             return
+        rx.rule.good_since = True
         flit = fl.Flit.decode(value)
         if flit.kind == fl.KIND_INIT:
             if rx.state == "init":
@@ -716,6 +726,8 @@ class Env:
         if flit.ack != rx.peer_ack:
             rx.peer_ack_cycle = cycle
         rx.peer_ack = flit.ack
+        rx.rule.replay_seen(cycle, flit.flag, flit.epoch)
+        rx.ack_seen(flit.ack, cycle)
         if flit.kind != fl.KIND_SEQ:
             return
         if flit.seq == rx.expected:
@@ -725,7 +737,7 @@ class Env:
         else:
             if not rx.waiting:
                 direction.seq_error_count += 1
-            rx.ahead(fl.seq_distance(flit.seq, rx.expected))
+            rx.fault(cycle, False)
 
     def link_formed(self, direction, cycle):
         rx = direction.rx
@@ -738,6 +750,7 @@ class Env:
         rx.expected = (rx.expected + 1) & 0xFF
         rx.last_accepted = flit.seq
         rx.waiting = False
+        rx.accepted_now = True
         rx.accept_times.setdefault(flit.seq, []).append(cycle)
         for c in CLASSES:
             rx.credits[c] += flit.credits[c]
@@ -846,6 +859,7 @@ class Env:
             return
 
         # Record a new sequenced flit
+        back.sent_new(flit.seq, cycle)
         direction.store[flit.seq] = flit.payload
         direction.next_new = (direction.next_new + 1) & 0xFF
         direction.new_flits += 1
@@ -1521,16 +1535,16 @@ async def test_replay_compound(dut):
 
     # Time the loop of one corrupted flit
     target = {}
-    single = await counted_case(env, "single", [original_rule(env, target)], 1, loop + 10, settle)
+    single = await counted_case(env, "single", [original_rule(env, target)], 1, loop + 9, settle)
 
     # Corrupt the first replayed copies of n and n+1
     target = {}
     await counted_case(env, "two replayed copies", [original_rule(env, target), copy_rule(env, target, 0, 1),
                                                      copy_rule(env, target, 1, 1)], 2, bound, settle)
 
-    # Corrupt the originals of n and n+1, which toggle the epoch twice
+    # Corrupt the originals of n and n+1; the second comes before the replay loop and asks nothing
     target = {}
-    await counted_case(env, "two originals", [original_rule(env, target), copy_rule(env, target, 1, 0)], 2, bound,
+    await counted_case(env, "two originals", [original_rule(env, target), copy_rule(env, target, 1, 0)], 1, bound,
                        settle)
 
     # Corrupt the replayed copies of n and n+2 around a good copy of n+1
@@ -1540,7 +1554,7 @@ async def test_replay_compound(dut):
 
     env.stop_traffic()
     await env.quiesce()
-    env.info(f"figure: loop of one corrupted flit {max(single)} cycles, target L + 10 = {loop + 10}")
+    env.info(f"figure: loop of one corrupted flit {max(single)} cycles, target L + 9 = {loop + 9}")
     env.credits_conserved()
     env.check("replay compound")
 
@@ -1556,16 +1570,17 @@ async def test_replay_quiet_wait(dut):
     set_consumers(env, ready=1.0, lifetime=(1, 20))
     await env.quiesce()
 
-    # Corrupt two idle flits on the quiet link
+    # Corrupt two idle flits on the quiet link, more than a replay loop apart
+    rx = env.ab.rx
+    requests = rx.requests
     for step in range(2):
         env.info(f"quiet link: corrupting idle flit {step + 1}")
         env.ab.channel.add_rule(lambda f, i, c: f.kind == fl.KIND_IDLE)
         await wait_rule_used(env, env.ab.channel, 100, "an idle flit")
         await env.cycles(3000)
-    rx = env.ab.rx
-    env.info(f"B waiting {rx.waiting}, reach {rx.reach}, bad-CRC request used {rx.blind_used}, requests {rx.requests}")
-    if not (rx.waiting and rx.reach == 0 and rx.blind_used):
-        env.error("B is not waiting with reach 0 and its bad-CRC request used, so the case was not set up")
+    env.info(f"B waiting {rx.waiting}, replay loop {rx.loop.at(env.cycle)}, requests {rx.requests - requests}")
+    if not (rx.waiting and rx.requests - requests == 2):
+        env.error("B is not waiting after asking on both corrupted idle flits, so the case was not set up")
 
     # Corrupt the first flit of the next burst
     target = {}
@@ -1590,10 +1605,10 @@ async def test_replay_request_single_carrier(dut):
     set_traffic(env, {fl.REQ: 0.5, fl.DAT: 0.4})
     await env.cycles(300)
 
-    # Corrupt the originals of n and n+1 and the one flit of B that carries the first request
+    # Corrupt the originals of n and n+1 and the first flit of B that carries the request
     target = {}
-    await counted_case(env, "first request in one flit", [original_rule(env, target), copy_rule(env, target, 1, 0)],
-                       2, bound, loop + 1500, reverse_rules=[lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1])
+    await counted_case(env, "first request flit lost", [original_rule(env, target), copy_rule(env, target, 1, 0)],
+                       1, bound, loop + 1500, reverse_rules=[lambda f, i, c: f.kind != fl.KIND_INIT and f.flag == 1])
     env.stop_traffic()
     await env.quiesce()
     env.credits_conserved()
@@ -2481,15 +2496,7 @@ def test_names_complete():
 
 
 # Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_replay_quiet_wait": simbuild.KnownFailure(
-        "a wait that used its bad-CRC request on an idle flit leaves the next lost flit to the replay timer",
-        r"ERROR .* cycle 7919: first flit after a quiet wait: seq 19 next copy after 1025 cycles, bound 112$"),
-    "test_replay_request_single_carrier": simbuild.KnownFailure(
-        "two bad CRCs in a row toggle the epoch twice, so losing the one flit that carries the first request leaves "
-        "the flit to the replay timer",
-        r"ERROR .* cycle 2067: first request in one flit: seq 249 next copy after 1135 cycles, bound 112$"),
-}
+KNOWN_FAILURES = {}
 
 
 # Run each test in its own simulator so that an assertion stop fails only that test

@@ -1,34 +1,37 @@
 // Link receive state and sequence check
 
 module mcb_link_rx_state #(
-    parameter integer SEQ_W = 8
+    parameter integer SEQ_W  = 8,
+    parameter integer LOOP_W = 16
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             valid_s2,
-    input  wire             crc_good_s2,
-    input  wire [     31:0] ctrl_s2,
-    input  wire             tx_replay_limit_hit,
-    input  wire             cfg_link_enable,
-    output wire             accept_s2,
-    output wire             start_s2,
-    output wire             kind_error_s2,
-    output wire             link_up,
-    output wire             link_down,
-    output wire             init_seen,
-    output wire [SEQ_W-1:0] ack_seq,
-    output wire             replay_req,
-    output wire             replay_epoch,
-    output reg              peer_valid,
-    output reg  [SEQ_W-1:0] peer_ack,
-    output reg              peer_replay_req,
-    output reg              peer_replay_epoch,
-    output reg              peer_credit_valid,
-    output reg  [     11:0] peer_credit,
-    output reg              stat_crc_error,
-    output reg              stat_seq_error,
-    output reg              stat_peer_reset,
-    output wire             link_enabled
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              valid_s2,
+    input  wire              crc_good_s2,
+    input  wire [      31:0] ctrl_s2,
+    input  wire              tx_replay_limit_hit,
+    input  wire              tx_loop_valid,
+    input  wire [LOOP_W-1:0] tx_loop_cycles,
+    input  wire              cfg_link_enable,
+    output wire              accept_s2,
+    output wire              start_s2,
+    output wire              kind_error_s2,
+    output wire              link_up,
+    output wire              link_down,
+    output wire              init_seen,
+    output wire [ SEQ_W-1:0] ack_seq,
+    output wire              replay_req,
+    output wire              replay_epoch,
+    output reg               peer_valid,
+    output reg  [ SEQ_W-1:0] peer_ack,
+    output reg               peer_replay_req,
+    output reg               peer_replay_epoch,
+    output reg               peer_credit_valid,
+    output reg  [      11:0] peer_credit,
+    output reg               stat_crc_error,
+    output reg               stat_seq_error,
+    output reg               stat_peer_reset,
+    output wire              link_enabled
 );
 
   // Only the control field layout is used here
@@ -42,14 +45,26 @@ module mcb_link_rx_state #(
   localparam [1:0] StateDown = 2'd3;
   localparam integer CreditW = 4 * MCB_CREDIT_W;
 
+  // Request carriers that may be lost in a row, the lead of the peer's last flit before a replay,
+  // and the carriers that outlast the loss
+  localparam [LOOP_W:0] LossSlack = 3;
+  localparam [LOOP_W:0] SeqSlack = 2;
+  localparam integer CarryW = 3;
+  localparam [CarryW-1:0] CarryEnough = 3'd4;
+
   reg [1:0] state_q;
   reg [1:0] state_next;
   reg init_seen_q;
   reg peer_started_q;
   reg waiting_q;
   reg epoch_q;
-  reg [SEQ_W-1:0] reach_q;
-  reg blind_used_q;
+  reg [LOOP_W-1:0] since_ask_q;
+  reg loop_passed_q;
+  reg due_seq_q;
+  reg due_q;
+  reg ask_pending_q;
+  reg good_seen_q;
+  reg [CarryW-1:0] carried_q;
   reg [SEQ_W-1:0] ack_q;
   reg [SEQ_W-1:0] expected_q;
 
@@ -82,15 +97,43 @@ module mcb_link_rx_state #(
   wire fault_s2 = seq_gap_s2 || crc_fault_s2;
   wire waiting_next = fault_s2 || (waiting_q && !accept_s2);
 
-  // Ask again while waiting when a replay has gone past the expected flit
-  // reach_q holds how far ahead the last good sequenced flit of the wait was, a toggling one
-  // included, and is 0 after a bad CRC that starts the wait. A flit no further ahead shows that
-  // the sender went back and lost its copy of the expected flit. With reach_q at 0 a bad CRC may be
-  // that copy, and it asks again once per wait so that corrupted idle flits cannot use up replays.
-  wire went_back_s2 = seq_gap_s2 && (reach_q != {SEQ_W{1'b0}}) && (seq_diff_s2 <= reach_q);
-  wire blind_crc_s2 = crc_fault_s2 && (reach_q == {SEQ_W{1'b0}}) && !blind_used_q;
-  wire ask_s2 = waiting_q ? (went_back_s2 || blind_crc_s2) : fault_s2;
+  // Ask again while waiting only once the replay of the last request must have begun
+  // Up to LossSlack carriers of a request can be lost, so a bad CRC that arrives before the loop
+  // plus LossSlack may be a flit sent ahead of that replay, and its replay resends it. The peer's
+  // last sequenced flit before a replay leads the first replayed flit by SeqSlack edges, so a flit
+  // ahead counts from the loop plus SeqSlack. A fault from one loop on is held in ask_pending_q and
+  // asks at the full wait if the wait has not ended. A bad CRC also needs a good flit since the last
+  // request, so that a dead direction is left to the peer's timer and does not run up its replay
+  // count once a loop.
+  wire crc_cause_s2 = crc_fault_s2 && good_seen_q;
+  wire again_cause_s2 = seq_gap_s2 || crc_cause_s2;
+  wire again_s2 = (due_seq_q && seq_gap_s2) ||
+      (due_q && (crc_cause_s2 || (ask_pending_q && !accept_s2)));
+
+  // Toggle on entering a wait only once the last epoch has been carried past the loss allowance
+  // Otherwise the epoch could return to the value that the peer last served before any carrier of
+  // the toggle reached it. The new wait then asks with the request already carried. The flag stays
+  // raised until then even if the wait has ended, because a flit with the new epoch and no flag
+  // would update the peer's served epoch without a replay.
+  wire carried_enough = (carried_q >= CarryEnough);
+  wire enter_s2 = fault_s2 && !waiting_q;
+  wire ask_s2 = waiting_q ? again_s2 : (enter_s2 && carried_enough);
+  wire renew_s2 = waiting_q ? again_s2 : fault_s2;
   wire epoch_next = epoch_q ^ ask_s2;
+  wire ask_pending_next = waiting_next && !renew_s2 &&
+      (ask_pending_q || (loop_passed_q && again_cause_s2));
+
+  // Compare the time since the last request with the loop and with the loop plus the loss slack
+  wire [LOOP_W-1:0] since_step = (&since_ask_q) ? since_ask_q : since_ask_q + 1'b1;
+  wire [LOOP_W-1:0] since_first = {{(LOOP_W - 1) {1'b0}}, 1'b1};
+  wire [LOOP_W:0] loop_seq = {1'b0, tx_loop_cycles} + SeqSlack;
+  wire [LOOP_W:0] loop_late = {1'b0, tx_loop_cycles} + LossSlack;
+  wire passed_after_step = tx_loop_valid && (since_step >= tx_loop_cycles);
+  wire passed_after_ask = tx_loop_valid && (since_first >= tx_loop_cycles);
+  wire seq_after_step = tx_loop_valid && ({1'b0, since_step} >= loop_seq);
+  wire seq_after_ask = tx_loop_valid && ({1'b0, since_first} >= loop_seq);
+  wire due_after_step = tx_loop_valid && ({1'b0, since_step} >= loop_late);
+  wire due_after_ask = tx_loop_valid && ({1'b0, since_first} >= loop_late);
 
   assign accept_s2 = up_s2 && seq_kind_s2 && in_order_s2;
   assign start_s2 = start_init_s2 || start_flit_s2;
@@ -144,19 +187,29 @@ module mcb_link_rx_state #(
     if (!rst_n) begin
       waiting_q <= 1'b0;
       epoch_q <= 1'b0;
-      reach_q <= {SEQ_W{1'b0}};
-      blind_used_q <= 1'b0;
+      since_ask_q <= {LOOP_W{1'b0}};
+      loop_passed_q <= 1'b0;
+      due_seq_q <= 1'b0;
+      due_q <= 1'b0;
+      ask_pending_q <= 1'b0;
+      good_seen_q <= 1'b0;
+      carried_q <= CarryEnough;
       ack_q <= {SEQ_W{1'b1}};
       expected_q <= {SEQ_W{1'b0}};
     end else begin
       waiting_q <= waiting_next && (state_next != StateDown);
-      epoch_q   <= epoch_next;
-      if (seq_gap_s2) begin
-        reach_q <= seq_diff_s2;
-      end else if (crc_fault_s2 && !waiting_q) begin
-        reach_q <= {SEQ_W{1'b0}};
+      epoch_q <= epoch_next;
+      since_ask_q <= renew_s2 ? since_first : since_step;
+      loop_passed_q <= renew_s2 ? passed_after_ask : passed_after_step;
+      due_seq_q <= renew_s2 ? seq_after_ask : seq_after_step;
+      due_q <= renew_s2 ? due_after_ask : due_after_step;
+      ask_pending_q <= ask_pending_next;
+      good_seen_q <= !renew_s2 && (good_seen_q || good_s2);
+      if (ask_s2) begin
+        carried_q <= {{(CarryW - 1) {1'b0}}, 1'b1};
+      end else if (!carried_enough) begin
+        carried_q <= carried_q + 1'b1;
       end
-      blind_used_q <= waiting_q && (blind_used_q || blind_crc_s2);
       if (accept_s2) begin
         ack_q <= seq_s2;
         expected_q <= expected_q + 1'b1;
@@ -196,7 +249,7 @@ module mcb_link_rx_state #(
   // Raise the replay request in the cycle the error is found, to save a cycle of the replay
   // loop. It drops only with the registered state, so it always pairs with the acknowledge
   // that goes out with it.
-  assign replay_req = waiting_q || fault_s2;
+  assign replay_req = waiting_q || fault_s2 || (!carried_enough && (state_q == StateUp));
   assign replay_epoch = epoch_next;
 
   assign link_up = (state_q == StateUp);
