@@ -54,24 +54,24 @@ module mcb_fabric_die_in #(
     input wire [ 16*2-1:0] cfg_range_home,
 
     // Tracker requests
-    output wire        trk_req_valid,
-    input  wire        trk_req_ready,
-    output wire [ 2:0] trk_req_opcode,
-    output wire [47:0] trk_req_addr,
-    output wire [ 9:0] trk_req_txnid,
-    output wire [ 1:0] trk_req_link,
-    output wire [47:0] trk_req_next_addr,
-    output wire        trk_req_given,
+    output wire         trk_req_valid,
+    input  wire         trk_req_ready,
+    output wire [  2:0] trk_req_opcode,
+    output wire [ 47:0] trk_req_addr,
+    output wire [  9:0] trk_req_txnid,
+    output wire [  1:0] trk_req_link,
+    output wire [ 47:0] trk_req_next_addr,
+    output wire         trk_req_given,
     output wire [  2:0] trk_held_given,
     output wire [125:0] trk_held_line,
 
     // Line of a die SnpRespData that the tracker has just taken
-    input wire        trk_give_valid,
+    input wire                 trk_give_valid,
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [47:0] trk_give_addr,
+    input wire [         47:0] trk_give_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [NUM_LINKS-1:0] trk_req_link_full,
+    input wire [NUM_LINKS-1:0] trk_req_link_full,
 
     // Tracker RSP and DAT in
     output wire       trk_rsp_in_valid,
@@ -220,15 +220,15 @@ module mcb_fabric_die_in #(
   mcb_skid #(
       .WIDTH(SNP_IN_W)
   ) u_snp_in_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (die_snp_in_valid),
-      .in_hold  (se_snp_hold),
-      .in_ready (die_snp_in_ready),
-      .in_data  ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
-      .out_valid(snp_valid_s1),
-      .out_ready(snp_ready_s1),
-      .out_data (snp_data_s1),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (die_snp_in_valid),
+      .in_hold      (se_snp_hold),
+      .in_ready     (die_snp_in_ready),
+      .in_data      ({die_snp_in_opcode, die_snp_in_addr[ADDR_W-1:OFFSET_W], die_snp_in_txnid}),
+      .out_valid    (snp_valid_s1),
+      .out_ready    (snp_ready_s1),
+      .out_data     (snp_data_s1),
       .out_next_data()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -312,17 +312,17 @@ module mcb_fabric_die_in #(
   );
 
   // Classify channel heads
-  wire         req_op_ok_s1 = (req_opcode_s1 <= MCB_DREQ_EVICT);
-  wire         req_to_trk_s1 = req_op_ok_s1 && dec_remote_s1;
-  wire         req_to_err_s1 = req_op_ok_s1 && !dec_remote_s1;
-  wire         req_bad_s1 = req_valid_s1 && !req_op_ok_s1;
-  wire         snp_bad_s1 = snp_valid_s1 && (snp_opcode_s1 == UNUSED_OP);
-  wire         rsp_bad_s1 = rsp_valid_s1 && (rsp_opcode_s1 == UNUSED_OP);
-  wire         dat_bad_s1 = dat_valid_s1 && (dat_opcode_s1 == UNUSED_OP);
+  wire       req_op_ok_s1 = (req_opcode_s1 <= MCB_DREQ_EVICT);
+  wire       req_to_trk_s1 = req_op_ok_s1 && dec_remote_s1;
+  wire       req_to_err_s1 = req_op_ok_s1 && !dec_remote_s1;
+  wire       req_bad_s1 = req_valid_s1 && !req_op_ok_s1;
+  wire       snp_bad_s1 = snp_valid_s1 && (snp_opcode_s1 == UNUSED_OP);
+  wire       rsp_bad_s1 = rsp_valid_s1 && (rsp_opcode_s1 == UNUSED_OP);
+  wire       dat_bad_s1 = dat_valid_s1 && (dat_opcode_s1 == UNUSED_OP);
 
   // Pick the error report in rotation among the heads that need one
-  wire [  3:0] report_want_s1 = {req_valid_s1 && !req_to_trk_s1, snp_bad_s1, dat_bad_s1, rsp_bad_s1};
-  wire [  3:0] report_grant_s1;
+  wire [3:0] report_want_s1 = {req_valid_s1 && !req_to_trk_s1, snp_bad_s1, dat_bad_s1, rsp_bad_s1};
+  wire [3:0] report_grant_s1;
 
   mcb_rr_arb #(
       .N(4)
@@ -334,10 +334,10 @@ module mcb_fabric_die_in #(
       .grant  (report_grant_s1)
   );
 
-  wire         report_rsp_s1 = report_grant_s1[0];
-  wire         report_dat_s1 = report_grant_s1[1];
-  wire         report_snp_s1 = report_grant_s1[2];
-  wire         report_free_req_s1 = report_grant_s1[3];
+  wire report_rsp_s1 = report_grant_s1[0];
+  wire report_dat_s1 = report_grant_s1[1];
+  wire report_snp_s1 = report_grant_s1[2];
+  wire report_free_req_s1 = report_grant_s1[3];
 
   // Mark a WriteBack offered on die_req_in whose line the die has answered with data, because
   // the skid takes it with its data given away
@@ -369,7 +369,7 @@ module mcb_fabric_die_in #(
   wire [2*LINE_ADDR_W-1:0] shadow_held_line;
 
   assign trk_held_given = {port_given_q, shadow_held_given};
-  assign trk_held_line = {port_line_q, shadow_held_line};
+  assign trk_held_line  = {port_line_q, shadow_held_line};
 
   // Keep a DAT head offered to the tracker routed there until taken, even if a later WriteBack
   // with its txnid enters the REQ skid and would claim it

@@ -5,36 +5,36 @@ module mcb_in_proxy_cam #(
     parameter integer GRANT_ENTRIES = 128,
     parameter integer PRESENCE_W = 1
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        se_cam_valid,
-    input  wire [                47:0] se_cam_addr,
-    input  wire [      ENTRIES*42-1:0] ent_line,
-    input  wire [       ENTRIES*2-1:0] ent_link,
-    input  wire [      ENTRIES*42-1:0] ent_victim_line,
-    input  wire [         ENTRIES-1:0] ent_home,
-    input  wire [         ENTRIES-1:0] ent_wb_wait,
-    input  wire [         ENTRIES-1:0] ent_wb_home,
-    input  wire [         ENTRIES-1:0] ent_victim_busy,
-    input  wire [         ENTRIES-1:0] ent_victim_wb,
-    input  wire [         ENTRIES-1:0] ent_write_wait,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          se_cam_valid,
+    input  wire [                  47:0] se_cam_addr,
+    input  wire [        ENTRIES*42-1:0] ent_line,
+    input  wire [         ENTRIES*2-1:0] ent_link,
+    input  wire [        ENTRIES*42-1:0] ent_victim_line,
+    input  wire [           ENTRIES-1:0] ent_home,
+    input  wire [           ENTRIES-1:0] ent_wb_wait,
+    input  wire [           ENTRIES-1:0] ent_wb_home,
+    input  wire [           ENTRIES-1:0] ent_victim_busy,
+    input  wire [           ENTRIES-1:0] ent_victim_wb,
+    input  wire [           ENTRIES-1:0] ent_write_wait,
     input  wire [ENTRIES*PRESENCE_W-1:0] ent_write_clear,
-    input  wire                        victim_new_valid,
-    input  wire [                41:0] victim_new_line,
-    input  wire [   GRANT_ENTRIES-1:0] grant_valid,
-    input  wire [GRANT_ENTRIES*42-1:0] grant_line,
-    input  wire [ GRANT_ENTRIES*2-1:0] grant_link,
-    input  wire [                41:0] offer_line,
-    output wire                        offer_lookup_hit,
-    output wire                        prx_cam_busy,
-    output reg  [      PRESENCE_W-1:0] prx_cam_home,
-    output reg                         prx_cam_wb,
-    output reg  [                 6:0] prx_cam_wb_entry,
-    output reg  [                 1:0] prx_cam_wb_link,
-    output reg                         prx_cam_wb_home,
-    output reg                         prx_cam_write,
-    output reg  [      PRESENCE_W-1:0] prx_cam_write_clear,
-    output reg  [      PRESENCE_W-1:0] prx_cam_grant
+    input  wire                          victim_new_valid,
+    input  wire [                  41:0] victim_new_line,
+    input  wire [     GRANT_ENTRIES-1:0] grant_valid,
+    input  wire [  GRANT_ENTRIES*42-1:0] grant_line,
+    input  wire [   GRANT_ENTRIES*2-1:0] grant_link,
+    input  wire [                  41:0] offer_line,
+    output wire                          offer_lookup_hit,
+    output wire                          prx_cam_busy,
+    output reg  [        PRESENCE_W-1:0] prx_cam_home,
+    output reg                           prx_cam_wb,
+    output reg  [                   6:0] prx_cam_wb_entry,
+    output reg  [                   1:0] prx_cam_wb_link,
+    output reg                           prx_cam_wb_home,
+    output reg                           prx_cam_write,
+    output reg  [        PRESENCE_W-1:0] prx_cam_write_clear,
+    output reg  [        PRESENCE_W-1:0] prx_cam_grant
 );
 
   localparam integer IndexW = $clog2(ENTRIES);
@@ -110,7 +110,7 @@ module mcb_in_proxy_cam #(
           end
         end
         wb_home_s1 = wb_home_s1 || ent_wb_home[i];
-        write_s1 = write_s1 || ent_write_wait[i];
+        write_s1   = write_s1 || ent_write_wait[i];
         if (ent_write_wait[i]) begin
           write_clear_s1 = write_clear_s1 | ent_write_clear[PRESENCE_W*i+:PRESENCE_W];
         end

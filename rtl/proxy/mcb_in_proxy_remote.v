@@ -90,7 +90,7 @@ module mcb_in_proxy_remote #(
         others[i] = 1'b0;
       end
     end
-    lowest = others & ~(others - {{(PRESENCE_W - 1) {1'b0}}, 1'b1});
+    lowest = others & ~(others -{{(PRESENCE_W - 1) {1'b0}}, 1'b1});
     if (alloc_u) begin
       kind = KindUniqueFwd;
     end else if (alloc_op == MCB_LOP_READ_SHARED[2:0]) begin
@@ -195,8 +195,7 @@ module mcb_in_proxy_remote #(
   // of the line that leaves the table after the decision drops the sockets it cleared, because
   // its filter update can still wait unseen by lookups, and may have downgraded the owner after
   // U was read, so the phase no longer forwards.
-  wire alloc_local_done = local_done_valid &&
-      (ent_line[42*alloc_index+:42] == local_done_line);
+  wire alloc_local_done = local_done_valid && (ent_line[42*alloc_index+:42] == local_done_line);
   wire [PRESENCE_W-1:0] start_targets = alloc_local_done ? (targets & ~local_done_clear) : targets;
   wire [1:0] start_kind = (alloc_local_done && (kind == KindUniqueFwd)) ? KindUnique : kind;
 
@@ -230,8 +229,7 @@ module mcb_in_proxy_remote #(
   // Grant state seen by the rest of the proxy
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_state
-      assign ent_state[2*g+:2] = ent_granted_q[g] ? ent_grant_state_q[2*g+:2] :
-          home_state[2*g+:2];
+      assign ent_state[2*g+:2] = ent_granted_q[g] ? ent_grant_state_q[2*g+:2] : home_state[2*g+:2];
     end
   endgenerate
 

@@ -35,10 +35,10 @@ module mcb_out_tracker #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Line of a die SnpRespData just taken, whose WriteBack may still be on its way in
-    output wire        trk_give_valid,
-    output wire [47:0] trk_give_addr,
+    output wire                 trk_give_valid,
+    output wire [         47:0] trk_give_addr,
     // Links that take no more requests until they are UP or DOWN
-    output reg [NUM_LINKS-1:0] trk_req_link_full,
+    output reg  [NUM_LINKS-1:0] trk_req_link_full,
 
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
@@ -330,23 +330,23 @@ module mcb_out_tracker #(
   // A WriteBack is built only once its link is UP or DOWN, so the link's send queue holds only
   // WriteBacks that the link can take
   wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ent_open;
-  wire               wd_open = |(wd_match & ent_open);
-  wire               lb_rd_req;
-  wire [     EW-1:0] lb_rd_idx;
-  wire               lb_rd_grant;
-  wire [ DATA_W-1:0] lb_rd_data;
-  wire                       sent_valid;
-  wire [             EW-1:0] sent_idx;
-  wire [      NUM_LINKS-1:0] wb_send_valid;
-  wire [      NUM_LINKS-1:0] wb_send_pop;
+  wire wd_open = |(wd_match & ent_open);
+  wire lb_rd_req;
+  wire [EW-1:0] lb_rd_idx;
+  wire lb_rd_grant;
+  wire [DATA_W-1:0] lb_rd_data;
+  wire sent_valid;
+  wire [EW-1:0] sent_idx;
+  wire [NUM_LINKS-1:0] wb_send_valid;
+  wire [NUM_LINKS-1:0] wb_send_pop;
   wire [NUM_LINKS*REQ_W-1:0] wb_send_data;
 
   mcb_out_tracker_wb #(
       .NUM_LINKS(NUM_LINKS),
       .ENTRIES(ENTRIES),
-      .LINE_W (LINE_W),
-      .DATA_W (DATA_W),
-      .HDR_W  (HDR_W)
+      .LINE_W(LINE_W),
+      .DATA_W(DATA_W),
+      .HDR_W(HDR_W)
   ) u_wb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -633,11 +633,9 @@ module mcb_out_tracker #(
 
   // Answer a forwarding snoop without forwarding while the link to the requester is DISABLED or
   // in INIT, so that the home never waits for a third link
-  wire [          1:0] snp_fwd_link = socket_link(
-      lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2], cfg_socket_id
-  );
-  reg                  snp_fwd_open;
-  reg  [    HDR_W-1:0] snp_hdr;
+  wire [1:0] snp_fwd_link = socket_link(lrx_snp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2], cfg_socket_id);
+  reg snp_fwd_open;
+  reg [HDR_W-1:0] snp_hdr;
 
   always @* begin : fwd_link_state
     integer l;

@@ -36,8 +36,8 @@ module mcb_out_tracker_wb #(
     output wire [EW-1:0] sent_idx,
 
     // WriteBacks with their lines, one queue per link
-    output wire [          NUM_LINKS-1:0] send_valid,
-    input  wire [          NUM_LINKS-1:0] send_ready,
+    output wire [               NUM_LINKS-1:0] send_valid,
+    input  wire [               NUM_LINKS-1:0] send_ready,
     output wire [NUM_LINKS*(HDR_W+DATA_W)-1:0] send_data
 );
 
@@ -161,7 +161,7 @@ module mcb_out_tracker_wb #(
   wire cut = wd_fire && wd_open && |(wd_match & ent_in_room) && !rd_pend_q;
 
   // Share the port, writes first and reads in turn. A read needs room in its queue a cycle on.
-  reg rd_turn_q;
+  reg  rd_turn_q;
   wire rd_req = pick_valid;
   assign rd_grant    = !wd_fire && rd_req && (!lb_rd_req || !rd_turn_q);
   assign lb_rd_grant = !wd_fire && lb_rd_req && !rd_grant;
