@@ -636,3 +636,117 @@ row E1 was checked against the rules as merged.
      - The specification states the outcome and tells software not to reset
        the bridge alone during a LINK_CTRL write.
      - ``test_bridge_2s_apb_reset.py::test_access_cut_by_reset``
+
+Review of the WriteBack path, link-wait, remote-phase presence and replay re-request changes
+---------------------------------------------------------------------------------------------
+
+Four later changes were reviewed the same way, by reviewers who had no part in
+them and who read only the requirements, the specification before the
+changes and the changes. The first pass (rows F1 to F5) took the WriteBack
+data given away in the die REQ path and the Comps taken at once, the link-wait
+changes and the remote phase that snoops only sockets still present. The
+second (rows G1 to G4) took the replay re-request after a measured replay
+loop, first as drafted and then as merged, and every row still held against
+the merged text. The changes were then reworked as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - F1
+     - 4S: a remote phase decided with R present waits for a reserved
+       snoop-table entry while a local-home SnpUnique takes R's data and
+       leaves the table. The phase looks the line up before that snoop's
+       filter update is issued, finds R still present and U set, and
+       forwards R's old writeback-buffer data to Q in M beside a newer
+       writer.
+     - critical
+     - A local snoop that leaves the table drops the sockets it cleared from
+       every decided remote phase of its line, offered or not, and the phase
+       reads presence and U again on entry and retry. Open: an allocation
+       issued ahead of the waiting update and answered more than a cycle after
+       the snoop left misses both.
+     - ``test_bridge_4s_u_order.py``; no case of the open race
+   * - F2
+     - Mesh rule 6 lets the die transfer a snoop answer carrying its
+       WriteBack's data only after the WriteBack's ``die_req_in_valid`` rose.
+       A WriteBack queued behind a request that cannot be taken cannot raise
+       its valid, so the answer, the home's snoop-table entry and its
+       transaction on the line wait on REQ progress, and data waits behind
+       requests.
+     - critical
+     - Not fixed. The intended fix has the die mark the WriteData beat with
+       state I when its answer went first, so no answer waits for REQ.
+     - none
+   * - F3
+     - The link-wait text said requests for a link that is not UP take at
+       most 32 entries and that a further one holds every request behind it,
+       next to a sentence saying they hold no other link's traffic.
+     - major
+     - The in-order wait is stated once: a request for an UP link is taken
+       unless a request ahead of it on ``die_req_in`` waits for a link that is
+       not UP, past the 32 or for the line of an entry that waits for it.
+     - ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
+   * - F4
+     - A second read of a line was to take a tracker entry of its own, so the
+       tracker would hold two entries for one line, against the required
+       proof that it never does.
+     - critical
+     - Withdrawn. A second request for a line waits at the REQ input again,
+       and the formal property is the required one.
+     - ``make formal``;
+       ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+       (a known failure on the stated wait)
+   * - F5
+     - 4S: three links offer a Comp every cycle for several cycles, so link
+       0's sixth Comp reaches the tracker about 10 cycles after its receiver
+       offered it, and a snoop of that line taken from link 0 meanwhile is
+       decided without it. A Comp behind other RSP messages in the receive
+       buffer is also overtaken by a later snoop.
+     - major
+     - Not fixed. The tracker takes every Comp that the routing offers at
+       once, but the routing bound and the receive buffer's order are not
+       closed.
+     - none
+   * - G1
+     - A good flit ahead that was sent before the replay arrives R after the
+       request, because the first request flit was lost, and a second request
+       restarts the replay already under way, so a copy arrives 2L + 18 after
+       its corrupted one.
+     - major
+     - A waiting receiver asks again on a flit ahead from R + 2 and on a bad
+       CRC from R + 3 after its last request. A corrupted first replayed copy
+       can then take up to L + 15 when the new request loses more flits than
+       the last, which the specification lists.
+     - ``test_link_pair_faults.py::test_retoggle_before_replay``;
+       ``test_three_recovered`` has one point at L + 13 (a known failure)
+   * - G2
+     - After a wait of one cycle the one-bit epoch toggles back to the value
+       the peer last served, and the request is ignored when its two carriers
+       are lost.
+     - major
+     - The request flag stays raised for 4 flits after every toggle, and a
+       wait that starts less than 4 edges after the last toggle carries the
+       earlier request.
+     - ``test_link_pair_faults.py::test_short_wait_epoch``
+   * - G3
+     - The replay loop R is measured from a round trip that contains a
+       replay, so R is about 2L, and no bound is stated before the first
+       measurement.
+     - major
+     - A replay start drops the open measurement, and the specification gives
+       the time of the first measurement and the recovery before it.
+     - ``test_link_pair_faults.py::test_loop_after_replayed_probe``
+   * - G4
+     - The completion claim covered copies of one flit corrupted a loop apart
+       without limit, while REPLAY_LIMIT + 1 consecutive replay starts take
+       the link DOWN.
+     - minor
+     - The bound covers at most REPLAY_LIMIT corrupted copies of one flit, and
+       one more takes the link DOWN.
+     - none

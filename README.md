@@ -112,13 +112,13 @@ and are never written into the RTL itself.
 
 Built and tested in this release:
 
-- Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it.
-- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue, so a request for a link that is DISABLED or in INIT waits in its entry without holding other links, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp or by a die SnpRespData for the line, held behind a partly answered request, or sent to the die). A WriteBack or Evict entry is held until the die takes its Comp.
+- Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
+- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid or offered on `die_req_in`, answered SnpResp I for such a marked WriteBack the tracker has not yet taken, held behind a partly answered request, or sent to the die). Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
 - Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. An allocation's victim presence leaves out what an update of that line still waiting in its slot clears.
-- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, remote phases that wait for a passed local-home snoop of their line and read U again as they enter the table, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
+- Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
-- Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again when a replayed copy is lost, replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
+- Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
 - Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop at coherence checks, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
@@ -148,7 +148,7 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
-| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,093 cycles (ReadUnique) on the previous version; this version's run stops at the handshake checker (see known issues) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
+| Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,076 cycles (CleanUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
 | WriteBacks sent by the tracker alone, data beat every cycle, link always ready | none stated | 96 in 96 cycles | `make test` (`test_tracker_fwd.py::test_writeback_rate`) |
@@ -165,7 +165,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_out_tracker`, before the new picker | 130,398 | 8 x fakeram7_128x64 | +398.9 ps |
 | `mcb_snoop_engine`, previous version | 102,117 | 19 x fakeram7_64x28 | +146.6 ps |
 | `mcb_csr` | 10,517 | 0 | +896.1 ps (hold +35.3 ps, recovery -3,304.8 ps and removal +2,731.2 ps before placement, with its 1,750 flops on one unbuffered reset net) |
-| `mcb_fabric_port` | 25,118 | 0 | +745.1 ps |
+| `mcb_fabric_port` | 29,167 | 0 | +520.8 ps (hold +55.4 ps) |
 | `mcb_link_tx` | 57,395 | 9 x fakeram7_128x64 | +1118.2 ps |
 | `mcb_link_rx`, with REQ and SNP buffers for every credit | 79,129 (60,788 with four-entry REQ and SNP queues) | 84 x fakeram7_64x28 | +586.4 ps (hold +54.8 ps, recovery +1,236.6 ps and removal +408.9 ps before placement) |
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
@@ -175,7 +175,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_fabric_port`, `mcb_link_tx` and the filter were measured on earlier versions and not run again. Every row but `mcb_csr` and `mcb_link_rx` was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_link_tx` and the filter were measured on earlier versions and not run again. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr` and `mcb_link_rx` was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
 A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
 
@@ -218,21 +218,21 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 | Outbound tracker: never two entries for one line | 4 entries, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 21 s |
 | Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
 
-The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 8, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
+The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop at coherence checks (a grant of M for a clean line, and a single-writer violation), one malformed-flit case loses a REQ credit, two link cases recover a lost replay only by the replay timer, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early (seed 5 at a read whose filter allocation is refused at every try, seed 21 at a fault found on the way), a read's filter allocation in a crowded set has no bounded wait, a die snoop answer can wait for its WriteBack to be offered on `die_req_in`, one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_link_pair.py::test_replay_quiet_wait`: a link receiver whose wait began on a corrupted idle flit on a quiet link, and which used its bad-CRC request on a second corrupted idle flit, does not ask again when the first flit of the next burst is corrupted. The replay timer recovers that flit after 1,025 cycles at L = 100, against L + 12. Mending it needs a receiver-side count of the loop latency, and the specification lists the case outside the replay bound.
-- `test_link_pair.py::test_replay_request_single_carrier`: a second bad CRC before the first good sequenced flit ahead of the expected one toggles the epoch again, so the first replay request can be carried by one flit only. When that flit is lost the sender ignores both requests, and the replay timer recovers after 1,135 cycles at L = 100.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
-- `test_bridge_2s_fairness.py::test_fairness_saturated`: the handshake checker fires on `trk_dat_in` at socket 0 (edge 4,461), because the fabric port changes the data it offers to the tracker's DAT input while the valid stays raised. Which transfer changes is not yet found. The bound of the case itself was met before the checker was added (1,093 cycles against 1,960).
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 1,471 (socket 0 granted M for a clean line) and seed 21 at a single-writer violation at edge 1,921 (socket 3 granted S on a line the home core holds E), so 4S coherence faults remain. On their own, the U and RELEASE mend let seed 5 run to its end and the receive buffers removed seed 21's REQ overflow; the causes on the merged design are not yet found. The 4S random stress is a coherence failure, so this version is not a release.
+- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
+- `test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link`: a second die request for the line of a request that waits for a DISABLED link waits in the REQ input skid, because the tracker keeps one entry per line, so the reads for UP links behind it are not sent within the case's bound until that link is UP. The specification's meetings table states this wait.
+- `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds run past their former coherence failures. Seed 5 stops at the transaction watchdog at edge 4,925, because socket 2's ReadShared of line 0x1ca009, active at home socket 3 since edge 279, has its filter allocation in a crowded set answered RETRY at every try (see the victim-veto line below). Seed 21 stopped at the handshake checker on socket 2's `trk_dat_in` before the fabric port's DAT hold was mended, and its entry is matched on what this version's run ends in.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
@@ -240,11 +240,11 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- Of this version's changes only the link receiver's buffers were synthesized (`mcb_link_rx` in the unit table). The tracker's die-answer compare and per-link issue queues, the proxy's victim veto (a 128-entry set compare between the filter's address stage and its compare stage) and the RELEASE flag in the proxy's snoop lookup CAM have neither cell counts nor slack.
+- Of this version's changes only the fabric port was synthesized (`mcb_fabric_port` in the unit table). The link's replay-loop count and re-request rule, the tracker's kept-Comp and owed-CompAck picks, per-link WriteBack send queues and entry counts, the fabric port's given-WriteBack marks and the snoop table's compare against them, the proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop) and the snoop engine's per-socket presence spare have neither cell counts nor slack, nor have the earlier unsynthesized changes: the tracker's die-answer compare and per-link issue queues, the proxy's victim veto and the RELEASE flag in the proxy's snoop lookup CAM.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
-- WriteBacks for a link without REQ credit: the tracker's two-entry WriteBack send queue is shared by all links, so a WriteBack whose link has no REQ credit can hold WriteBacks for other links until that link's next credit returns. No test covers it, nor SNP at full rate from three links.
-- Requests for a link that is DISABLED or in INIT wait in their tracker entries, so once all 128 entries hold such requests, or a second die request for the line of such a request waits in the REQ input skid, `die_req_in` stalls for every link until that link is UP. The specification states the per-entry wait only. No test covers it.
-- 4S forwarding over a link that is not UP: a SnpUnique or SnpShared with fwd = 1 whose forward socket's link is in INIT holds the forwarder's answer, and so the home's remote phase and its line, until that link is UP. No test covers it.
+- No test covers SNP at full rate from three links.
+- The fabric port's `trk_dat_in_txnid` arrives 574.5 ps after the clock in the `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+398.9 ps), was timed. The path across the two units is not timed.
+- Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. A second die request for the line of such a request still waits in the REQ input skid, because the tracker keeps one entry per line, so `die_req_in` stalls for every link until that link is UP or DOWN and the first entry retires (`test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link`).
 - A local-home snoop that waits for a grant's RELEASE can wait while up to 255 proxy filter requests are taken (the bound the specification states), because the RELEASE takes its turn in the proxy's rotating filter pick. Giving such a RELEASE priority is not built.
 - WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
 - The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
@@ -256,8 +256,8 @@ Targets and checks not met or not measured:
 
 Mutants and other weaknesses:
 
-- Mutant rows: rows whose lines moved were moved with them, M03 was rewritten for the FIFO's new store, and M01 for the tracker's per-link REQ output, whose old line is gone. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
-- 4S remote phase with a taken WriteBack: R writes L back while Q's read of L is active, a local-home SnpUnique takes R's unpresented WriteBack from the proxy and clears R, and the WriteBack's Comp waits for RSP credit. Q's remote phase can still snoop R, which answers from its writeback buffer, so Q can get R's old data in M. The remote phase re-reads U as it enters the snoop table but not the presence. No test reaches it.
+- Mutant rows: rows whose lines moved were moved with them, and M03 was rewritten for the FIFO's new store. M01 left the table because its line (the tracker's single REQ output) is gone, and M32 was drawn in its place with seed 2. M32 turns an OR over the links into an AND, which only a 4S top tells apart, so its case is a 4S one, and the mutant run now builds a 4S copy. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
+- 4S remote phase against a waiting filter update: an allocation issued ahead of a local snoop's filter update that still waits in the filter's update slot, and answered more than a cycle after that snoop left the snoop table, misses both the update and its retire broadcast. Its remote phase can then snoop a socket that the local snoop left in I. No test reaches it.
 - Unit boundaries that still break the rule: the snoop engine's lookup runs from the fabric port or the proxy through the snoop engine into the filter's admission (registering it would cost a cycle of the 4-cycle filter-miss answer), `se_req_ready` depends on the fabric port's SNP valid, the snoop-table check address runs combinationally from the link's REQ header through the proxy into the snoop engine, the enable of the proxy's 4S lookup register depends on the filter's ready, and several readies depend on the opcode or ID of what they take.
 - A snoop-engine update waiting in the filter's slot is not seen by lookups until it is issued, so presence can name a socket that the update clears and a remote snoop can be sent that was not needed.
 - The snoop engine takes no proxy request in the cycle after a lookup pause, because a forwarding remote phase looks the filter up again at entry.
@@ -267,13 +267,15 @@ Mutants and other weaknesses:
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
-- A die that answers a remote snoop with its WriteBack's data while that WriteBack still waits in the fabric port's REQ path (tracker full, issue queue full or a same-line hold) is not seen by the tracker. The tracker takes the WriteBack later with its data not given away, so a second snoop of the line before the home's Comp gets the old data from the writeback buffer, and a snoop that reaches the die in that window gets it from the die (mesh rule 6). No test reaches it.
-- A home's Comp for a WriteBack that waits at the tracker's link RSP input, because the tracker's Comp queue to the die is full while `die_rsp_out_ready` is low, is not yet seen by a remote snoop of the line, which is then answered from the writeback buffer. No test reaches it.
-- At the end of a burst a waiting link receiver asks again after a bad CRC only once per wait, so a second corrupted replayed copy of the flit it waits for is recovered by the replay timer. The L + 12 replay bound also assumes that a flit carrying each request reaches the peer and that no more than two flits in a row are corrupted, and the single-flit loop of L + 10 is a measured figure, not a stage-by-stage budget.
+- Mesh rule 6 requires a die whose WriteBack is issued to have raised its `die_req_in_valid` before it transfers a SnpRespData that answers a snoop of the line with the WriteBack's data. Because `die_req_in` is in order, a WriteBack queued behind a request that cannot be taken cannot raise its valid, so the snoop answer, the home's snoop-table entry and its transaction on the line wait on REQ progress (design review row F2). Marking the WriteData beat instead, when the answer goes first, would remove the wait and is not built.
+- A home's Comp for a WriteBack that waits in the link receiver's RSP buffer behind other RSP messages, or in the 4S receive routing behind other links' Comps, can be overtaken by a later snoop of the line, which is then decided without the Comp and answered from the writeback buffer (design review row F5). No test reaches it.
+- The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
+- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, and 4S stress seed 5).
+- A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
-- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 805, `mcb_in_proxy_state.v` 636, `mcb_out_tracker.v` 620 (its REQ issue path is now `mcb_out_tracker_issue.v`, 193) and `mcb_out_tracker_rsnp.v` 604. `mcb_in_proxy.v` (989) and `mcb_bridge.v` (1,247) are mostly port lists and instance wiring.
+- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 674, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 618. `mcb_in_proxy.v` (993) and `mcb_bridge.v` (1,265) are mostly port lists and instance wiring.
