@@ -118,6 +118,27 @@ def describe_edge(edge):
     return "never" if edge is None else f"at edge {edge}"
 
 
+def check_up_reads(bench, lines, issued, problems, untaken):
+    """Check that each ReadShared for an UP link was taken, sent and completed within the bounds."""
+    for line in lines:
+        home = bench.address_map(line)
+        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
+        sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_READ_SHARED)), None)
+        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
+        bench.info(f"line {line:#x} (home {home}): issued at edge {issued}, taken {describe_edge(taken and taken[0])}, "
+                   f"on the link {describe_edge(sent and sent[0])}, CompData {describe_edge(done and done[0])}")
+        if taken is None:
+            problems.append(f"ReadShared of line {line:#x} {untaken(home)} issued at edge {issued} was not taken "
+                            f"on die_req_in within {OBSERVE} edges")
+            continue
+        if sent is None or sent[0] - taken[0] > SEND_BOUND:
+            problems.append(f"ReadShared of line {line:#x} taken at edge {taken[0]} was sent on its UP link "
+                            f"{describe_edge(sent and sent[0])}, bound {SEND_BOUND} edges")
+        if done is None or done[0] - issued > COMPLETION_BOUND:
+            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} completed "
+                            f"{describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
+
+
 async def wait_or_observe(bench, pending, limit):
     began = bench.edge_now()
     while pending() and bench.edge_now() - began < limit:
@@ -165,23 +186,7 @@ async def test_second_request_beside_disabled_link(dut):
     # Wait for the four reads, within the bound or until the observation ends
     waited = await wait_or_observe(bench, lambda: any(world.agent(REQUESTER, line).busy(line) for line in others),
                                    OBSERVE)
-    for line in others:
-        home = bench.address_map(line)
-        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
-        sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_READ_SHARED)), None)
-        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
-        bench.info(f"line {line:#x} (home {home}): issued at edge {issued}, taken {describe_edge(taken and taken[0])}, "
-                   f"on the link {describe_edge(sent and sent[0])}, CompData {describe_edge(done and done[0])}")
-        if taken is None:
-            problems.append(f"ReadShared of line {line:#x} for UP link {link_of(REQUESTER, home)} issued at edge "
-                            f"{issued} was not taken on die_req_in within {OBSERVE} edges")
-            continue
-        if sent is None or sent[0] - taken[0] > SEND_BOUND:
-            problems.append(f"ReadShared of line {line:#x} taken at edge {taken[0]} was sent on its UP link "
-                            f"{describe_edge(sent and sent[0])}, bound {SEND_BOUND} edges")
-        if done is None or done[0] - issued > COMPLETION_BOUND:
-            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} completed "
-                            f"{describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
+    check_up_reads(bench, others, issued, problems, lambda home: f"for UP link {link_of(REQUESTER, home)}")
     early = sent_headers(bench, REQUESTER, LATE_HOME, blocked, fl.OP_READ_SHARED)
     if early or any(answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA) for taken in
                     taken_events(bench, REQUESTER, blocked)):
@@ -477,23 +482,8 @@ async def test_link_limit_beside_disabled_link(dut):
         world.agent(REQUESTER, line).operate("read_shared", line)
     waited = await wait_or_observe(bench, lambda: any(world.agent(REQUESTER, line).busy(line) for line in first_fast),
                                    OBSERVE)
-    for line in first_fast:
-        home = bench.address_map(line)
-        taken = next(iter(taken_events(bench, REQUESTER, line)), None)
-        sent = next(iter(sent_headers(bench, REQUESTER, home, line, fl.OP_READ_SHARED)), None)
-        done = answer_of(bench, REQUESTER, taken, "dat_out", COMP_DATA)
-        bench.info(f"line {line:#x} (home {home}): issued at edge {issued}, taken {describe_edge(taken and taken[0])}, "
-                   f"on the link {describe_edge(sent and sent[0])}, CompData {describe_edge(done and done[0])}")
-        if taken is None:
-            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} behind {LINK_LIMIT} reads for the "
-                            f"disabled link was not taken within {OBSERVE} edges")
-            continue
-        if sent is None or sent[0] - taken[0] > SEND_BOUND:
-            problems.append(f"ReadShared of line {line:#x} taken at edge {taken[0]} was sent on its UP link "
-                            f"{describe_edge(sent and sent[0])}, bound {SEND_BOUND} edges")
-        if done is None or done[0] - issued > COMPLETION_BOUND:
-            problems.append(f"ReadShared of line {line:#x} issued at edge {issued} completed "
-                            f"{describe_edge(done and done[0])}, bound {COMPLETION_BOUND} edges")
+    check_up_reads(bench, first_fast, issued, problems,
+                   lambda home: f"behind {LINK_LIMIT} reads for the disabled link")
     bench.info(f"after {waited} edges: {len(problems)} problems with the reads within the limit")
 
     # Read past the limit, then lines of the UP links behind those reads
