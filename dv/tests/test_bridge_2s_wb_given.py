@@ -65,6 +65,19 @@ class ExtraSnoop:
         answers = link_headers(self.bench, REQUESTER, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), after=self.sent_edge)
         return first(answers, lambda item: item[1].txnid == EXTRA_TXNID)
 
+    async def exchange(self, kicker, label):
+        """Send the snoop, wait for it at the requesting bridge and for its answer or 200 edges, and return its
+        arrival edge."""
+        bench = self.bench
+        self.send()
+        await kicker.until_done(self.towards, f"{label}: extra snoop")
+        await bench.wait_until(lambda: self.arrival() is not None, 1000,
+                               f"{label}: the extra snoop at socket {REQUESTER}")
+        arrived = self.arrival()
+        await bench.wait_until(lambda: self.answer() is not None or bench.edge_now() > arrived + 200, 1000,
+                               f"{label}: answer or 200 edges")
+        return arrived
+
     def settle(self):
         """Stop matching once answered, and hand back the RSP credit of an answer taken out."""
         self.armed = False
@@ -187,12 +200,7 @@ async def answered_then_snooped(bench, kicker, line, delay):
     bench.info(f"{label}: die answered with its WriteBack's data and the home core wrote the line, so an "
                f"extra SnpShared goes out")
     extra = ExtraSnoop(bench, line)
-    extra.send()
-    await kicker.until_done(extra.towards, f"{label}: extra snoop")
-    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
-    arrived = extra.arrival()
-    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
-                           f"{label}: answer or 200 edges")
+    arrived = await extra.exchange(kicker, label)
 
     # Let the held Comp go on
     released = bench.edge_now()

@@ -180,12 +180,7 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
     bench.info(f"{label}: die gave its WriteBack's data and the home core wrote the line, so an extra SnpShared "
                f"goes out")
     extra = ExtraSnoop(bench, line)
-    extra.send()
-    await kicker.until_done(extra.towards, f"{label}: extra snoop")
-    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
-    arrived = extra.arrival()
-    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
-                           f"{label}: answer or 200 edges")
+    arrived = await extra.exchange(kicker, label)
 
     # Let the held Comp and the other fill reads go on
     comp_hold.inject(held, after=bench.edge_now())
@@ -300,12 +295,7 @@ async def comp_held_before_tracker(bench, kicker, point, line, fillers, offset):
     await bench.operate(HOME, "store", line)
     newer = world.agent(HOME, line).data[line]
     extra = ExtraSnoop(bench, line)
-    extra.send()
-    await kicker.until_done(extra.towards, f"{label}: extra snoop")
-    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
-    arrived = extra.arrival()
-    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
-                           f"{label}: answer or 200 edges")
+    arrived = await extra.exchange(kicker, label)
 
     # Let the die take its Comps
     released = bench.edge_now()
