@@ -218,7 +218,7 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 | Outbound tracker: never two entries for one line | 4 entries, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 21 s |
 | Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
 
-The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 14 planted faults (8 link, 6 tracker).
+The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 15 planted faults (8 link, 7 tracker, among them the tracker's limit of entries for a link that is not UP).
 
 ## Known issues
 
