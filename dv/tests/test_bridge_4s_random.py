@@ -75,16 +75,16 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        5: KnownFailure("the transaction watchdog fires at edge 4,925: socket 2's ReadShared of line 0x1ca009, open "
-                        "since edge 279, is active at the home, but its filter allocation in one of the two crowded "
-                        "sets is answered RETRY at every try, because new requests of the set keep an entry active "
-                        "without its first filter answer, so the victim veto refuses every victim",
-                        r"^\s*12313\.25ns ERROR .* die request of socket 2 \(txnid 532, line 0x1ca009, op 0\) open "
-                        r"since edge 279, longer than the 4640-edge transaction watchdog$"),
-        21: KnownFailure("the handshake checker's a_data_stable fires on trk_dat_in at socket 2 (edge 1,514): the "
-                         "fabric port changes the data offered to the tracker's DAT input while its valid is held",
-                         r"^\[3786000\] %Error: mcb_handshake_sva\.sv:\d+: Assertion failed in "
-                         r"mcb_bridge_4s_tb\.u_socket2\.u_bridge\.u_hs_trk_dat_in\.g_lane\[0\]\.a_data_stable:"),
+        5: KnownFailure("the reference model's grant check fails at edge 3,685: socket 0's ReadShared of line "
+                        "0x1dc00a is granted M for a clean line, so a 4S coherence fault "
+                        "remains whose cause is not yet found",
+                        r"^\s*9213\.25ns ERROR .* socket 0 dat_out opcode 0 txnid 179 at edge 3685: \[grant\] grant: "
+                        r"socket 0 ReadShared line 0x1dc00a granted M$"),
+        21: KnownFailure("the transaction watchdog fires at edge 4,977: socket 2's ReadUnique of line 0x1cb009, open "
+                         "since edge 337, is in the crowded set whose filter allocations can be answered RETRY at "
+                         "every try (the victim veto), which is the likely cause, not yet confirmed",
+                         r"^\s*12473\.25ns ERROR .* die request of socket 2 \(txnid 542, line 0x1cb009, op 1\) open "
+                         r"since edge 337, longer than the 4640-edge transaction watchdog$"),
     },
 }
 
