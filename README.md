@@ -135,11 +135,14 @@ Built and tested in this release:
 | Filter-miss answer at full rate, 2S top level | 4 cycles | 4 cycles at worst, 733 misses into sets under allocation | `make test` (`test_bridge_2s_fullrate.py::test_full_rate`) |
 | Filter-miss answer into a set under read-modify-write, idle | 4 cycles | 4 cycles, 96 misses | `make test` (`test_bridge_2s_fullrate.py::test_snoop_miss_during_update`) |
 | DAT lines per flit, lines alone | 0.8 ceiling | 0.800 | `make test` (`test_link_pair.py::test_full_rate`) |
-| Replay, each corrupted copy of a flit to its next copy, L = 100, link pair | L + 12 = 112 | 110 cycles at worst over 29 copies (corrupted replayed copies included), 109 over the 22 single corrupted flits | `make test` (`test_link_pair.py::test_corruption`) |
-| Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (13 faults, 10,258 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
-| Corrupted replayed copies at the 2S top level, sequential reads, L = 100 | L + 12 = 112 per copy | 109 and 110 cycles with one corrupted replay, 109, 110 and 110 with two, no timer replay | `make test` (`test_bridge_2s_replay.py::test_replay_copy_corrupted`, `test_bridge_2s_replay_repeat.py`) |
-| Replay loop of one corrupted flit, L = 100, link pair | L + 10 = 110 | 109 cycles | `make test` (`test_link_pair.py::test_replay_compound`) |
-| Replay after two corrupted replayed copies, two corrupted originals, or corrupted copies around a toggle, L = 100, link pair | L + 12 = 112 | 111 cycles at worst over 8 copies, 2 replays per case | `make test` (`test_link_pair.py::test_replay_compound`) |
+| Replay, each corrupted copy of a flit to its next copy, L = 100, link pair | L + 12 = 112 | 112 cycles at worst over 30 replays (corrupted replayed copies included), 109 over the 23 single corrupted flits | `make test` (`test_link_pair.py::test_corruption`) |
+| Replay at the 2S top level, one flit in 10,000 corrupted each way, L = 100 | L + 12 = 112 on every replay | 109 cycles on every replay (7 replays, 10,195 die requests) | `make test` (`test_bridge_2s_replay.py::test_replay_mixed`) |
+| Corrupted replayed copies at the 2S top level, sequential reads, L = 100 | L + 12 = 112 per copy | 109 and 111 cycles with one and with two corrupted replayed copies, no timer replay | `make test` (`test_bridge_2s_replay.py::test_replay_copy_corrupted`, `test_bridge_2s_replay_repeat.py`) |
+| Replay loop of one corrupted flit, L = 100, link pair | L + 9 = 109 | 109 cycles | `make test` (`test_link_pair.py::test_replay_compound`) |
+| Replay after two corrupted replayed copies, two corrupted originals, or corrupted copies around a toggle, L = 100, link pair | L + 12 = 112 | 112 cycles at worst over 8 copies, 2 replays for the replayed copies and around the toggle, 1 for the originals | `make test` (`test_link_pair.py::test_replay_compound`) |
+| Replay after two corrupted idle flits on a quiet link and a corrupted first flit of the next burst, or two corrupted originals with the first request flit lost, L = 100, link pair | L + 12 = 112 | 109 and 110 cycles, 1 replay each, no timer replay | `make test` (`test_link_pair.py::test_replay_quiet_wait`, `test_replay_request_single_carrier`) |
+| Replay with a second corrupted flit anywhere in the 2L + 20 cycles after the first, either direction, on a quiet link into a burst, in steady traffic and at a burst end, L = 100, link pair | L + 12 = 112 per copy, no timer replay | every point of the six sweeps within the bound, no timer replay | `make test` (`test_link_pair_faults.py`, six sweep cases) |
+| Replay with three corrupted flits, and the cases of a flit sent before a replay, a short wait and a replayed first round trip, L = 100, link pair | L + 12 = 112 per copy, no timer replay | within the bound at every point but one of 35 in `test_three_recovered`, which takes 113 cycles (see known issues) | `make test` (`test_link_pair_faults.py`) |
 | Sequential remote reads under that corruption, L = 100, 40-cycle home | 0.68 lines a cycle | 0.7525 (8 replays in a 30,000-cycle window) | `make test` (`test_bridge_2s_replay.py::test_replay_seq_read`) |
 | Filter proxy operations to different sets | 1 a cycle | 64 in 64 cycles | `make test` (`test_filter.py::test_throughput_with_frees`) |
 | REQ accepted to its slot at the PHY, idle link, 2S | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
