@@ -121,7 +121,7 @@ Built and tested in this release:
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop at coherence checks, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop early, seed 5 at a coherence check, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -225,7 +225,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early (seed 5 at a read whose filter allocation is refused at every try, seed 21 at a fault found on the way), a read's filter allocation in a crowded set has no bounded wait, a die snoop answer can wait for its WriteBack to be offered on `die_req_in`, one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early (seed 5 at a grant of M for a clean line, seed 21 at the transaction watchdog), a read's filter allocation in a crowded set has no bounded wait, a die snoop answer can wait for its WriteBack to be offered on `die_req_in`, one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
@@ -235,7 +235,7 @@ Failing tests:
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link`: a second die request for the line of a request that waits for a DISABLED link waits in the REQ input skid, because the tracker keeps one entry per line, so the reads for UP links behind it are not sent within the case's bound until that link is UP. The specification's meetings table states this wait.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds run past their former coherence failures. Seed 5 stops at the transaction watchdog at edge 4,925, because socket 2's ReadShared of line 0x1ca009, active at home socket 3 since edge 279, has its filter allocation in a crowded set answered RETRY at every try (see the victim-veto line below). Seed 21 stopped at the handshake checker on socket 2's `trk_dat_in` before the fabric port's DAT hold was mended, and its entry is matched on what this version's run ends in.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 3,685 (socket 0's ReadShared of line 0x1dc00a granted M for a clean line), so a 4S coherence fault remains whose cause is not yet found. Seed 21 stops at the transaction watchdog at edge 4,977 on socket 2's ReadUnique of line 0x1cb009, open since edge 337, in the crowded set whose filter allocations can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Before this version's merge each seed ran past its former failure on the remote-phase and presence mend alone: seed 5 to the same watchdog stop on line 0x1ca009 and seed 21 to the fabric port's DAT handshake fault, which is now mended.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
