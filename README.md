@@ -273,7 +273,7 @@ Mutants and other weaknesses:
 - Mesh rule 6 requires a die whose WriteBack is issued to have raised its `die_req_in_valid` before it transfers a SnpRespData that answers a snoop of the line with the WriteBack's data. Because `die_req_in` is in order, a WriteBack queued behind a request that cannot be taken cannot raise its valid, so the snoop answer, the home's snoop-table entry and its transaction on the line wait on REQ progress (design review row F2). Marking the WriteData beat instead, when the answer goes first, would remove the wait and is not built.
 - A home's Comp for a WriteBack that waits in the link receiver's RSP buffer behind other RSP messages, or in the 4S receive routing behind other links' Comps, can be overtaken by a later snoop of the line, which is then decided without the Comp and answered from the writeback buffer (design review row F5). No test reaches it.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, and 4S stress seed 5).
+- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, and likely 4S stress seed 21).
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
