@@ -10,7 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.tlm import scenarios  # noqa: E402
 from dv.tlm.ideal import IdealSystem  # noqa: E402
 from dv.tlm.refmodel import (COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,  # noqa: E402
-                             SNP_RESP, SNP_UNIQUE, WRITE_BACK, E, I, S, CoherenceError, Msg,
+                             SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M, S,
+                             CoherenceError, Msg,
                              RangeMap, RefModel)
 
 TIGHT = dict(lines_per_home=6, filter_sets=2, filter_ways=2)
@@ -201,6 +202,61 @@ def test_lost_write_at_quiescence():
     with pytest.raises(CoherenceError) as caught:
         model.check_quiescent()
     assert caught.value.kind == "lost_write"
+
+
+
+def given_beat_model(answer_first):
+    """Socket 1 writes back line 5 and answers a snoop of it with the WriteBack's data, before or after the REQ."""
+    model = model_2s()
+    model.given_beats = True
+    grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
+    model.store(1, 5, 0x77)
+    model.observe(1, "snp_out", Msg(SNP_UNIQUE, addr=5 << 6, txnid=9))
+    if answer_first:
+        model.observe(1, "dat_in", Msg(SNP_RESP_DATA, txnid=9, state=I, dirty=1, data=0x77))
+        model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    else:
+        model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+        model.observe(1, "dat_in", Msg(SNP_RESP_DATA, txnid=9, state=I, dirty=1, data=0x77))
+    return model
+
+
+@pytest.mark.parametrize("answer_first", [True, False], ids=["answer-before-req", "answer-after-req"])
+def test_given_beat_carries_no_data(answer_first):
+    model = given_beat_model(answer_first)
+    report(f"answer {'before' if answer_first else 'after'} the WriteBack's REQ, beat marked I with other data")
+    model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=I, dirty=1, data=0x55))
+    model.observe(1, "rsp_out", Msg(COMP, txnid=2))
+    # Write the answer's data at the home, which is the only copy it gets
+    model.home_write(0, 5, 0x77)
+    model.check_quiescent()
+
+
+@pytest.mark.parametrize("answer_first", [True, False], ids=["answer-before-req", "answer-after-req"])
+def test_given_beat_marked_modified(answer_first):
+    model = given_beat_model(answer_first)
+    with pytest.raises(CoherenceError, match="expected I") as caught:
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x77))
+    report(f"caught {caught.value}")
+    assert caught.value.kind == "mesh"
+
+
+def test_beat_marked_given_without_answer():
+    model = model_2s()
+    model.given_beats = True
+    grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
+    model.store(1, 5, 0x77)
+    model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    with pytest.raises(CoherenceError, match="expected M") as caught:
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=I, dirty=1, data=0x77))
+    report(f"caught {caught.value}")
+    model = model_2s()
+    model.given_beats = True
+    grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
+    model.store(1, 5, 0x77)
+    model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    with pytest.raises(CoherenceError, match="not the modified line"):
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x55))
 
 
 # Directed scenarios

@@ -47,6 +47,9 @@ class CachingAgent:
         self.offsets = False
         self.snoop_delay = 0
         self.clean_without_data = False
+        # Mark the WriteData beat I when a snoop answer already gave its data, M otherwise
+        self.mark_given_beat = False
+        self.given = set()
         self.next_txnid = txnids[0]
         self.completed = 0
 
@@ -108,12 +111,19 @@ class CachingAgent:
             self.state[line] = I
             self.writebacks[line] = data
             beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=data)
-            self.env.send(self.socket, "req_in", msg, lambda: self.env.send(self.socket, "dat_in", beat))
+            self.given.discard(line)
+            self.env.send(self.socket, "req_in", msg, lambda: self._send_beat(line, beat))
         else:
             if op == EVICT:
                 self.state[line] = I
             self.env.send(self.socket, "req_in", msg)
         return True
+
+    def _send_beat(self, line, beat):
+        # The DAT input is in order, so an answer queued ahead of the beat is transferred ahead of it
+        if self.mark_given_beat:
+            beat.state = I if line in self.given else M
+        self.env.send(self.socket, "dat_in", beat)
 
     # Bridge responses and snoops
     def receive(self, channel, msg):
@@ -128,6 +138,7 @@ class CachingAgent:
             self.env.send(self.socket, "rsp_in", Msg(COMP_ACK, txnid=msg.dbid))
         elif op in (WRITE_BACK, EVICT):
             self.writebacks.pop(line, None)
+            self.given.discard(line)
         else:
             raise AssertionError(f"socket {self.socket} read of line {line:#x} answered with Comp")
 
@@ -147,7 +158,13 @@ class CachingAgent:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=kept, dirty=int(held == M), data=self.data[line])
             channel = "dat_in"
         self.snooping.add(line)
-        send = lambda: self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))  # noqa: E731
+        writeback = line in self.writebacks
+
+        def send():
+            if writeback and line in self.writebacks:
+                self.given.add(line)
+            self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))
+
         # Hold the answer back by snoop_delay cycles when a test asks for a slow die
         if self.snoop_delay:
             self.env.after(self.snoop_delay, send)

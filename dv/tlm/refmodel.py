@@ -85,6 +85,7 @@ class Request:
     others_unique: bool = False
     data_seen: bool = False
     wb_value: object = None
+    given: bool = False
     done: bool = False
 
 
@@ -123,6 +124,9 @@ class RefModel:
         self.stats = Counter()
         # Set by tests whose die has several requesters ask for one line (mesh rule 2)
         self.several_requesters = False
+        # Set by tests whose agents mark a WriteData beat I when their snoop answer gave its data first
+        self.given_beats = False
+        self.dirty_answers = set()
         self.handlers = {
             ("req_in", None): self._request,
             ("dat_in", WRITE_DATA): self._write_data,
@@ -216,7 +220,11 @@ class RefModel:
             if msg.op == WRITE_BACK and state == M:
                 request.wb_value = self.golden.get(line, 0)
                 self._mark_unique(line, socket)
+            # A WriteBack that finds the line already taken by a dirty answer had its data given by that answer
+            if msg.op == WRITE_BACK and state == I and (socket, line) in self.dirty_answers:
+                request.given = True
             request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket)
+        self.dirty_answers.discard((socket, line))
         self.requests[(socket, msg.txnid)] = request
         self.log(f"socket {socket} {REQ_NAMES[msg.op]} line {line:#x} txnid {msg.txnid}")
 
@@ -225,6 +233,15 @@ class RefModel:
         if request is None or request.kind != WRITE_BACK or request.data_seen:
             self._fail("protocol", f"socket {socket} WriteData txnid {msg.txnid} matches no WriteBack")
         request.data_seen = True
+        if self.given_beats:
+            expected = I if request.given else M
+            if msg.state != expected:
+                self._fail("mesh", f"socket {socket} WriteData for line {request.line:#x} carries state "
+                                   f"{self._name(msg.state)}, expected {self._name(expected)} because its data was "
+                                   f"{'' if request.given else 'not '}given by a snoop answer first")
+            # A beat marked I carries no data for the home
+            if msg.state == I:
+                return
         if request.wb_value is not None and (msg.data != request.wb_value or not msg.dirty):
             self._fail("data", f"socket {socket} WriteData for line {request.line:#x} is not the modified line")
 
@@ -324,6 +341,11 @@ class RefModel:
         if has_data and msg.data != self.golden.get(line, 0):
             self._fail("data", f"socket {socket} snoop data for line {line:#x} is stale")
         self.view[(socket, line)] = kept
+        if has_data and msg.dirty and kept == I:
+            self.dirty_answers.add((socket, line))
+            for request in self.requests.values():
+                if request.socket == socket and request.line == line and request.kind == WRITE_BACK and not request.data_seen:
+                    request.given = True
 
     # Local home side (the bridge as CA-B)
     def _cab_request(self, home, msg):
