@@ -1,0 +1,322 @@
+# Two-socket WriteBack data given once
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s_wb_given import ExtraSnoop, Kicker, check_error_log, rx_edge, world_lines  # noqa: E402
+from tlm import flit as fl  # noqa: E402
+from tlm.inject import FlitEditor  # noqa: E402
+from tlm.refmodel import (COMP, EVICT, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA,  # noqa: E402
+                          I, M)
+
+REQUESTER = 0
+HOME = 1
+HALF_DELAY = 16
+# Die answer delay that puts the answer after the WriteBack's beat
+LATE_ANSWER = 150
+# Edges to wait for a home Comp that a WriteBack completed at the requesting bridge never gets
+COMP_WINDOW = 400
+
+
+def die_events(bench, socket, channel, predicate=lambda msg: True, after=0):
+    return [event for event in bench.events if event[1] == socket and event[2] == channel and event[0] >= after
+            and predicate(event[3])]
+
+
+class Blocker:
+    """Holds the die REQ input of the requester behind a second request for a line whose Evict is not yet completed.
+
+    The Evict's Comp is held on die_rsp_out, so its tracker entry stays, and the second requester's ReadShared of
+    the line waits in the two-entry REQ input skid. A ReadShared of a spare line takes the other skid entry, so
+    the next request stays offered on die_req_in. A second spare ReadShared is then the one offered, and the next
+    request stays queued in the die with its valid low.
+    """
+
+    def __init__(self, bench, line, spares):
+        self.bench = bench
+        self.line = line
+        self.spares = spares
+        dies = bench.world.dies[REQUESTER]
+        self.owner = dies.owner(line)
+        self.second = next(agent for agent in dies.agents if agent is not self.owner)
+        self.responses = bench.world.env.monitors[(REQUESTER, "rsp_out")]
+        self.restall = False
+        bench.listeners.append(self.observe)
+
+    def observe(self, edge, socket, channel, msg):
+        # Stall die_rsp_out again in the cycle after the Evict's Comp, ahead of the WriteBack's Comp
+        if self.restall and socket == REQUESTER and channel == "rsp_out" and msg.op == COMP:
+            self.responses.stall = 1.0
+            self.restall = False
+
+    async def hold(self, label):
+        bench = self.bench
+        await bench.operate(REQUESTER, "read_unique", self.line)
+        self.responses.stall = 1.0
+        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then a second ReadShared of it")
+        self.owner.operate("evict", self.line)
+        await bench.wait_until(lambda: rx_edge(bench, REQUESTER, fl.OP_COMP) is not None, 2000,
+                               f"{label}: the home's Comp for the Evict")
+        self.second.request(READ_SHARED, self.line)
+        await bench.wait_until(lambda: die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == READ_SHARED
+                                                  and msg.line == self.line), 500, f"{label}: the second ReadShared")
+        for spare in self.spares:
+            bench.world.agent(REQUESTER, spare).operate("read_shared", spare)
+        await bench.cycles(8)
+
+    def release(self, stall_again=False):
+        self.restall = stall_again
+        self.responses.stall = 0.0
+
+    def done(self):
+        world = self.bench.world
+        return (not self.owner.busy(self.line) and not self.second.busy(self.line)
+                and not any(world.agent(REQUESTER, spare).busy(spare) for spare in self.spares))
+
+
+async def writeback_given_once(dut, given, second, queued=False):
+    """The die answers a snoop of line X with its WriteBack's data while the WriteBack waits on die_req_in.
+
+    given picks an answer ahead of the beat (beat I) or after it (beat M), and queued keeps the WriteBack in the
+    die behind a request offered on die_req_in instead of offering it. second places a later SnpShared of X:
+    "held" with the home's Comp for the WriteBack held at the PHY, "passed" after the die took its Comp, and
+    "stalled" after the home's Comp with die_rsp_out stalled. The home core writes X in between, so the later
+    snoop must be answered SnpResp I, and the WriteBack's data must reach the home once.
+    """
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines(), agents_per_socket=2)
+    world = bench.world
+    bench.probing = True
+    world.model.several_requesters = True
+    world.model.given_beats = True
+    for socket in (REQUESTER, HOME):
+        for agent in world.dies[socket].agents:
+            agent.mark_given_beat = True
+    kicker = Kicker(bench)
+    line, held_line = world.lines[HOME][0:2]
+    spares = world.lines[HOME][2:4] if queued else world.lines[HOME][2:3]
+    place = "queued in the die" if queued else "offered"
+    label = f"line {line:#x}, WriteBack {place}, answer {'before' if given else 'after'} the beat, second snoop {second}"
+    agent, value = await modify(bench, REQUESTER, line)
+    start_probe(bench)
+
+    # Queue the WriteBack behind a request the bridge cannot take
+    blocker = Blocker(bench, held_line, spares)
+    await blocker.hold(label)
+    agent.snoop_delay = 0 if given else LATE_ANSWER
+    bench.info(f"{label}: socket {REQUESTER} writes the line back behind the waiting ReadShared")
+    agent.operate("write_back", line)
+    issued = bench.edge_now()
+    await bench.cycles(8)
+    if die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == WRITE_BACK and msg.line == line):
+        bench.fail(f"{label}: setup could not hold the WriteBack on die_req_in")
+    driver = world.env.drivers[(REQUESTER, "req_in")]
+    offered = driver.current is not None and driver.current[0].op == WRITE_BACK
+    if offered == queued:
+        bench.fail(f"{label}: setup has the WriteBack {'offered' if offered else 'queued'} on die_req_in")
+    bench.info(f"{label}: WriteBack {place}")
+
+    # Snoop the line from the home core
+    core = world.agent(HOME, line)
+    core.operate("read_unique", line)
+    await bench.wait_until(lambda: die_events(bench, REQUESTER, "snp_out", lambda msg: msg.line == line), 2000,
+                           f"{label}: SnpUnique at the die")
+    if given:
+        await bench.wait_until(lambda: die_events(bench, REQUESTER, "dat_in", lambda msg: msg.op == SNP_RESP_DATA),
+                               500, f"{label}: the die's answer")
+
+    # Hold the home's Comp at the PHY
+    comp_hold = None
+    if second == "held":
+        comp_hold = FlitEditor(bench, HOME)
+        comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+    blocker.release(stall_again=second == "stalled")
+    await bench.wait_until(lambda: not core.busy(line), 2000, f"{label}: home core grant")
+    await bench.operate(HOME, "store", line)
+    await bench.wait_until(lambda: die_events(bench, REQUESTER, "dat_in", lambda msg: msg.op == WRITE_DATA), 2000,
+                           f"{label}: the WriteData beat")
+    beat = die_events(bench, REQUESTER, "dat_in", lambda msg: msg.op == WRITE_DATA)[0]
+
+    # Wait for the home's Comp, or for the die's own Comp
+    def home_comp():
+        return any(stamp > beat[0] for stamp, header in bench.watches[HOME].rx_headers if header.opcode == fl.OP_COMP)
+
+    if second == "held":
+        await bench.wait_until(lambda: not comp_hold.pending() or not agent.busy(line)
+                               or bench.edge_now() > beat[0] + COMP_WINDOW, COMP_WINDOW + 10,
+                               f"{label}: the home's Comp held at the PHY")
+    elif second == "passed":
+        await bench.wait_until(lambda: not agent.busy(line), 2000, f"{label}: the die's Comp")
+    else:
+        await bench.wait_until(lambda: home_comp() or bench.edge_now() > beat[0] + COMP_WINDOW, COMP_WINDOW + 10,
+                               f"{label}: the home's Comp")
+        await bench.cycles(4 * bench.half_delay)
+
+    # Send the later SnpShared
+    bench.info(f"{label}: home core wrote the line, so a later SnpShared goes out")
+    extra = ExtraSnoop(bench, line)
+    arrived = await extra.exchange(kicker, label)
+
+    # Let the held Comp or the die's Comp go
+    if comp_hold is not None:
+        if comp_hold.pending():
+            channel = comp_hold.channel
+            channel.rules.clear()
+            bench.info(f"{label}: no home Comp was held")
+        else:
+            comp_hold.inject(comp_hold.watch.removed[-1].encode(), after=bench.edge_now())
+            await kicker.until_done(comp_hold, f"{label}: held Comp")
+    blocker.release()
+    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line) and blocker.done(), 3000,
+                           f"{label}: the later snoop's answer and the die's Comp")
+    await bench.cycles(2 * bench.half_delay)
+    extra.settle()
+    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+
+    # Check the setup
+    answer_event = first(die_events(bench, REQUESTER, "dat_in", lambda msg: msg.op == SNP_RESP_DATA), lambda e: True)
+    snoops = die_events(bench, REQUESTER, "snp_out", lambda msg: msg.line == line)
+    comp = first(die_events(bench, REQUESTER, "rsp_out", lambda msg: msg.op == COMP), lambda e: e[0] > beat[0])
+    answer = extra.answer()
+    bench.info(f"{label}: WriteBack issued at edge {issued}, die answer at {answer_event and answer_event[0]}, beat "
+               f"{beat[3].state} at {beat[0]}, later snoop at {arrived}, answered {answer and answer[1]}, die Comp "
+               f"{comp and comp[0]}")
+    if answer_event is None or answer_event[3].data != value:
+        bench.fail(f"{label}: setup did not have the die answer with its WriteBack's data ({answer_event})")
+    elif given != (answer_event[0] < beat[0]) or beat[3].state != (I if given else M):
+        bench.fail(f"{label}: setup put the answer at edge {answer_event[0]} and the beat, state {beat[3].state}, at "
+                   f"edge {beat[0]}")
+
+    # Check the later snoop's answer and the die's Comp
+    if answer is None:
+        bench.fail(f"{label}: the later SnpShared got no answer")
+    elif answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
+        bench.fail(f"{label}: the later SnpShared was answered opcode {answer[1].opcode} state {answer[1].state} "
+                   f"dirty {answer[1].dirty}; expected SnpResp I because the die gave its data to the home")
+    if comp is None or comp[3].err:
+        bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
+    for event in snoops[1:]:
+        if comp is None or event[0] <= comp[0]:
+            bench.fail(f"{label}: the die was snooped again at edge {event[0]} before its WriteBack's Comp")
+
+    # Check that the WriteBack's data reached the home once
+    deliveries = die_events(bench, HOME, "dat_out", lambda msg: msg.op in (SNP_RESP_DATA, WRITE_DATA)
+                            and msg.data == value)
+    if len(deliveries) != 1:
+        bench.fail(f"{label}: the WriteBack's data reached the home {len(deliveries)} times, at edges "
+                   f"{[event[0] for event in deliveries]}; expected once")
+    if given:
+        sent = link_headers(bench, REQUESTER, (fl.OP_WRITE_BACK,), address=line << LINE_SHIFT, after=issued)
+        if sent:
+            bench.fail(f"{label}: the WriteBack went on the link at edge {sent[0][0]} after the die gave its data; "
+                       f"expected Comp at the requesting bridge")
+
+    # Write the home core's line back and drain
+    await bench.operate(HOME, "write_back", line)
+    await finish(bench, label, error_log_clean=False)
+    await check_error_log(bench)
+    bench.check(label)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_offered_comp_held(dut):
+    """WriteBack offered on die_req_in, answer ahead of the beat, later snoop while the home's Comp is held at the PHY."""
+    await writeback_given_once(dut, True, "held", queued=False)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_offered_comp_passed(dut):
+    """WriteBack offered on die_req_in, answer ahead of the beat, later snoop after the die took its Comp."""
+    await writeback_given_once(dut, True, "passed", queued=False)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_offered_die_comp_stalled(dut):
+    """WriteBack offered on die_req_in, answer ahead of the beat, later snoop while die_rsp_out holds the die's Comp."""
+    await writeback_given_once(dut, True, "stalled", queued=False)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_queued_comp_held(dut):
+    """WriteBack queued in the die, answer ahead of the beat, later snoop while the home's Comp is held at the PHY."""
+    await writeback_given_once(dut, True, "held", queued=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_queued_comp_passed(dut):
+    """WriteBack queued in the die, answer ahead of the beat, later snoop after the die took its Comp."""
+    await writeback_given_once(dut, True, "passed", queued=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_given_queued_die_comp_stalled(dut):
+    """WriteBack queued in the die, answer ahead of the beat, later snoop while die_rsp_out holds the die's Comp."""
+    await writeback_given_once(dut, True, "stalled", queued=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_late_answer_comp_held(dut):
+    """WriteBack queued in the die, answer after the beat, later snoop while the home's Comp is held at the PHY."""
+    await writeback_given_once(dut, False, "held", queued=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_late_answer_comp_passed(dut):
+    """WriteBack queued in the die, answer after the beat, later snoop after the die took its Comp."""
+    await writeback_given_once(dut, False, "passed", queued=True)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_late_answer_die_comp_stalled(dut):
+    """WriteBack queued in the die, answer after the beat, later snoop while die_rsp_out holds the die's Comp."""
+    await writeback_given_once(dut, False, "stalled", queued=True)
+
+
+TEST_NAMES = ["test_given_offered_comp_held", "test_given_offered_comp_passed",
+              "test_given_offered_die_comp_stalled", "test_given_queued_comp_held", "test_given_queued_comp_passed",
+              "test_given_queued_die_comp_stalled", "test_late_answer_comp_held", "test_late_answer_comp_passed",
+              "test_late_answer_die_comp_stalled"]
+
+# Cases that fail on the design today, each with the failure it must end in
+LINK_SEND = ("the requesting bridge sends on the link a WriteBack whose data the die's snoop answer gave ahead of "
+             "its beat, and the home bridge drops it as stale, where it must complete it with Comp to the die")
+KNOWN_FAILURES = {
+    "test_given_offered_comp_held": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop held: the WriteBack went "
+        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
+    "test_given_offered_comp_passed": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop passed: the WriteBack went "
+        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
+    "test_given_offered_die_comp_stalled": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop stalled: the WriteBack went "
+        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
+    "test_given_queued_comp_held": KnownFailure(
+        "a die answer with a WriteBack's data, given while that WriteBack is still queued in the die behind a "
+        "request offered on die_req_in, does not mark the WriteBack's data as given away, so a later snoop before "
+        "the home's Comp is answered from the writeback buffer with the old data",
+        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop held: the later "
+        r"SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its data to the "
+        r"home$"),
+    "test_given_queued_comp_passed": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop passed: the WriteBack went "
+        r"on the link at edge 1330 after the die gave its data; expected Comp at the requesting bridge$"),
+    "test_given_queued_die_comp_stalled": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop stalled: the WriteBack went "
+        r"on the link at edge 1330 after the die gave its data; expected Comp at the requesting bridge$"),
+}
+
+# One pytest case per cocotb test, each run from the shared 2S build
+test_bridge_2s_wb_once = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
