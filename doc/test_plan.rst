@@ -344,6 +344,17 @@ named state of the outbound tracker entry.
        answered SnpResp I without data. The number of Evicts and the
        snoop's offset after the Comp are swept.
      - (none)
+   * - ``test_bridge_2s_wb_once.py`` (nine cases)
+     - The die's WriteBack waits behind a second request for a line whose
+       Evict holds its tracker entry, either offered on ``die_req_in`` or
+       still queued in the die. The die answers the home's SnpUnique with
+       the WriteBack's data ahead of the beat (beat I) or after it (beat M),
+       and a SnpShared of the line added at the PHY follows while the
+       home's Comp is held at the PHY, after the die's Comp, or while
+       ``die_rsp_out`` holds the die's Comp. It is answered SnpResp I, the
+       die gets Comp, the WriteBack's data reaches the home die once, and a
+       WriteBack whose beat is I does not go on the link.
+     - (none)
 
 Back-invalidation
 ^^^^^^^^^^^^^^^^^
@@ -549,6 +560,12 @@ Corner cases of the requirements
        answered from the stale WriteBack's buffer, and no CA-B WriteBack
        follows.
      - wb_stale
+   * - ``test_bridge_4s_wb_once.py`` (13 cases)
+     - The cases of ``test_bridge_2s_wb_once.py`` between home socket 1 and
+       owner socket 2, and four with the snoop a forwarding SnpUnique for a
+       ReadUnique of socket 3. A forwarded WriteBack's data never reaches
+       the home die.
+     - (none)
 
 CSR and errors
 ^^^^^^^^^^^^^^
