@@ -137,7 +137,11 @@ async def writeback_given_once(dut, given, second, queued=False):
     comp_hold = None
     if second == "held":
         comp_hold = FlitEditor(bench, HOME)
-        comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+        comp_rule = comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+
+    def comp_waiting():
+        return comp_hold is not None and any(rule[0] is comp_rule for rule in comp_hold.channel.rules)
+
     blocker.release(stall_again=second == "stalled")
     await bench.wait_until(lambda: not core.busy(line), 2000, f"{label}: home core grant")
     await bench.operate(HOME, "store", line)
@@ -150,7 +154,7 @@ async def writeback_given_once(dut, given, second, queued=False):
         return any(stamp > beat[0] for stamp, header in bench.watches[HOME].rx_headers if header.opcode == fl.OP_COMP)
 
     if second == "held":
-        await bench.wait_until(lambda: not comp_hold.pending() or not agent.busy(line)
+        await bench.wait_until(lambda: not comp_waiting() or not agent.busy(line)
                                or bench.edge_now() > beat[0] + COMP_WINDOW, COMP_WINDOW + 10,
                                f"{label}: the home's Comp held at the PHY")
     elif second == "passed":
@@ -167,9 +171,8 @@ async def writeback_given_once(dut, given, second, queued=False):
 
     # Let the held Comp or the die's Comp go
     if comp_hold is not None:
-        if comp_hold.pending():
-            channel = comp_hold.channel
-            channel.rules.clear()
+        if comp_waiting():
+            comp_hold.channel.rules = [rule for rule in comp_hold.channel.rules if rule[0] is not comp_rule]
             bench.info(f"{label}: no home Comp was held")
         else:
             comp_hold.inject(comp_hold.watch.removed[-1].encode(), after=bench.edge_now())

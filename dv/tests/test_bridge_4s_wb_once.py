@@ -241,7 +241,11 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     comp_hold = None
     if second == "held":
         comp_hold = link_editor(bench, HOME, OWNER)
-        comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+        comp_rule = comp_hold.remove(lambda header: header.opcode == fl.OP_COMP, after=bench.edge_now())
+
+    def comp_waiting():
+        return comp_hold is not None and any(rule[0] is comp_rule for rule in comp_hold.channel.rules)
+
     blocker.release(stall_again=second == "stalled")
     await bench.wait_until(lambda: not taker.busy(line), 2000, f"{label}: grant to socket {writer}")
     await bench.operate(writer, "store", line)
@@ -254,7 +258,7 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
         return arrived(bench, HOME, OWNER, (fl.OP_COMP,), after=beat[0] + 1)
 
     if second == "held":
-        await bench.wait_until(lambda: not comp_hold.pending() or not agent.busy(line)
+        await bench.wait_until(lambda: not comp_waiting() or not agent.busy(line)
                                or bench.edge_now() > beat[0] + COMP_WINDOW, COMP_WINDOW + 10,
                                f"{label}: the home's Comp held at the PHY")
     elif second == "passed":
@@ -271,8 +275,8 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
 
     # Let the held Comp or the die's Comp go
     if comp_hold is not None:
-        if comp_hold.pending():
-            comp_hold.channel.rules.clear()
+        if comp_waiting():
+            drop_rule(comp_hold, comp_rule)
             bench.info(f"{label}: no home Comp was held")
         else:
             comp_hold.inject(comp_hold.watch.removed[-1].encode(), after=bench.edge_now())
@@ -368,7 +372,58 @@ for _name in SHAPES:
 TEST_NAMES = list(SHAPES)
 
 # Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {}
+LINK_SEND = ("the owner's bridge sends on the link a WriteBack whose data the die's snoop answer gave ahead of its "
+             "beat, and the home bridge drops it as stale, where it must complete it with Comp to the die")
+QUEUED_ANSWER = ("a die answer with a WriteBack's data, given while that WriteBack is still queued in the die, does not "
+                 "mark the WriteBack's data as given away, so a later snoop before the home's Comp is answered from "
+                 "the writeback buffer with the old data")
+KNOWN_FAILURES = {
+    "test_given_offered_comp_held": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop held: the "
+        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_given_offered_comp_passed": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop passed: the "
+        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_given_offered_die_comp_stalled": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop stalled: the "
+        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_given_queued_comp_passed": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop passed: the "
+        r"WriteBack went on the link at edge 1372 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_given_queued_die_comp_stalled": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop stalled: the "
+        r"WriteBack went on the link at edge 1372 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_forward_given_offered_comp_held": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack offered, answer before the beat, second snoop held: the "
+        r"WriteBack went on the link at edge 1365 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_forward_given_queued_die_comp_stalled": KnownFailure(
+        LINK_SEND,
+        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack queued in the die, answer before the beat, second snoop stalled: the "
+        r"WriteBack went on the link at edge 1366 after the die gave its data; expected Comp at the requesting "
+        r"bridge$"),
+    "test_given_queued_comp_held": KnownFailure(
+        QUEUED_ANSWER,
+        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop held: "
+        r"the later SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its "
+        r"data away$"),
+    "test_forward_given_queued_comp_held": KnownFailure(
+        QUEUED_ANSWER,
+        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack queued in the die, answer before the beat, second snoop held: "
+        r"the later SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its "
+        r"data away$"),
+}
 
 # One pytest case per cocotb test, each run from the shared 4S build
 test_bridge_4s_wb_once = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)

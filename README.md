@@ -238,8 +238,8 @@ Failing tests:
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 3,685 (socket 0's ReadShared of line 0x1dc00a granted M for a clean line), so a 4S coherence fault remains whose cause is not yet found. Seed 21 stops at the transaction watchdog at edge 4,977 on socket 2's ReadUnique of line 0x1cb009, open since edge 337, in the crowded set whose filter allocations can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Before this version's merge each seed ran past its former failure on the remote-phase and presence mend alone: seed 5 to the same watchdog stop on line 0x1ca009 and seed 21 to the fabric port's DAT handshake fault, which is now mended.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
-- `test_bridge_2s_wb_once.py`, five cases (`test_given_offered_comp_held`, `test_given_offered_comp_passed`, `test_given_offered_die_comp_stalled`, `test_given_queued_comp_passed`, `test_given_queued_die_comp_stalled`): the die answers a snoop with its WriteBack's data ahead of the WriteData beat and marks the beat I, and the requesting bridge still sends the WriteBack on the link, where the home bridge drops it as stale. The cases drive the revised mesh rule 6 (agent option `mark_given_beat`, model option `given_beats`), under which such a WriteBack is completed at the requesting bridge with Comp to the die. The specification does not state that rule yet, and the design ignores the beat's state.
-- `test_bridge_2s_wb_once.py::test_given_queued_comp_held`: the die answers the home's SnpUnique with its WriteBack's data while that WriteBack is still queued in the die behind a request offered on `die_req_in`, which the revised mesh rule 6 allows. The bridge does not count that data as given away, so a SnpShared of the line added at the PHY while the home's Comp is held is answered from the writeback buffer with SnpRespData (I, dirty = 1) and the old data, after the home core has written a newer value.
+- `test_bridge_2s_wb_once.py`, five cases (`test_given_offered_comp_held`, `test_given_offered_comp_passed`, `test_given_offered_die_comp_stalled`, `test_given_queued_comp_passed`, `test_given_queued_die_comp_stalled`), and in `test_bridge_4s_wb_once.py` the same five and `test_forward_given_offered_comp_held` and `test_forward_given_queued_die_comp_stalled`: the die answers a snoop with its WriteBack's data ahead of the WriteData beat and marks the beat I, and the requesting bridge still sends the WriteBack on the link, where the home bridge drops it as stale. The cases drive the revised mesh rule 6 (agent option `mark_given_beat`, model option `given_beats`), under which such a WriteBack is completed at the requesting bridge with Comp to the die. The specification does not state that rule yet, and the design ignores the beat's state.
+- `test_bridge_2s_wb_once.py::test_given_queued_comp_held`, `test_bridge_4s_wb_once.py::test_given_queued_comp_held` and `test_bridge_4s_wb_once.py::test_forward_given_queued_comp_held`: the die answers the home's SnpUnique (in the last case a forwarding SnpUnique for another socket's ReadUnique) with its WriteBack's data while that WriteBack is still queued in the die behind a request offered on `die_req_in`, which the revised mesh rule 6 allows. The bridge does not count that data as given away, so a SnpShared of the line added at the PHY while the home's Comp is held is answered from the writeback buffer with SnpRespData (I, dirty = 1) and the old data, after the home core (or the socket that read the line) has written a newer value.
 
 Targets and checks not met or not measured:
 
