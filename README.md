@@ -281,6 +281,7 @@ Mutants and other weaknesses:
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
+- The caching agents mark a WriteBack's WriteData beat (I when a snoop answer gave its data first, M otherwise) only with their option `mark_given_beat`, and the reference model checks that mark only with `given_beats`. Only `test_bridge_2s_wb_once.py` and `test_bridge_4s_wb_once.py` turn them on, so every other test sends beats with state 0 (I) whatever the answers were. The model does not itself check that a WriteBack's data reaches the home once, which those two files check at the home die.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
 - Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 674, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 618. `mcb_in_proxy.v` (993) and `mcb_bridge.v` (1,265) are mostly port lists and instance wiring.
