@@ -10,8 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.tlm import scenarios  # noqa: E402
 from dv.tlm.ideal import IdealSystem  # noqa: E402
 from dv.tlm.refmodel import (COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,  # noqa: E402
-                             SNP_RESP, SNP_UNIQUE, WRITE_BACK, E, I, S, CoherenceError, Msg,
-                             RangeMap, RefModel)
+                             SNP_RESP, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M, S, CoherenceError,
+                             Msg, RangeMap, RefModel)
 
 TIGHT = dict(lines_per_home=6, filter_sets=2, filter_ways=2)
 ROOMY = dict(lines_per_home=32, filter_sets=8, filter_ways=8)
@@ -126,6 +126,38 @@ def test_read_shared_granted_exclusive_in_2s():
     model = model_2s()
     with pytest.raises(CoherenceError) as caught:
         grant(model, 1, 5, 1, READ_SHARED, E, 0)
+    assert caught.value.kind == "grant"
+
+
+def writeback_in_flight_4s():
+    """A 4S model in which socket 2 has written line 5 in M and sent a WriteBack that is still open."""
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
+    model.store(2, 5, 0x55)
+    model.observe(2, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
+    return model
+
+
+def test_read_shared_forwarded_from_open_writeback():
+    model = writeback_in_flight_4s()
+
+    # Forward the written-back line from socket 2's writeback buffer to socket 1 in M
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=3))
+    model.observe(1, "dat_out", Msg(COMP_DATA, txnid=3, dbid=1, state=M, data=0x55))
+    report(f"socket 1 granted M beside socket 2's open WriteBack: {dict(model.stats)}")
+    assert model.stats["grant.ReadShared.M"] == 1
+
+
+def test_read_shared_granted_m_after_writeback_completes():
+    model = writeback_in_flight_4s()
+
+    # Complete the WriteBack before the read, so no socket can hand over the line unique
+    model.observe(2, "rsp_out", Msg(COMP, txnid=2))
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=3))
+    with pytest.raises(CoherenceError) as caught:
+        model.observe(1, "dat_out", Msg(COMP_DATA, txnid=3, dbid=1, state=M, data=0x55))
+    report(f"caught {caught.value}")
     assert caught.value.kind == "grant"
 
 

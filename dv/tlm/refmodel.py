@@ -216,7 +216,11 @@ class RefModel:
             if msg.op == WRITE_BACK and state == M:
                 request.wb_value = self.golden.get(line, 0)
                 self._mark_unique(line, socket)
-            request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket)
+            # Count an open WriteBack from M as a unique holder, because its writeback buffer answers a forwarding
+            # SnpUnique with the dirty line until the die takes its Comp
+            request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket) \
+                or any(other.kind == WRITE_BACK and other.wb_value is not None and other.line == line
+                       and other.socket != socket for other in self.requests.values())
         self.requests[(socket, msg.txnid)] = request
         self.log(f"socket {socket} {REQ_NAMES[msg.op]} line {line:#x} txnid {msg.txnid}")
 
