@@ -549,6 +549,35 @@ Corner cases of the requirements
        answered from the stale WriteBack's buffer, and no CA-B WriteBack
        follows.
      - wb_stale
+   * - ``test_bridge_4s_presence_order.py::test_evict_after_clean_unique``
+     - Home 2. Two sharers hold a line, one sends CleanUnique and the other
+       an Evict 0 to 24 cycles later, so the Evict completes after the
+       grant of E. A third socket's ReadShared then sends the owner one
+       forwarding SnpUnique and is granted E or M, and the evicting socket
+       is not snooped after it answered I.
+     - u_cleared
+   * - ``test_bridge_4s_presence_order.py::test_release_pending_at_downgrade``
+     - A sharer's CleanUnique is granted E by a 1-cycle local home, and the
+       home core's ReadShared follows the CompData to CA-B by 0 to 28
+       cycles while another socket's ReadUnique waits. A remote-phase
+       SnpUnique sent after the local SnpShared was answered does not
+       forward, and a SnpUnique without forwarding is followed by a CA-B
+       ReadUnique.
+     - u_cleared
+   * - ``test_bridge_4s_presence_order.py::test_local_unique_beside_lookup``
+     - Two sharers hold a line, and the home core's ReadUnique and write
+       meet another socket's ReadShared sent from 12 cycles before to 36
+       cycles after it. A sharer that answered I is never snooped again,
+       and the reference model checks the read's data and every grant.
+     - none
+   * - ``test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders``
+     - Two remote sockets keep requests open on 63 lines of one filter set of
+       home 0 with every die ready input high (L = 8, H = 20). A CleanUnique
+       of a 64th line of that set, sent 1,000 cycles in, must complete
+       within 6 (L + H + 48) + 640 = 1,096 cycles, the 2S die request bound
+       with one more round trip for its remote phase. The other requests
+       are watched for a hang at four times that bound.
+     - none
 
 CSR and errors
 ^^^^^^^^^^^^^^
@@ -890,6 +919,12 @@ Reference model
        ``test_refmodel.py::test_lost_write_at_quiescence``
      - The model is fed handshakes by hand, and each test checks that one
        rule is raised with its kind, or that a legal sequence is accepted.
+   * - ``test_refmodel.py::test_read_shared_forwarded_from_open_writeback``,
+       ``test_refmodel.py::test_read_shared_granted_m_after_writeback_completes``
+     - In 4S a ReadShared may be granted M with the dirty line while another
+       socket's WriteBack of it from M is still open, because that socket's
+       writeback buffer answers a forwarding SnpUnique. Once the WriteBack
+       has completed, the same grant is refused.
    * - ``test_refmodel.py::test_built_in_scenario``
      - The built-in directed scenarios on the ideal system.
    * - ``test_refmodel.py::test_case_files``
