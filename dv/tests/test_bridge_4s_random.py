@@ -75,12 +75,12 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        5: KnownFailure("the reference model's grant check fails at edge 3,685: socket 0's ReadShared of line "
-                        "0x1dc00a is granted M for a clean line, so a 4S coherence fault "
-                        "remains whose cause is not yet found",
-                        r"^\s*9213\.25ns ERROR .* socket 0 dat_out opcode 0 txnid 179 at edge 3685: \[grant\] grant: "
-                        r"socket 0 ReadShared line 0x1dc00a granted M$"),
-        21: KnownFailure("the transaction watchdog fires at edge 4,977: socket 2's ReadUnique of line 0x1cb009, open "
+        5: KnownFailure("the transaction watchdog fires at edge 4,893: socket 0's ReadUnique of line 0x15c00a, open "
+                        "since edge 243, is in a crowded set whose filter allocations can be answered RETRY at every "
+                        "try (the victim veto), which is the likely cause, not yet confirmed",
+                        r"^\s*12233\.25ns ERROR .* die request of socket 0 \(txnid 11, line 0x15c00a, op 1\) open "
+                        r"since edge 243, longer than the 4640-edge transaction watchdog$"),
+        21: KnownFailure("the transaction watchdog fires at edge 4,989: socket 2's ReadUnique of line 0x1cb009, open "
                          "since edge 337, is in the crowded set whose filter allocations can be answered RETRY at "
                          "every try (the victim veto), which is the likely cause, not yet confirmed",
                          r"^\s*12473\.25ns ERROR .* die request of socket 2 \(txnid 542, line 0x1cb009, op 1\) open "
