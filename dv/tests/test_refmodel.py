@@ -130,6 +130,38 @@ def test_read_shared_granted_exclusive_in_2s():
     assert caught.value.kind == "grant"
 
 
+def writeback_in_flight_4s():
+    """A 4S model in which socket 2 has written line 5 in M and sent a WriteBack that is still open."""
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
+    model.store(2, 5, 0x55)
+    model.observe(2, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
+    return model
+
+
+def test_read_shared_forwarded_from_open_writeback():
+    model = writeback_in_flight_4s()
+
+    # Forward the written-back line from socket 2's writeback buffer to socket 1 in M
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=3))
+    model.observe(1, "dat_out", Msg(COMP_DATA, txnid=3, dbid=1, state=M, data=0x55))
+    report(f"socket 1 granted M beside socket 2's open WriteBack: {dict(model.stats)}")
+    assert model.stats["grant.ReadShared.M"] == 1
+
+
+def test_read_shared_granted_m_after_writeback_completes():
+    model = writeback_in_flight_4s()
+
+    # Complete the WriteBack before the read, so no socket can hand over the line unique
+    model.observe(2, "rsp_out", Msg(COMP, txnid=2))
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=3))
+    with pytest.raises(CoherenceError) as caught:
+        model.observe(1, "dat_out", Msg(COMP_DATA, txnid=3, dbid=1, state=M, data=0x55))
+    report(f"caught {caught.value}")
+    assert caught.value.kind == "grant"
+
+
 def test_clean_grant_of_dirty_line():
     model = model_2s()
     model.local_state(0, 5, E)

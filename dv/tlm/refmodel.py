@@ -223,7 +223,11 @@ class RefModel:
             # A WriteBack that finds the line already taken by a dirty answer had its data given by that answer
             if msg.op == WRITE_BACK and state == I and (socket, line) in self.dirty_answers:
                 request.given = True
-            request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket)
+            # Count an open WriteBack from M as a unique holder, because its writeback buffer answers a forwarding
+            # SnpUnique with the dirty line until the die takes its Comp
+            request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket) \
+                or any(other.kind == WRITE_BACK and other.wb_value is not None and other.line == line
+                       and other.socket != socket for other in self.requests.values())
         self.dirty_answers.discard((socket, line))
         self.requests[(socket, msg.txnid)] = request
         self.log(f"socket {socket} {REQ_NAMES[msg.op]} line {line:#x} txnid {msg.txnid}")
