@@ -116,6 +116,13 @@ class in a buffer with room for the largest credit size of that class, so
 messages that arrive faster than the merge drains them wait there and are
 never dropped.
 
+The RSP consumers (tracker, snoop engine and proxy) keep their ready high, and
+the merges add no register, so an RSP message leaves its receiver in the cycle
+its consumer takes it, no more than ``NUM_LINKS`` − 1 cycles after it is
+offered. A receiver holds its snoops behind the RSP messages that arrived
+before them (see `Link receive`_), so a Comp always reaches the tracker before
+a later snoop from its link.
+
 .. list-table:: Receive routing, per link into one stream per consumer
    :header-rows: 1
    :widths: 14 26 60
@@ -380,6 +387,21 @@ are registered.
    * - Output
      - Messages are written to their class buffer at the next edge, so
        the consumer sees them three edges after the PHY.
+
+A snoop leaves the SNP buffer only behind every RSP message that arrived
+before it or in its flit. The receiver counts the snoops it buffers and the
+snoops it delivers in two 7-bit counters (``snp_in_count_q`` and
+``snp_out_count_q``), and every RSP entry is written with the in-count of its
+cycle, which is the number of snoops that arrived before it. The head snoop is
+offered when the RSP buffer is empty, or when the tag of the oldest RSP message
+(``rsp_head_tag``) differs from the out-count, because every RSP message older
+than the snoop has then left. That tag is never more than 64 ahead of the
+out-count, since a snoop cannot leave before an older RSP message and the SNP
+buffer holds 64, so 7 bits never wrap within the window. A snoop once offered
+stays offered (``snp_shown_q``), because a RAM read can leave the RSP output
+queue empty for a cycle. The gate reads flops only, so the RSP consumers'
+ready reaches the snoop valid a cycle later and no path runs from the tracker's
+``lrx_rsp_ready`` through the receiver into its snoop input.
 
 While the receiver waits, ``mcb_link_rx_state`` asks for another replay only
 once the replay of its last request must have begun. ``since_ask_q`` counts the
@@ -888,7 +910,7 @@ a CAM searches are flops, because every entry is compared in one cycle.
      - RAM
      - banked by entry parity, bypassed when empty
    * - Receive RSP buffer, per link
-     - 2 banks of 64 × 32 bits
+     - 2 banks of 64 × 39 bits
      - flops in ``mcb_ram_sp``
      - below the 4,096-bit limit
    * - Tracker line buffer

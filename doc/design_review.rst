@@ -709,10 +709,13 @@ the merged text. The changes were then reworked as the table says.
        decided without it. A Comp behind other RSP messages in the receive
        buffer is also overtaken by a later snoop.
      - major
-     - Not fixed. The tracker takes every Comp that the routing offers at
-       once, but the routing bound and the receive buffer's order are not
-       closed.
-     - none
+     - The link receiver offers a snoop only after every RSP message that
+       arrived before it or in its flit has been taken, and the routing
+       passes a Comp to the tracker in the cycle it leaves the receiver. In
+       2S the RSP consumers take every message at once, so no Comp waits
+       behind another and the case cannot be reached there.
+     - ``test_bridge_4s_comp_order.py``; ``a_snp_after_rsp`` and
+       ``a_lrx_rsp_wait``
    * - G1
      - A good flit ahead that was sent before the replay arrives R after the
        request, because the first request flit was lost, and a second request

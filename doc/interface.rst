@@ -729,6 +729,26 @@ it in its own buffer waits for at most 2(k + 1) messages of other links. At the
 proxy it can also wait for the retry of a held request, at most one after every
 three new requests.
 
+The classes are independent with one exception. A receiver offers a snoop only
+after every RSP message that arrived on its link in an earlier flit or in the
+snoop's own flit has been taken from the RSP buffer. The RSP message of the
+snoop's own flit counts as earlier because the transmitter places headers by
+class, so their slot order says nothing about the order in which they were
+sent. This keeps a snoop behind the Comp that the home sent ahead of it (see
+`Remote snoops at the requesting bridge`_). Every RSP consumer takes a message
+in the cycle the receive routing offers it, so the routing takes a link's RSP
+message no more than ``NUM_LINKS`` − 1 cycles after the receiver offers it.
+The bound on the snoop's wait follows from these rules, which the checkers
+assert:
+
+* A receiver with RSP messages buffered offers one within 2 cycles.
+* A snoop at the head of the SNP buffer is offered within 2 cycles of the edge
+  at which the last earlier RSP message was taken.
+
+A snoop with R earlier RSP messages still buffered when it reaches the head of
+the SNP buffer is therefore offered no more than R × (``NUM_LINKS`` + 2) + 3
+cycles later (5R + 3 in 4S, 3R + 3 in 2S).
+
 A credit return that would raise a transmit counter above the class's largest
 size (128 for REQ, RSP and DAT, 64 for SNP) is dropped whole, that is every
 credit of that class in that flit, and logged as MCB_ERR_CREDIT. Note that in 4S the REQ check is made against 128, not against
@@ -1265,10 +1285,11 @@ has the first answer.
 The tracker takes every Comp from the link in the cycle the receive routing
 offers it, whatever the state of ``die_rsp_out``, and records it in its
 entry. The die's Comp for a WriteBack or Evict is sent from the entry when the
-tracker's die output has room. The receive routing offers a link's Comp no
-more than ``NUM_LINKS`` − 1 cycles after the link's receiver does, so a
-snoop's decision counts every Comp that its link's receiver offered no later
-than the snoop.
+tracker's die output has room. The receive routing passes a Comp to the
+tracker in the cycle it takes the Comp from the link's receiver, and the
+receiver offers a snoop only after every RSP message that arrived before it on
+the link has been taken (see `Classes and credits`_). A snoop's decision
+therefore counts every Comp that its home sent before it.
 
 .. list-table::
    :header-rows: 1

@@ -54,6 +54,10 @@ module mcb_bridge_sva #(
     input logic       se_ltx_snp_valid,
     input logic [1:0] se_ltx_snp_link,
 
+    // Link receiver RSP outputs
+    input logic [NUM_LINKS-1:0] lrx_rsp_valid,
+    input logic [NUM_LINKS-1:0] lrx_rsp_ready,
+
     // Receive opcodes that no unit takes
     input logic [NUM_LINKS-1:0] rsp_unrouted,
     input logic [NUM_LINKS-1:0] dat_unrouted
@@ -133,6 +137,22 @@ module mcb_bridge_sva #(
       ) && $stable(
           ltx_dat_data[k*512+:512]
       ));
+
+      // Take a link's RSP message no more than NUM_LINKS - 1 cycles after its receiver offers it
+      logic [2:0] rsp_wait_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_wait_q <= 3'd0;
+        end else if (lrx_rsp_valid[k] && !lrx_rsp_ready[k]) begin
+          rsp_wait_q <= rsp_wait_q + 3'd1;
+        end else begin
+          rsp_wait_q <= 3'd0;
+        end
+      end
+
+      a_lrx_rsp_wait :
+      assert property (@(posedge clk) running |-> rsp_wait_q < Links);
     end
   endgenerate
 
@@ -197,6 +217,8 @@ bind mcb_bridge mcb_bridge_sva #(
     .prx_ltx_dat_link(prx_ltx_dat_link),
     .se_ltx_snp_valid(se_ltx_snp_valid),
     .se_ltx_snp_link(se_ltx_snp_link),
+    .lrx_rsp_valid(lrx_rsp_valid),
+    .lrx_rsp_ready(lrx_rsp_ready),
     .rsp_unrouted(u_rx_route.lrx_rsp_valid & u_rx_route.rsp_unknown),
     .dat_unrouted(u_rx_route.lrx_dat_valid & u_rx_route.dat_unknown)
 );

@@ -56,6 +56,10 @@ module mcb_link_rx_sva #(
     input logic req_new_valid_s2,
     input logic snp_valid_s2,
     input logic snp_overflow,
+    input logic rsp_valid_s2,
+    input logic snp_head_valid,
+    input logic [$clog2(SNP_DEPTH):0] rsp_head_tag,
+    input logic [$clog2(SNP_DEPTH):0] snp_out_count,
     input logic rsp_overflow,
     input logic dat_overflow,
     input logic rsp_pop,
@@ -411,6 +415,61 @@ module mcb_link_rx_sva #(
   a_dat_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) dat_valid == (dat_head_count != 2'd0));
 
+  // Model the RSP messages that each buffered snoop must follow
+  localparam integer SnpPtrW = $clog2(SNP_DEPTH);
+  localparam integer OfferSlack = 2;
+
+  logic [31:0] rsp_in_total_q;
+  logic [31:0] rsp_out_total_q;
+  logic [31:0] snp_after_q[SNP_DEPTH];
+  logic [SnpPtrW-1:0] snp_write_q;
+  logic [SnpPtrW-1:0] snp_read_q;
+  logic [1:0] snp_late_q;
+  logic [1:0] rsp_late_q;
+
+  wire model_rsp_push = rsp_valid_s2 && !rsp_overflow;
+  wire model_snp_push = snp_valid_s2 && !snp_overflow;
+  wire model_snp_pop = snp_valid && snp_ready;
+  wire snp_clear = snp_head_valid && (rsp_out_total_q >= snp_after_q[snp_read_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_in_total_q <= '0;
+      rsp_out_total_q <= '0;
+      snp_write_q <= '0;
+      snp_read_q <= '0;
+      snp_late_q <= '0;
+      rsp_late_q <= '0;
+    end else begin
+      rsp_in_total_q <= rsp_in_total_q + 32'(model_rsp_push);
+      rsp_out_total_q <= rsp_out_total_q + 32'(rsp_pop);
+      if (model_snp_push) begin
+        snp_after_q[snp_write_q] <= rsp_in_total_q + 32'(model_rsp_push);
+        snp_write_q <= snp_write_q + 1'b1;
+      end
+      if (model_snp_pop) begin
+        snp_read_q <= snp_read_q + 1'b1;
+      end
+      snp_late_q <= (snp_clear && !snp_valid) ? snp_late_q + 1'b1 : '0;
+      rsp_late_q <= ((rsp_count != 0) && !rsp_valid) ? rsp_late_q + 1'b1 : '0;
+    end
+  end
+
+  // Give a snoop only after every RSP message that arrived before it or in its flit
+  a_snp_after_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) model_snp_pop |-> snp_clear);
+
+  // Offer a cleared snoop, and a buffered RSP message, within two cycles
+  a_snp_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_late_q <= 2'(OfferSlack));
+  a_rsp_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_late_q <= 2'(OfferSlack));
+
+  // Keep the oldest RSP tag within a buffer of snoops of the head snoop
+  a_rsp_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> ($clog2(SNP_DEPTH) + 1)'(rsp_head_tag - snp_out_count) <= SnpFull);
+
 endmodule
 
 bind mcb_link_rx mcb_link_rx_sva #(
@@ -426,6 +485,7 @@ bind mcb_link_rx mcb_link_rx_sva #(
 ) u_mcb_link_rx_sva (
     .*,
     .valid_s1(valid_s1),
+    .snp_out_count(snp_out_count_q),
     .waiting_q(u_state.waiting_q),
     .expected_q(u_state.expected_q),
     .line_remain_q(u_unpack.line_remain_q),

@@ -93,6 +93,10 @@ module mcb_link_rx #(
   localparam integer OpLowW = MCB_LOP_W - MCB_CLASS_W;
   localparam integer DatW = LineW + PackedHdrW;
 
+  // Each RSP entry carries the count of snoops that arrived before it
+  localparam integer SnpCountW = $clog2(SNP_DEPTH) + 1;
+  localparam integer RspEntryW = SnpCountW + PackedHdrW;
+
   localparam [PendingW-1:0] SnpAdvertised = SNP_CREDITS[PendingW-1:0];
   localparam [PendingW-1:0] RspAdvertised = RSP_CREDITS[PendingW-1:0];
   localparam [PendingW-1:0] DatAdvertised = DAT_CREDITS[PendingW-1:0];
@@ -143,16 +147,17 @@ module mcb_link_rx #(
   wire                       req_overflow;
   wire [       AddrHdrW-1:0] snp_out_data;
   wire                       snp_overflow;
-  wire [     PackedHdrW-1:0] rsp_out_data;
+  wire                       snp_head_valid;
+  wire [      RspEntryW-1:0] rsp_out_data;
   wire                       rsp_overflow;
   wire [           DatW-1:0] dat_out_data;
   wire                       dat_overflow;
 
-  // Occupancies, read by the bound checker only
+  // Occupancies, read by the bound checker except for RSP
+  wire [$clog2(RSP_DEPTH):0] rsp_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(REQ_DEPTH):0] req_count;
   wire [$clog2(SNP_DEPTH):0] snp_count;
-  wire [$clog2(RSP_DEPTH):0] rsp_count;
   wire [$clog2(DAT_DEPTH):0] dat_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -298,6 +303,8 @@ module mcb_link_rx #(
   assign req_data = req_out_data[AddrHdrW+:LineW];
 
   // SNP buffer to the remote-snoop table, sized like the REQ buffer for the same reason
+  wire snp_open;
+
   mcb_link_rx_buffer #(
       .WIDTH(AddrHdrW),
       .DEPTH(SNP_DEPTH)
@@ -306,8 +313,8 @@ module mcb_link_rx #(
       .rst_n(rst_n),
       .in_valid(snp_valid_s2),
       .in_data(snp_hdr_s2[0+:AddrHdrW]),
-      .out_valid(snp_valid),
-      .out_ready(snp_ready),
+      .out_valid(snp_head_valid),
+      .out_ready(snp_ready && snp_open),
       .out_data(snp_out_data),
       .count(snp_count),
       .overflow(snp_overflow)
@@ -315,21 +322,60 @@ module mcb_link_rx #(
 
   assign snp_hdr = {{(SlotW - AddrHdrW) {1'b0}}, snp_out_data};
 
+  // Count the snoops in and out, and tag each RSP with the count of snoops before it. A snoop
+  // follows the RSP message of its own flit, because the transmitter places headers by class and
+  // the slot order says nothing about which was sent first.
+  reg  [SnpCountW-1:0] snp_in_count_q;
+  reg  [SnpCountW-1:0] snp_out_count_q;
+  wire                 snp_push = snp_valid_s2 && !snp_overflow;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_in_count_q  <= {SnpCountW{1'b0}};
+      snp_out_count_q <= {SnpCountW{1'b0}};
+    end else begin
+      if (snp_push) begin
+        snp_in_count_q <= snp_in_count_q + 1'b1;
+      end
+      if (snp_valid && snp_ready) begin
+        snp_out_count_q <= snp_out_count_q + 1'b1;
+      end
+    end
+  end
+
   // RSP buffer
   mcb_link_rx_buffer #(
-      .WIDTH(PackedHdrW),
+      .WIDTH(RspEntryW),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_buffer (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(rsp_valid_s2),
-      .in_data({rsp_hdr_s2[HdrKeepW-1:MCB_LOP_W], rsp_hdr_s2[OpLowW-1:0]}),
+      .in_data({snp_in_count_q, rsp_hdr_s2[HdrKeepW-1:MCB_LOP_W], rsp_hdr_s2[OpLowW-1:0]}),
       .out_valid(rsp_valid),
       .out_ready(rsp_ready),
       .out_data(rsp_out_data),
       .count(rsp_count),
       .overflow(rsp_overflow)
   );
+
+  // Offer the head snoop once every RSP message that arrived before it has been taken, which holds
+  // while its index is below the tag of the oldest buffered RSP. A shown snoop stays offered because
+  // an RSP read from the RAM can leave the output queue empty for a cycle.
+  wire [SnpCountW-1:0] rsp_head_tag = rsp_out_data[PackedHdrW+:SnpCountW];
+  wire                 rsp_empty = (rsp_count == 0);
+  reg                  snp_shown_q;
+
+  assign snp_open  = snp_shown_q || rsp_empty || (rsp_valid && (rsp_head_tag != snp_out_count_q));
+  assign snp_valid = snp_head_valid && snp_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_shown_q <= 1'b0;
+    end else begin
+      snp_shown_q <= snp_valid && !snp_ready;
+    end
+  end
 
   assign rsp_hdr = {
     {(SlotW - HdrKeepW) {1'b0}},

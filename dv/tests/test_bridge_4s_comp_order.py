@@ -1,0 +1,236 @@
+# Four-socket snoop behind a delayed WriteBack Comp
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+DV_DIR = Path(__file__).resolve().parents[1]
+for _path in (str(DV_DIR), str(DV_DIR / "tests")):
+    if _path not in sys.path:
+        sys.path.insert(0, _path)
+
+from simbuild import bridge_4s_cases  # noqa: E402
+from test_bridge_4s import finish, first, start_probe  # noqa: E402
+from test_bridge_4s_protocol import name, protocol_bench, sent  # noqa: E402
+from tlm import flit as fl  # noqa: E402
+from tlm.bench2s import CSR  # noqa: E402
+from tlm.bench4s import SOCKETS, home_line  # noqa: E402
+from tlm.inject import FlitEditor  # noqa: E402
+from tlm.refmodel import LINE_SHIFT, WRITE_DATA, I  # noqa: E402
+
+REQUESTER = 1
+HOME = 0
+HOMES = (0, 2, 3)
+# WriteBacks per home whose Comps are let go together, the last one to HOME being the snooped line
+BURST = 16
+KICK_LINES = 24
+# Remote-snoop entry named by the extra snoop, which no snoop of the home bridge holds at that time
+EXTRA_TXNID = 50
+
+
+def editor(bench, sender, receiver):
+    """A FlitEditor on one link direction of the 4S mesh."""
+    edit = FlitEditor(bench, 0)
+    edit.sender = sender
+    edit.watch = bench.watch[(sender, receiver)]
+    edit.channel = edit.watch.channel
+    return edit
+
+
+class ExtraSnoop:
+    """A SnpShared of the line from the home, added at the PHY to the flit that carries the WriteBack's Comp.
+
+    The home bridge holds no snoop of the line, as a superset presence allows it to send one. The
+    requesting bridge's SnpResp is taken out before the home bridge, with the RSP credit it cost handed
+    back, so the home bridge sees neither. A SnpRespData cannot be taken out and reaches the home bridge.
+    """
+
+    def __init__(self, bench, line, comp_txnid):
+        self.bench = bench
+        self.line = line
+        self.comp_txnid = comp_txnid
+        self.towards = editor(bench, HOME, REQUESTER)
+        self.back = editor(bench, REQUESTER, HOME)
+        self.armed = True
+        self.sent_edge = None
+        self.removed_before = 0
+        self.remove_rule = None
+
+    def matches(self, header):
+        return self.armed and header.opcode == fl.OP_SNP_RESP and header.txnid == EXTRA_TXNID
+
+    def carries_comp(self, headers):
+        return any(header.opcode == fl.OP_COMP and header.txnid == self.comp_txnid for header in headers)
+
+    def arm(self):
+        header = fl.Header(opcode=fl.OP_SNP_SHARED, src=HOME, txnid=EXTRA_TXNID, addr=self.line << LINE_SHIFT)
+        now = self.bench.edge_now()
+        self.sent_edge = now
+        self.towards.inject(header.encode(), after=now, carrying=self.carries_comp)
+        self.removed_before = len(self.back.watch.removed)
+        self.remove_rule = self.back.remove(self.matches, after=now)
+        # The requesting bridge returns a SNP credit that the home bridge never spent
+        self.back.credit(fl.SNP, -1, after=now)
+
+    def arrival(self):
+        """Edge at which the extra snoop reached the requesting bridge's PHY input."""
+        found = first(self.towards.watch.rx_headers, lambda item: item[1].opcode == fl.OP_SNP_SHARED
+                      and item[1].txnid == EXTRA_TXNID and item[0] >= self.sent_edge)
+        return found[0] if found else None
+
+    def answer(self):
+        """(edge, header) of the requesting bridge's answer, as sent on its link."""
+        if self.sent_edge is None:
+            return None
+        answers = sent(self.bench, REQUESTER, HOME, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), after=self.sent_edge)
+        return first(answers, lambda item: item[1].txnid == EXTRA_TXNID)
+
+    def settle(self):
+        """Stop matching once answered, and hand back the RSP credit of an answer taken out."""
+        self.armed = False
+        channel = self.back.channel
+        channel.rules = [rule for rule in channel.rules if rule[0] is not self.remove_rule]
+        if len(self.back.watch.removed) > self.removed_before:
+            self.towards.credit(fl.RSP, 1, after=self.bench.edge_now())
+
+
+class Kicker:
+    """ReadShared of spare lines homed on the requester, so that the home bridge sends sequenced flits."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.lines = iter(bench.world.lines[REQUESTER][:KICK_LINES])
+
+    async def until_done(self, edit, what, limit=3000):
+        start = self.bench.edge_now()
+        while edit.pending():
+            if self.bench.edge_now() - start > limit:
+                self.bench.fail(f"{what}: PHY edit not applied after {limit} edges")
+                self.bench.check(what)
+            line = next(self.lines)
+            self.bench.world.agent(HOME, line).operate("read_shared", line)
+            await self.bench.cycles(4 * self.bench.half_delay)
+
+
+def world_lines():
+    lines = {home: [home_line(home, 0x500 + k) for k in range(BURST)] for home in HOMES}
+    lines[REQUESTER] = [home_line(REQUESTER, 0x600 + k) for k in range(KICK_LINES)]
+    return lines
+
+
+def comps_queued(bench, home):
+    driver = bench.world.env.drivers[(home, "rsp_in")]
+    return len(driver.queue) + (driver.current is not None)
+
+
+async def check_error_log(bench):
+    """No bridge logs an error, because the extra snoop's answer is taken out before the home bridge."""
+    for socket in SOCKETS:
+        status = await bench.error_status(socket)
+        if status:
+            kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
+            bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x})")
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_snoop_behind_routed_comp(dut):
+    """A snoop in the flit of the home's Comp for a WriteBack is decided after that Comp.
+
+    Socket 1 writes back 16 lines to each of homes 0, 2 and 3, and the homes' Comps are held at their
+    dies and let go together, so the three links of socket 1 offer Comps in every cycle and share its
+    receive routing. The Comp for the last WriteBack to home 0 waits behind the others, and a SnpShared
+    of that line sits after it in the same flit. The Comp gave the WriteBack's data to the home, so the
+    snoop must be answered SnpResp I, and the home must receive the line's data once.
+    """
+    lines = world_lines()
+    bench = await protocol_bench(dut, lines=lines, home_latency=4)
+    world = bench.world
+    line = lines[HOME][-1]
+    label = f"line {line:#x}"
+
+    # Take every line of the burst in M
+    bench.info(f"socket {REQUESTER} takes {BURST} lines of each of homes {HOMES} in M")
+    owned = [item for home in HOMES for item in lines[home]]
+    for item in owned:
+        world.agent(REQUESTER, item).operate("read_unique", item)
+    await bench.wait_until(lambda: all(not world.agent(REQUESTER, item).busy(item) for item in owned), 6000,
+                           "the reads of the burst lines")
+    for item in owned:
+        if not world.agent(REQUESTER, item).store(item):
+            bench.fail(f"setup: socket {REQUESTER} cannot write line {item:#x}")
+    bench.check("setup")
+    value = world.agent(REQUESTER, line).data[line]
+    await bench.cycles(4 * bench.half_delay + 20)
+
+    # Hold the homes' Comps at their dies while the WriteBacks go out, the snooped line last
+    start_probe(bench)
+    for home in HOMES:
+        world.env.drivers[(home, "rsp_in")].gap = 1.0
+    order = [item for index in range(BURST) for item in (lines[2][index], lines[3][index], lines[HOME][index])]
+    for item in order:
+        world.agent(REQUESTER, item).operate("write_back", item)
+    await bench.wait_until(lambda: all(comps_queued(bench, home) == BURST for home in HOMES), 4000,
+                           f"{BURST} Comps held at each home die")
+    writeback = first(sent(bench, REQUESTER, HOME, (fl.OP_WRITE_BACK,), line), lambda item: True)
+    if writeback is None:
+        bench.fail(f"{label}: setup: socket {REQUESTER}'s WriteBack never went on its link to home {HOME}")
+        bench.check("setup")
+    bench.info(f"{label}: {BURST} Comps held at each home; WriteBack txnid {writeback[1].txnid}")
+
+    # Put the snoop in the Comp's flit and let every home go at once
+    extra = ExtraSnoop(bench, line, writeback[1].txnid)
+    extra.arm()
+    released = bench.edge_now()
+    for home in HOMES:
+        world.env.drivers[(home, "rsp_in")].gap = 0.0
+    await bench.wait_until(lambda: extra.arrival() is not None, 2000, f"{label}: the extra snoop at socket {REQUESTER}")
+    arrived = extra.arrival()
+    comp = first(extra.towards.watch.rx_headers, lambda item: item[1].opcode == fl.OP_COMP
+                 and item[1].txnid == writeback[1].txnid)
+    agent = world.agent(REQUESTER, line)
+    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line), 2000,
+                           f"{label}: the answer to the extra snoop and the die's Comp")
+    await bench.cycles(2 * bench.half_delay)
+    extra.settle()
+    kicker = Kicker(bench)
+    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+    await kicker.until_done(extra.back, f"{label}: SNP credit")
+
+    # Count the RSP traffic of the burst at the requester's PHY
+    routed = {home: len([item for item in bench.watch[(home, REQUESTER)].rx_headers
+                         if item[1].opcode == fl.OP_COMP and item[0] <= (arrived or 0)]) for home in HOMES}
+    answer = extra.answer()
+    data_sent = sent(bench, REQUESTER, HOME, (fl.OP_WRITE_BACK,), line) + [
+        item for item in sent(bench, REQUESTER, HOME, (fl.OP_SNP_RESP_DATA,)) if item[1].txnid == EXTRA_TXNID]
+    home_writes = [event for event in bench.events if event[1] == HOME and event[2] == "dat_out"
+                   and event[3].op == WRITE_DATA and event[3].data == value]
+    bench.info(f"{label}: Comps let go at edge {released}; the WriteBack's Comp reached socket {REQUESTER} at edge "
+               f"{comp and comp[0]} and the extra snoop at edge {arrived}; Comps at socket {REQUESTER} by then per home "
+               f"{routed}; answer {answer and (answer[1].opcode, name(answer[1].state), answer[1].dirty)} at edge "
+               f"{answer and answer[0]}; line data sent to home {HOME} at edges {[item[0] for item in data_sent]}")
+
+    # Check the setup, the answer and the single copy of the data
+    if comp is None or arrived is None or comp[0] != arrived:
+        bench.fail(f"{label}: setup did not put the extra snoop in the Comp's flit (Comp {comp}, snoop edge {arrived})")
+    if answer is None:
+        bench.fail(f"{label}: the extra SnpShared got no answer")
+    elif answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
+        bench.fail(f"{label}: the extra SnpShared was answered opcode {answer[1].opcode} state {name(answer[1].state)} "
+                   f"dirty {answer[1].dirty}; expected SnpResp I without data, because the Comp ahead of it in its "
+                   f"flit gave the WriteBack's data to the home")
+    if len(data_sent) != 1:
+        bench.fail(f"{label}: socket {REQUESTER} sent the line's data to home {HOME} {len(data_sent)} times, once "
+                   f"expected")
+    if len(home_writes) != 1:
+        bench.fail(f"{label}: home {HOME}'s die took the WriteBack's data {len(home_writes)} times, once expected")
+    bench.check(label)
+    await finish(bench, "test_snoop_behind_routed_comp", error_log_clean=False)
+    await check_error_log(bench)
+    bench.check("test_snoop_behind_routed_comp")
+
+
+TEST_NAMES = ["test_snoop_behind_routed_comp"]
+
+# One pytest case per cocotb test, each run from the shared 4S build
+test_bridge_4s_comp_order = bridge_4s_cases(__name__, TEST_NAMES)
