@@ -120,8 +120,8 @@ The RSP consumers (tracker, snoop engine and proxy) keep their ready high, and
 the merges add no register, so an RSP message leaves its receiver in the cycle
 its consumer takes it, no more than ``NUM_LINKS`` − 1 cycles after it is
 offered. A receiver holds its snoops behind the RSP messages that arrived
-before them (see `Link receive`_), so a Comp always reaches the tracker before
-a later snoop from its link.
+before them (see `Link receive`_), so a Comp reaches the tracker before any
+snoop that arrives after it, or in its flit, on the same link.
 
 .. list-table:: Receive routing, per link into one stream per consumer
    :header-rows: 1

@@ -734,8 +734,8 @@ after every RSP message that arrived on its link in an earlier flit or in the
 snoop's own flit has been taken from the RSP buffer. The RSP message of the
 snoop's own flit counts as earlier because the transmitter places headers by
 class, so their slot order says nothing about the order in which they were
-sent. This keeps a snoop behind the Comp that the home sent ahead of it (see
-`Remote snoops at the requesting bridge`_). Every RSP consumer takes a message
+sent. This keeps a snoop behind every Comp that reached the receiver no later
+than the snoop (see `Remote snoops at the requesting bridge`_). Every RSP consumer takes a message
 in the cycle the receive routing offers it, so the routing takes a link's RSP
 message no more than ``NUM_LINKS`` − 1 cycles after the receiver offers it.
 The bound on the snoop's wait follows from these rules, which the checkers
@@ -1289,7 +1289,8 @@ tracker's die output has room. The receive routing passes a Comp to the
 tracker in the cycle it takes the Comp from the link's receiver, and the
 receiver offers a snoop only after every RSP message that arrived before it on
 the link has been taken (see `Classes and credits`_). A snoop's decision
-therefore counts every Comp that its home sent before it.
+therefore counts every Comp that reached its link's receiver in an earlier flit
+or in the snoop's own flit.
 
 .. list-table::
    :header-rows: 1
