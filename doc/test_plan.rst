@@ -549,15 +549,18 @@ Corner cases of the requirements
        answered from the stale WriteBack's buffer, and no CA-B WriteBack
        follows.
      - wb_stale
-   * - ``test_bridge_4s_comp_order.py::test_snoop_behind_routed_comp``
+   * - ``test_bridge_4s_comp_order.py::test_snoop_in_routed_comp_flit``,
+       ``test_snoop_after_routed_comp``
      - Socket 1 writes back 16 lines to each of the three homes, whose Comps
        are held at their dies and let go together, so every link of socket
        1 offers a Comp in each cycle. A SnpShared of the last line to home 0
-       is added at the PHY to the flit of that line's Comp, which waits
-       behind the other Comps. It is answered SnpResp I, and socket 1 sends
-       the line's data to home 0 once. There is no 2S form of this case,
-       because every 2S RSP consumer takes a message in the cycle it is
-       offered and a Comp never waits behind another RSP message.
+       is added at the PHY to the flit of that line's Comp, or to the next
+       flit with room, while the Comp waits behind the other Comps. It is
+       answered SnpResp I, and socket 1 sends the line's data to home 0
+       once. There is no 2S form of this case, because every 2S RSP consumer
+       takes a message in the cycle it is offered, so a Comp never waits
+       behind another RSP message and a later snoop cannot reach the tracker
+       first.
      - (none)
 
 CSR and errors

@@ -39,17 +39,20 @@ def editor(bench, sender, receiver):
 
 
 class ExtraSnoop:
-    """A SnpShared of the line from the home, added at the PHY to the flit that carries the WriteBack's Comp.
+    """A SnpShared of the line from the home, added at the PHY to the flit that carries the WriteBack's Comp, or to
+    the first flit after it that has room.
 
     The home bridge holds no snoop of the line, as a superset presence allows it to send one. The
     requesting bridge's SnpResp is taken out before the home bridge, with the RSP credit it cost handed
     back, so the home bridge sees neither. A SnpRespData cannot be taken out and reaches the home bridge.
     """
 
-    def __init__(self, bench, line, comp_txnid):
+    def __init__(self, bench, line, comp_txnid, same_flit):
         self.bench = bench
         self.line = line
         self.comp_txnid = comp_txnid
+        self.same_flit = same_flit
+        self.comp_passed = False
         self.towards = editor(bench, HOME, REQUESTER)
         self.back = editor(bench, REQUESTER, HOME)
         self.armed = True
@@ -63,11 +66,19 @@ class ExtraSnoop:
     def carries_comp(self, headers):
         return any(header.opcode == fl.OP_COMP and header.txnid == self.comp_txnid for header in headers)
 
+    def takes_snoop(self, headers):
+        if self.same_flit:
+            return self.carries_comp(headers)
+        if self.comp_passed:
+            return True
+        self.comp_passed = self.carries_comp(headers)
+        return False
+
     def arm(self):
         header = fl.Header(opcode=fl.OP_SNP_SHARED, src=HOME, txnid=EXTRA_TXNID, addr=self.line << LINE_SHIFT)
         now = self.bench.edge_now()
         self.sent_edge = now
-        self.towards.inject(header.encode(), after=now, carrying=self.carries_comp)
+        self.towards.inject(header.encode(), after=now, carrying=self.takes_snoop)
         self.removed_before = len(self.back.watch.removed)
         self.remove_rule = self.back.remove(self.matches, after=now)
         # The requesting bridge returns a SNP credit that the home bridge never spent
@@ -133,15 +144,12 @@ async def check_error_log(bench):
             bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x})")
 
 
-@cocotb.test(timeout_time=8, timeout_unit="ms")
-async def test_snoop_behind_routed_comp(dut):
-    """A snoop in the flit of the home's Comp for a WriteBack is decided after that Comp.
-
-    Socket 1 writes back 16 lines to each of homes 0, 2 and 3, and the homes' Comps are held at their
+async def snoop_behind_comp(dut, same_flit, what):
+    """Socket 1 writes back 16 lines to each of homes 0, 2 and 3, and the homes' Comps are held at their
     dies and let go together, so the three links of socket 1 offer Comps in every cycle and share its
     receive routing. The Comp for the last WriteBack to home 0 waits behind the others, and a SnpShared
-    of that line sits after it in the same flit. The Comp gave the WriteBack's data to the home, so the
-    snoop must be answered SnpResp I, and the home must receive the line's data once.
+    of that line follows it in the same flit or the next one with room. The Comp gave the WriteBack's data
+    to the home, so the snoop must be answered SnpResp I, and the home must receive the line's data once.
     """
     lines = world_lines()
     bench = await protocol_bench(dut, lines=lines, home_latency=4)
@@ -179,7 +187,7 @@ async def test_snoop_behind_routed_comp(dut):
     bench.info(f"{label}: {BURST} Comps held at each home; WriteBack txnid {writeback[1].txnid}")
 
     # Put the snoop in the Comp's flit and let every home go at once
-    extra = ExtraSnoop(bench, line, writeback[1].txnid)
+    extra = ExtraSnoop(bench, line, writeback[1].txnid, same_flit)
     extra.arm()
     released = bench.edge_now()
     for home in HOMES:
@@ -211,26 +219,41 @@ async def test_snoop_behind_routed_comp(dut):
                f"{answer and answer[0]}; line data sent to home {HOME} at edges {[item[0] for item in data_sent]}")
 
     # Check the setup, the answer and the single copy of the data
-    if comp is None or arrived is None or comp[0] != arrived:
-        bench.fail(f"{label}: setup did not put the extra snoop in the Comp's flit (Comp {comp}, snoop edge {arrived})")
+    if comp is None or arrived is None or (comp[0] != arrived if same_flit else comp[0] >= arrived):
+        bench.fail(f"{label}: setup did not put the extra snoop {'in' if same_flit else 'after'} the Comp's flit "
+                   f"(Comp {comp}, snoop edge {arrived})")
     if answer is None:
         bench.fail(f"{label}: the extra SnpShared got no answer")
     elif answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
         bench.fail(f"{label}: the extra SnpShared was answered opcode {answer[1].opcode} state {name(answer[1].state)} "
-                   f"dirty {answer[1].dirty}; expected SnpResp I without data, because the Comp ahead of it in its "
-                   f"flit gave the WriteBack's data to the home")
+                   f"dirty {answer[1].dirty}; expected SnpResp I without data, because the Comp that reached socket "
+                   f"{REQUESTER} no later than the snoop gave the WriteBack's data to the home")
     if len(data_sent) != 1:
         bench.fail(f"{label}: socket {REQUESTER} sent the line's data to home {HOME} {len(data_sent)} times, once "
                    f"expected")
     if len(home_writes) != 1:
         bench.fail(f"{label}: home {HOME}'s die took the WriteBack's data {len(home_writes)} times, once expected")
     bench.check(label)
-    await finish(bench, "test_snoop_behind_routed_comp", error_log_clean=False)
+    await finish(bench, what, error_log_clean=False)
     await check_error_log(bench)
-    bench.check("test_snoop_behind_routed_comp")
+    bench.check(what)
 
 
-TEST_NAMES = ["test_snoop_behind_routed_comp"]
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_snoop_in_routed_comp_flit(dut):
+    """A snoop in the flit of the home's Comp for a WriteBack is decided after that Comp, which waits behind the
+    other links' Comps in the receive routing."""
+    await snoop_behind_comp(dut, True, "test_snoop_in_routed_comp_flit")
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_snoop_after_routed_comp(dut):
+    """A snoop in a flit after the home's Comp for a WriteBack is decided after that Comp, which waits behind the
+    other links' Comps in the receive routing."""
+    await snoop_behind_comp(dut, False, "test_snoop_after_routed_comp")
+
+
+TEST_NAMES = ["test_snoop_in_routed_comp_flit", "test_snoop_after_routed_comp"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
 test_bridge_4s_comp_order = bridge_4s_cases(__name__, TEST_NAMES)
