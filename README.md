@@ -254,7 +254,7 @@ Targets and checks not met or not measured:
 - `make model`: three of the six runs do not finish within 300 s on a loaded machine and pass with a longer limit (see Measured results). They have not been timed on an idle machine.
 - `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s.
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
-- The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, and the three new U and RELEASE assertions have not been shown to fire on a planted fault.
+- The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
 - CI time on a 2-core machine is not measured for this version. On this 8-core machine, `.ci/run` on a clone of this version's RTL took 56 s for `make lint` and 2,354 s for `make test` with every testbench built from scratch (328 passed, 8 expected failures, and the two 4S stress seeds, whose known-failure entries were then matched again on that run's logs), and `make elab` took 107 s. `make formal` passed and `make formal-faults` caught 15 of 15 in the integration worktree. `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 38 minutes, most of it the 4S row M32 (2,140 s with its own 4S build). Row M32 is the table's first 4S row and builds a 4S copy of its own, which lengthens the mutant run by a 4S build. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
 
 Mutants and other weaknesses:
