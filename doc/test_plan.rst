@@ -595,6 +595,19 @@ Corner cases of the requirements
        with one more round trip for its remote phase. The other requests
        are watched for a hang at four times that bound.
      - none
+   * - ``test_bridge_4s_comp_order.py::test_snoop_in_routed_comp_flit``,
+       ``test_snoop_after_routed_comp``
+     - Socket 1 writes back 16 lines to each of the three homes, whose Comps
+       are held at their dies and let go together, so every link of socket
+       1 offers a Comp in each cycle. A SnpShared of the last line to home 0
+       is added at the PHY to the flit of that line's Comp, or to the next
+       flit with room, while the Comp waits behind the other Comps. It is
+       answered SnpResp I, and socket 1 sends the line's data to home 0
+       once. There is no 2S form of this case, because every 2S RSP consumer
+       takes a message in the cycle it is offered, so a Comp never waits
+       behind another RSP message and a later snoop cannot reach the tracker
+       first.
+     - (none)
 
 CSR and errors
 ^^^^^^^^^^^^^^
