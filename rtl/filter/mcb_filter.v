@@ -211,6 +211,7 @@ module mcb_filter #(
   wire                             c_alloc;
   wire                             c_release;
   wire                             c_mark_take;
+  wire                             c_held;
 
   // Write stage
   reg                              w_valid;
@@ -471,6 +472,11 @@ module mcb_filter #(
   assign flt_check_set = a_set;
   assign flt_check_tag = a_id;
 
+  // Show the proxy an update of the answered set that waits at the update port as if it had
+  // been issued first. It cannot be issued before this operation's write, because the set is
+  // busy until then, and behind the input slot the snoop engine has already counted it as done.
+  assign c_held = c_valid && c_respond && se_up_valid && (snoop_line[SetW-1:0] == c_set);
+
   // Busy ways of the set being read, from the marks
   mcb_filter_marks #(
       .TAGS (TAGS),
@@ -508,6 +514,10 @@ module mcb_filter #(
       .u_value        (c_u_value),
       .busy           (c_busy),
       .victim_allowed (!prx_victim_block),
+      .held_valid     (c_held),
+      .held_tag       (snoop_line[LineW-1:SetW]),
+      .held_clear_mask(se_up_clear_mask),
+      .held_u_clear   (se_up_u_write && !se_up_u_value),
       .new_word       (c_new_word),
       .write          (c_write),
       .take           (c_take),

@@ -14,6 +14,10 @@ module mcb_filter_rmw #(
     input  wire                                                             u_value,
     input  wire [                                                 WAYS-1:0] busy,
     input  wire                                                             victim_allowed,
+    input  wire                                                             held_valid,
+    input  wire [                                                TAG_W-1:0] held_tag,
+    input  wire [                                           PRESENCE_W-1:0] held_clear_mask,
+    input  wire                                                             held_u_clear,
     output wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] new_word,
     output reg                                                              write,
     output wire                                                             take,
@@ -60,6 +64,7 @@ module mcb_filter_rmw #(
 
   // Decisions
   wire [           WAYS-1:0] match;
+  wire [           WAYS-1:0] held_match;
   wire [           WAYS-1:0] free;
   wire [           WAYS-1:0] first_free;
   wire [           WAYS-1:0] eligible;
@@ -112,6 +117,7 @@ module mcb_filter_rmw #(
 
       // Compare the tag
       assign match[way] = entry[ValidBit] && (entry[TagLsb+:TAG_W] == tag);
+      assign held_match[way] = held_valid && entry[ValidBit] && (entry[TagLsb+:TAG_W] == held_tag);
       assign free[way] = !entry[ValidBit];
       assign eligible[way] = entry[ValidBit] && !busy[way] && !entry[ReservedBit];
     end
@@ -210,23 +216,28 @@ module mcb_filter_rmw #(
     endcase
   end
 
-  // Report the state before the operation
+  // Report the state before the operation, with the held update's clears applied to its own way
   always @* begin : report
     integer index;
+    reg [PRESENCE_W-1:0] shown_presence;
+    reg shown_unique;
     presence = {PRESENCE_W{1'b0}};
     unique_bit = 1'b0;
     victim_tag = {TAG_W{1'b0}};
     victim_presence = {PRESENCE_W{1'b0}};
     victim_unique = 1'b0;
     for (index = 0; index < WAYS; index = index + 1) begin
+      shown_presence = way_presence[index*PRESENCE_W+:PRESENCE_W] &
+          ~(held_match[index] ? held_clear_mask : {PRESENCE_W{1'b0}});
+      shown_unique = way_unique[index] && !(held_match[index] && held_u_clear);
       if (match[index]) begin
-        presence   = presence | way_presence[index*PRESENCE_W+:PRESENCE_W];
-        unique_bit = unique_bit | way_unique[index];
+        presence   = presence | shown_presence;
+        unique_bit = unique_bit | shown_unique;
       end
       if (victim[index] && !hit && !any_free && victim_allowed) begin
         victim_tag = victim_tag | way_tag[index*TAG_W+:TAG_W];
-        victim_presence = victim_presence | way_presence[index*PRESENCE_W+:PRESENCE_W];
-        victim_unique = victim_unique | way_unique[index];
+        victim_presence = victim_presence | shown_presence;
+        victim_unique = victim_unique | shown_unique;
       end
     end
     if (op == OpAlloc) begin

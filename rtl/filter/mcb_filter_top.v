@@ -79,8 +79,6 @@ module mcb_filter_top #(
   wire                  up_u_write;
   wire                  up_u_value;
 
-  wire [PRESENCE_W-1:0] victim_presence;
-
   // Proxy operations. None is taken while a snoop-engine update waits in its slot, because the
   // snoop engine has retired that update's entry and the proxy can act on the line next.
   mcb_slot #(
@@ -161,7 +159,7 @@ module mcb_filter_top #(
       .flt_rsp_presence       (flt_rsp_presence),
       .flt_rsp_u              (flt_rsp_u),
       .flt_rsp_victim_addr    (flt_rsp_victim_addr),
-      .flt_rsp_victim_presence(victim_presence),
+      .flt_rsp_victim_presence(flt_rsp_victim_presence),
       .flt_rsp_victim_u       (flt_rsp_victim_u),
       .flt_free_valid         (flt_free_valid),
       .flt_free_tag           (flt_free_tag),
@@ -182,13 +180,5 @@ module mcb_filter_top #(
       .drop_valid             (drop_valid),
       .drop_link              (drop_link)
   );
-
-  // Drop a held update's clears from the victim an allocation names. The snoop engine retired that
-  // snoop when the slot took its update, so its broadcast can reach the proxy before the answer
-  // does. The update cannot be issued between the allocation's set read and its answer, because
-  // the set has a write in flight until then.
-  wire held_victim_clear = !se_up_ready &&
-      (up_addr[MCB_ADDR_W-1:MCB_LINE_OFFSET_W] == flt_rsp_victim_addr[MCB_ADDR_W-1:MCB_LINE_OFFSET_W]);
-  assign flt_rsp_victim_presence = victim_presence & ~(held_victim_clear ? up_clear_mask : {PRESENCE_W{1'b0}});
 
 endmodule
