@@ -80,6 +80,7 @@ class Op:
         "presence",
         "unique",
         "victim",
+        "held",
     )
 
     def __init__(self, port, op, line, set_mask, clear_mask, unique_write, unique_value, offset):
@@ -102,6 +103,7 @@ class Op:
         self.presence = None
         self.unique = None
         self.victim = None
+        self.held = None
 
     @property
     def address(self):
@@ -188,6 +190,7 @@ class FilterBench:
         self.up_queue = deque()
         self.proxy_current = None
         self.up_current = None
+        self.up_offered_last = None
         self.proxy_rate = 1.0
         self.up_rate = 1.0
         self.lookup_queue = deque()
@@ -385,6 +388,7 @@ class FilterBench:
 
         self._drive_proxy(cycle)
         self._drive_update(cycle)
+        offered_up = self.up_current
         lookup_line = self._drive_lookup(cycle)
         freed = self._drive_free(cycle)
         self.pin["prx_victim_block"].write(self.veto_next)
@@ -429,6 +433,7 @@ class FilterBench:
             self.lookups.append((cycle, lookup_line, self.directed))
         self._check_lookups()
         self._check_progress(cycle)
+        self.up_offered_last = offered_up
 
     def _count_lookup_wait(self, cycle, accepted, lookup_line):
         # Cycles with a lookup while the proxy request waits, until a cycle without one
@@ -639,6 +644,8 @@ class FilterBench:
         elif latency != self.latency:
             self.fail(item.describe(), f"response {self.latency} cycles after the handshake", f"{latency} cycles")
         item.decided = cycle
+        # An update offered in the compare cycle is shown in the answer as if issued first
+        item.held = self.up_offered_last
         item.status = pin["flt_rsp_status"].read()
         item.presence = pin["flt_rsp_presence"].read()
         item.unique = pin["flt_rsp_u"].read()
@@ -698,7 +705,7 @@ class FilterBench:
         stimulus = f"{item.describe()}, set {self.index_of(line)} before: {before}"
 
         if item.op == ALLOC:
-            expected = (predicted.status, predicted.presence, predicted.unique)
+            expected = self._shown(item, line, predicted.status, predicted.presence, predicted.unique)
             self.stats[f"{name}_{status_name(ALLOC, predicted.status)}"] += 1
             seen = (item.status, item.presence, item.unique)
             if seen != expected:
@@ -716,10 +723,11 @@ class FilterBench:
                 if faults:
                     self.fail(stimulus, f"a victim among eligible ways {[hex(x) for x in predicted.eligible]}", "; ".join(faults))
                 way = model.set_of(line).ways.get(victim_line)
-                if way is not None and (victim_presence, victim_unique) != (way.presence, way.unique):
+                shown = None if way is None else self._shown(item, victim_line, VICTIM, way.presence, way.unique)
+                if way is not None and (victim_presence, victim_unique) != shown[1:]:
                     self.fail(
                         stimulus,
-                        f"victim {victim_line:#x} presence {way.presence:b} u {way.unique}",
+                        f"victim {victim_line:#x} presence {shown[1]:b} u {shown[2]}",
                         f"victim presence {victim_presence} u {victim_unique}",
                     )
                 if way is not None:
@@ -733,12 +741,12 @@ class FilterBench:
 
         expected_status = HIT if hit else MISS
         self.stats[f"{name}_{status_name(UPDATE, expected_status)}"] += 1
-        expected = (expected_status, presence, unique)
+        expected = self._shown(item, line, expected_status, presence, unique)
         seen = (item.status, item.presence, item.unique)
         if seen != expected:
             self.fail(
                 stimulus,
-                f"status {status_name(UPDATE, expected_status)} presence {presence:b} u {unique}",
+                f"status {status_name(UPDATE, expected_status)} presence {expected[1]:b} u {expected[2]}",
                 f"status {item.status} presence {item.presence} u {item.unique}",
             )
         was_valid = hit
@@ -746,6 +754,17 @@ class FilterBench:
                      release=item.op == RELEASE, tag=item.tag, mark=item.mark, unmark=item.unmark)
         if was_valid and not model.lookup(line)[0]:
             self.stats["invalidated"] += 1
+
+    def _shown(self, item, line, status, presence, unique):
+        # Leave out the clears of an update of the line still offered in the compare cycle
+        held = item.held
+        if held is None or held.line != line:
+            return status, presence, unique
+        self.stats["answers_with_offered_update"] += 1
+        presence &= ~held.clear_mask & self.presence_mask
+        if held.unique_write and not held.unique_value:
+            unique = 0
+        return status, presence, unique
 
     # Snoop lookups: compared against every set state the timing allows
     def _sample_lookup(self, cycle):
