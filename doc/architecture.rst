@@ -201,6 +201,16 @@ also refuses requests while a snoop-engine update waits in its slot, because
 the snoop engine has already retired that update's entry, and a proxy
 operation on the line must be issued after the update.
 
+A proxy operation already issued, or waiting in its slot, when the update
+slot takes an update of the same line is answered as if the update had gone
+first. In the compare stage the filter matches the update at its update port
+against every way of the set being read (``mcb_filter_rmw``, one tag compare
+per way beside the set compare), and the answered line's presence and U and
+the victim's presence and U are reported with the update's clears applied.
+The answer registers hold the result, so the compare adds no path to the
+proxy and the two readies stay registers. The RAM write order is unchanged,
+and the update is applied again when it is issued.
+
 The outbound tracker must compare a die request's line with its entries
 before it takes the request. It makes that compare a cycle early on the line
 that the fabric port's REQ skid will present next (``trk_req_next_addr``,
@@ -848,7 +858,7 @@ back-invalidation therefore snoops no socket whose presence was cleared after
 its victim was chosen, and a remote phase none cleared after its decision,
 whichever table it waited in. A hit sends snoops to the present sockets,
 gathers their answers and data in the entry, updates the filter and sends one
-combined answer. The update clears the sockets that answered I, except the
+combined answer once the filter's update slot has taken the update. The update clears the sockets that answered I, except the
 requester of an active read of the line, which the proxy CAM reports per link
 (``prx_cam_home``). The entry leaves gathering in the cycle of its last
 answer. An unpresented WriteBack in the proxy can be taken as the snoop's

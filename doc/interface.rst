@@ -2140,11 +2140,30 @@ bounds above then count to the cycle it is issued. The filter answers a proxy
 request 3 cycles after it is issued, which is 3 cycles after the handshake
 when the slot is empty.
 
-Until it is issued, a snoop-engine update is not seen by lookups, which can
-then still find the presence that the update clears, so presence stays a
-superset of the holders. Because the proxy port waits for the update slot, a
-proxy operation that follows the snoop's retirement is issued after the
-update. An allocation issued before the update can name the update's
-line as its victim. Its answer then leaves out of the victim's presence every
-socket that the waiting update clears, because the snoop has already retired
-and its broadcast can reach the proxy before the answer.
+Every proxy request is answered as if a snoop-engine update of its line that
+the update port has already taken had been issued first. The filter compares
+the update at its update port (waiting in the slot, or offered in that cycle)
+with the answered line and with the victim of an allocation in the compare
+stage, the cycle before the answer. The answer's presence and U, and the
+victim's presence and U, then leave out what the update clears. A proxy
+answer in cycle *n* therefore shows every update taken by cycle *n* - 1. An
+update of the line cannot be issued between a proxy request's issue and its
+answer, because the set stays busy until then, and the update's own write
+still follows the request's write. Because the proxy port waits for the
+update slot, a proxy request handed over after the update slot was filled is
+issued after the update.
+
+The answer shows the update's presence clear and U clear only. A
+snoop-engine update never sets presence or U.
+
+A local-home snoop answers the local home only after the update slot has
+taken its filter update, and its retire broadcast (``se_local_done_valid``)
+comes at least 4 cycles after that. A proxy request answered before the
+update was taken therefore has its answer before the broadcast, and the proxy
+applies the broadcast to every entry whose remote phase was decided and to an
+answer that arrives in the broadcast cycle. Each proxy decision thus sees the
+snoop's clears through the answer or through the broadcast.
+
+Until it is issued, a snoop-engine update is not seen by the snoop engine's
+own lookups (``se_lk``), which can then still find the presence that the
+update clears, so presence stays a superset of the holders.

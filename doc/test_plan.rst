@@ -119,6 +119,9 @@ what it will check.
      - The shared blocks alone, and lint and elaboration of their shapes.
    * - ``test_filter.py``
      - The snoop filter alone, in three parameter sets.
+   * - ``test_filter_slots.py``
+     - The snoop filter with its input slots (``mcb_filter_top``), 16 sets
+       and three presence bits.
    * - ``test_link_pair.py``
      - The link units alone, joined through the PHY model.
    * - ``test_link_pair_faults.py``
@@ -976,6 +979,26 @@ presence bit.
      - The Python model of the filter on its own.
    * - ``test_filter.py::test_names_complete``
      - Every cocotb test runs in at least one parameter set.
+   * - ``test_filter_slots.py::test_held_update_lookup``,
+       ``test_filter_slots.py::test_held_update_alloc``
+     - A read lookup, or an allocation hit, answered while a snoop-engine
+       update of its line waits in the update slot shows the update's
+       presence clear and U clear.
+   * - ``test_filter_slots.py::test_held_update_back_to_back``
+     - A lookup and an allocation of one line back to back, with the line's
+       update taken between them. Both answers show the update.
+   * - ``test_filter_slots.py::test_held_update_victim``
+     - An allocation whose only eligible victim has an update waiting in the
+       slot reports the victim's presence and U with the update applied.
+   * - ``test_filter_slots.py::test_update_taken_after_answer``
+     - An update taken after an answer leaves that answer unchanged and shows
+       in the next one.
+
+In the filter-slot tests the expected answers come from the filter model, in
+which an update is applied in the cycle the update port takes it and a proxy
+operation in the cycle it is answered. Each case also checks that the update
+was waiting in its slot in the compare cycle of the answer it aims at, and
+looks every line of the case up afterwards.
 
 Link units
 ^^^^^^^^^^
