@@ -179,7 +179,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_link_tx` and the filter were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr` and `mcb_link_rx` was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_link_tx` and the filter were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
 A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
 
