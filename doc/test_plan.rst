@@ -545,6 +545,15 @@ Corner cases of the requirements
        snoop has been answered, the ReadShared gets a forwarding SnpShared
        and S.
      - u_cleared
+   * - ``test_bridge_4s_update_race.py::test_read_beside_held_update``
+     - A ReadShared of a line whose owner (E, U = 1) a local SnpUnique leaves
+       in I, swept over 24 one-cycle steps around the cycle in which the
+       snoop's filter update reaches the home filter, while a third socket
+       reads three other lines of the same filter set. The owner is never
+       snooped again after its I answer and forwards no data, and at least
+       one step has the read's filter operation compared while the update
+       waits at the update port.
+     - none
    * - ``test_bridge_4s_wb_emptied.py::test_local_snoop_after_writeback_taken``
      - A forwarding SnpUnique is answered from the owner's writeback buffer
        while its WriteBack waits at the home. A local SnpUnique, swept over

@@ -261,7 +261,7 @@ Targets and checks not met or not measured:
 Mutants and other weaknesses:
 
 - Mutant rows: rows whose lines moved were moved with them, and M03 was rewritten for the FIFO's new store. M01 left the table because its line (the tracker's single REQ output) is gone, and M32 was drawn in its place with seed 2. M32 turns an OR over the links into an AND, which only a 4S top tells apart, so its case is a 4S one, and the mutant run now builds a 4S copy. M21 (the proxy entry's error flag at allocation) survives every test and `make prove-m21` proves it equivalent at 4 entries; it stays out of CI, not waived, because the table allows two waivers. M27 and M30 are waived: M27 is proved equivalent by eqy at WIDTH 72 and DEPTH 64 (`make prove-m27`, not run again after the FIFO's flop store was rewritten, which leaves its RAM branch unchanged), and M30 is proved equivalent by Yosys for both builds (`make prove-m30`, run again on this version's CSR). The guarded mutant copy itself is not linted, only each row against the unmutated tree.
-- A proxy answer that shows a snoop-engine update still waiting in the filter's update slot is tested on the filter with its slots only (`test_filter_slots.py`). No top-level test reaches that race between a local-home snoop and a 4S read's lookup or allocation.
+- A proxy answer that shows a snoop-engine update still waiting in the filter's update slot is shown to matter on the filter with its slots only (`test_filter_slots.py`). At the 4S top level `test_bridge_4s_update_race.py` reaches the compare of a read's filter operation against the waiting update in 2 of its 24 steps, but it passes on the filter without the compare as well, so it does not show the fault at the ports. Which of the proxy's later checks hides the stale answer in those two steps was not traced. An allocation answered after the retire broadcast, which needs the update to wait in its slot for 4 cycles or more, is not reached by any top-level test.
 - Unit boundaries that still break the rule: the snoop engine's lookup runs from the fabric port or the proxy through the snoop engine into the filter's admission (registering it would cost a cycle of the 4-cycle filter-miss answer), `se_req_ready` depends on the fabric port's SNP valid, the snoop-table check address runs combinationally from the link's REQ header through the proxy into the snoop engine, the enable of the proxy's 4S lookup register depends on the filter's ready, and several readies depend on the opcode or ID of what they take.
 - A snoop-engine update waiting in the filter's slot is not seen by the snoop engine's own lookups until it is issued, so a later local-home snoop of the line can find presence that the update clears and send a snoop that was not needed.
 - The snoop engine takes no proxy request in the cycle after a lookup pause, because a forwarding remote phase looks the filter up again at entry.
