@@ -2154,7 +2154,10 @@ update slot, a proxy request handed over after the update slot was filled is
 issued after the update.
 
 The answer shows the update's presence clear and U clear only. A
-snoop-engine update never sets presence or U.
+snoop-engine update never sets presence or U. A WriteBack's marking lookup
+takes its busy mark only when its answer shows presence, so a lookup whose
+line the waiting update leaves with no presence marks nothing, and the
+WriteBack is stale.
 
 A local-home snoop answers the local home only after the update slot has
 taken its filter update, and its retire broadcast (``se_local_done_valid``)

@@ -750,8 +750,11 @@ class FilterBench:
                 f"status {item.status} presence {item.presence} u {item.unique}",
             )
         was_valid = hit
+        # A mark is taken only when the answer shows presence
+        held_clears_all = presence != 0 and expected[1] == 0
         model.update(line, item.clear_mask, item.set_mask, item.unique_write, item.unique_value,
-                     release=item.op == RELEASE, tag=item.tag, mark=item.mark, unmark=item.unmark)
+                     release=item.op == RELEASE, tag=item.tag, mark=item.mark and not held_clears_all,
+                     unmark=item.unmark)
         if was_valid and not model.lookup(line)[0]:
             self.stats["invalidated"] += 1
 
