@@ -119,6 +119,9 @@ what it will check.
      - The shared blocks alone, and lint and elaboration of their shapes.
    * - ``test_filter.py``
      - The snoop filter alone, in three parameter sets.
+   * - ``test_filter_slots.py``
+     - The snoop filter with its input slots (``mcb_filter_top``), 16 sets
+       and three presence bits.
    * - ``test_link_pair.py``
      - The link units alone, joined through the PHY model.
    * - ``test_link_pair_faults.py``
@@ -553,6 +556,15 @@ Corner cases of the requirements
        snoop has been answered, the ReadShared gets a forwarding SnpShared
        and S.
      - u_cleared
+   * - ``test_bridge_4s_update_race.py::test_read_beside_held_update``
+     - A ReadShared of a line whose owner (E, U = 1) a local SnpUnique leaves
+       in I, swept over 24 one-cycle steps around the cycle in which the
+       snoop's filter update reaches the home filter, while a third socket
+       reads three other lines of the same filter set. The owner is never
+       snooped again after its I answer and forwards no data, and at least
+       one step has the read's filter operation compared while the update
+       waits at the update port.
+     - none
    * - ``test_bridge_4s_wb_emptied.py::test_local_snoop_after_writeback_taken``
      - A forwarding SnpUnique is answered from the owner's writeback buffer
        while its WriteBack waits at the home. A local SnpUnique, swept over
@@ -1041,6 +1053,26 @@ presence bit.
      - The Python model of the filter on its own.
    * - ``test_filter.py::test_names_complete``
      - Every cocotb test runs in at least one parameter set.
+   * - ``test_filter_slots.py::test_held_update_lookup``,
+       ``test_filter_slots.py::test_held_update_alloc``
+     - A read lookup, or an allocation hit, answered while a snoop-engine
+       update of its line waits in the update slot shows the update's
+       presence clear and U clear.
+   * - ``test_filter_slots.py::test_held_update_back_to_back``
+     - A lookup and an allocation of one line back to back, with the line's
+       update taken between them. Both answers show the update.
+   * - ``test_filter_slots.py::test_held_update_victim``
+     - An allocation whose only eligible victim has an update waiting in the
+       slot reports the victim's presence and U with the update applied.
+   * - ``test_filter_slots.py::test_update_taken_after_answer``
+     - An update taken after an answer leaves that answer unchanged and shows
+       in the next one.
+
+In the filter-slot tests the expected answers come from the filter model, in
+which an update is applied in the cycle the update port takes it and a proxy
+operation in the cycle it is answered. Each case also checks that the update
+was waiting in its slot in the compare cycle of the answer it aims at, and
+looks every line of the case up afterwards.
 
 Link units
 ^^^^^^^^^^
