@@ -478,12 +478,12 @@ that arrives before its WriteBack, then queues the completions in four-entry
 FIFOs. The shadow also holds each WriteBack's line and a given flag. The
 tracker sends the line of each die SnpRespData it takes in the next cycle
 (``trk_give_valid``, ``trk_give_addr``), and the flag is set in every shadow
-entry of that line and in a register for a WriteBack still offered on
-``die_req_in``, which passes to the shadow with the request. The head's flag
-reaches the tracker as ``trk_req_given``. It can rise while the request waits,
-and the tracker reads it in the cycle it takes the request. The given
-WriteBacks of the shadow and the port, with their lines, are reported to the
-tracker's remote-snoop table.
+entry of that line. The head's flag reaches the tracker as ``trk_req_given``.
+It can rise while the request waits, and the tracker reads it in the cycle it
+takes the request. The flag is needed only for a WriteData beat that went
+ahead of the answer and waits in the early buffer with state M. A WriteBack
+not yet in the skid has not sent its beat, so the die marks that beat with
+state I instead, and no register is kept for ``die_req_in``.
 
 RSP and DAT inputs are routed by opcode. WriteData released from the
 two-entry buffer of ``mcb_fabric_error`` goes to the tracker's DAT input ahead
@@ -591,11 +591,9 @@ Each link has 64 entries in the remote-snoop table, ``mcb_out_tracker_rsnp``.
        the line buffer, one without data waits for it, and a WriteBack whose
        data has been given away is answered I. An Evict is answered
        I. A read that has received its data or Comp but not yet retired
-       holds the snoop until it retires. With no live entry, a snoop whose
-       line matches a given WriteBack that the fabric port reports
-       (``trk_held_given``, ``trk_held_line``) is answered I. Any other snoop
-       goes to the die, including one that meets a read still waiting for its
-       data.
+       holds the snoop until it retires. Any other snoop goes to the die,
+       including one with no live entry and one that meets a read still
+       waiting for its data.
 
 A snoop with fwd = 1 whose forward socket's link is DISABLED or in INIT has
 its fwd bit cleared at intake, so it is answered to the home as a snoop
@@ -604,15 +602,25 @@ answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
 A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
-home's Comp, and by a die SnpRespData for the line. The die answer's line is
-registered with the answer and compared with every live WriteBack in the next
-cycle, and the registered hits (``ent_given``) set the flag one cycle later.
-In that compare cycle the line is also compared with a WriteBack being taken,
-and the fabric port compares it with the WriteBacks in its REQ skid and on
-``die_req_in``. A WriteBack taken with a hit or with ``trk_req_given`` starts
-with the flag set. ``s2`` also reads the hits and the home's Comp of its own
-cycle. The compare has its own register stage, so it stays off the WriteData
-match path.
+home's Comp, by a WriteData beat with state I (``wd_given``) and by a die
+SnpRespData for the line. The die answer's line is registered with the answer
+and compared with every live WriteBack in the next cycle, and the registered
+hits (``ent_given``) set the flag one cycle later. In that compare cycle the
+line is also compared with a WriteBack being taken, and the fabric port
+compares it with the WriteBacks in its REQ skid. A WriteBack taken with a hit
+or with ``trk_req_given`` starts with the flag set. ``s2`` also reads the
+hits, the home's Comp and a beat with state I of its own cycle, and a snoop
+waiting for the beat moves to the I answer when the beat has state I. The
+compare has its own register stage, so it stays off the WriteData match path.
+
+A beat with state I also ends its WriteBack at the bridge. The beat is
+written to the line buffer as usual, but it is not cut through to the send
+queue, and the entry's ``ent_comp_q`` is set, which keeps the buffer read
+for the send queue away from it. The Comp to the die (``err`` = 0) is placed
+in the entry's waiting-Comp flag of ``mcb_out_tracker_comp`` and leaves
+through the rotating pick like a home Comp that had to wait. The entry
+retires when the die takes that Comp. A WriteBack goes on the link only with
+its data, so a beat with state I always finds its WriteBack unsent.
 
 Inbound proxy
 =============

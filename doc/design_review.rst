@@ -680,9 +680,13 @@ the merged text. The changes were then reworked as the table says.
        transaction on the line wait on REQ progress, and data waits behind
        requests.
      - critical
-     - Not fixed. The intended fix has the die mark the WriteData beat with
-       state I when its answer went first, so no answer waits for REQ.
-     - none
+     - The answer no longer waits for the WriteBack's valid. The die sends
+       the WriteData beat with state I when its answer went first, and gives
+       the data to one snoop only. The tracker completes a WriteBack whose
+       beat has state I without sending it. The fabric port's mark of a
+       WriteBack offered on ``die_req_in`` and the snoop table's compare
+       against the fabric port's marks are removed.
+     - ``test_bridge_2s_wb_beat.py``
    * - F3
      - The link-wait text said requests for a link that is not UP take at
        most 32 entries and that a further one holds every request behind it,

@@ -338,9 +338,9 @@ ID routing
        die's SnpResp or SnpRespData echoes it.
 
 Fields that a message does not use are driven as zero by the bridge and ignored
-by it on input. These are ``dbid`` and ``state`` of CompAck and WriteData, and
-``dbid`` of SnpResp and SnpRespData. The bridge drives ``dirty`` as 0 in its
-CompData to requesters.
+by it on input. These are ``dbid`` and ``state`` of CompAck, ``dbid`` of
+WriteData, and ``dbid`` of SnpResp and SnpRespData. The bridge drives
+``dirty`` as 0 in its CompData to requesters.
 
 Incoming RSP and DAT beats are routed by opcode. CompAck and SnpResp go to the
 outbound side, and Comp goes to CA-B. WriteData and SnpRespData go to the
@@ -352,6 +352,12 @@ The ``state`` of a SnpResp or SnpRespData is the state the snooped agent keeps
 (I or S). Its ``dirty`` says that the returned data was modified. The
 ``state`` of a Comp or CompData is the granted state. ``err`` marks an error
 completion, which is a CompData of zeros or a Comp.
+
+The ``state`` of a WriteData beat says whether the home still needs its data.
+M means it does. I means that a snoop answer of the writer has already
+carried the same data to the home (mesh rule 6), and the data must not be
+written again. The bridge treats every state other than I as M on
+``die_dat_in``, and it sends WriteData to the local home with state M.
 
 Requirements on the die (mesh rules)
 ------------------------------------
@@ -378,10 +384,14 @@ caching agents and home node must obey them too.
    answers SnpResp I. After SnpUnique or SnpBackInv the agent keeps I. After
    SnpShared it keeps S or I.
 #. An agent whose WriteBack for the line is issued but not yet completed
-   answers a snoop of that line with SnpRespData (I, ``dirty`` = 1) and still
-   sends the WriteData beat. A WriteBack is issued from the cycle its
-   ``die_req_in_valid`` rises, and the agent must not transfer such an answer
-   on ``die_dat_in`` before that cycle.
+   answers a snoop of that line with SnpRespData (I, ``dirty`` = 1) carrying
+   the WriteBack's data, and still sends the WriteData beat. The answer does
+   not wait for the WriteBack's REQ transfer or its ``die_req_in_valid``. When
+   the answer was transferred on ``die_dat_in`` before the WriteData beat, the
+   beat carries state I (data given). Otherwise it carries state M. The agent
+   gives the data once, so it answers any further snoop of the line SnpResp I
+   until the WriteBack completes. From the WriteBack's issue until its REQ
+   transfer the agent issues no other request for the line.
 #. An agent that receives CompData installs the line in the granted state,
    and then sends CompAck. A ReadShared may be granted S, E or M (E and M occur
    in 4S when the line was held exclusively elsewhere). A CleanUnique may be
@@ -1252,15 +1262,24 @@ its Comp it still answers a snoop of the line with the WriteBack's data (mesh
 rule 6).
 
 A WriteBack's data is given away when the writeback buffer answers a snoop
-with it, when the tracker takes the home's Comp for the WriteBack, or when the
-tracker takes a die SnpRespData that answers a remote snoop of the line after
-the die issued the WriteBack (mesh rule 6). The die's answer gives the data
-away wherever the WriteBack then is: offered on ``die_req_in``, in the REQ
-input skid or in the tracker. A WriteBack that enters the tracker after such
-an answer enters with its data given away. A die answer counts for snoops
-decided from the second cycle after the tracker takes it. A second snoop of
-the line cannot be decided sooner, because the home sends it only after it
-has the first answer.
+with it, when the tracker takes the home's Comp for the WriteBack, when its
+WriteData beat arrives with state I, or when the tracker takes a die
+SnpRespData that answers a remote snoop of the line while the WriteBack is in
+the REQ input skid or in the tracker. A WriteBack that enters the tracker
+after such an answer enters with its data given away. A die answer counts for
+snoops decided from the second cycle after the tracker takes it. A second
+snoop of the line cannot be decided sooner, because the home sends it only
+after it has the first answer. A snoop of a line whose WriteBack the tracker
+does not yet hold goes to the die, which answers SnpResp I once it has given
+the data (mesh rule 6).
+
+A WriteBack whose beat arrives with state I is completed at the bridge. The
+tracker sends the die its Comp (``err`` = 0) and never sends the WriteBack on
+the link, because the home already has the data from the die's answer. The
+tracker sends a WriteBack on the link only with its data, so it has never
+been sent when such a beat arrives. A WriteBack given away in any other way
+is still sent with its data, and the home completes it as stale when the
+socket is no longer present.
 
 The tracker takes every Comp from the link in the cycle the receive routing
 offers it, whatever the state of ``die_rsp_out``, and records it in its
@@ -1278,10 +1297,6 @@ than the snoop.
      - Outcome
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
-   * - No entry, and a WriteBack of the line whose data has been given away
-       is in the REQ input skid or offered on ``die_req_in``
-     - Answered SnpResp I without data. The die is not snooped, because it
-       would answer with the WriteBack's data again (mesh rule 6).
    * - WriteBack, WriteData beat received, data not given away
      - Answered from the writeback buffer with SnpRespData (I, ``dirty`` = 1).
        The die is not snooped.
@@ -1290,7 +1305,8 @@ than the snoop.
        because the home that received it is now responsible for it. A second
        copy could overwrite a newer value at the local home.
    * - WriteBack, WriteData beat not yet received
-     - The snoop waits for the beat, then is answered as above.
+     - The snoop waits for the beat, then is answered as above. A beat with
+       state I gives the data away, so the snoop is answered SnpResp I.
    * - Evict, until the die takes its Comp
      - Answered SnpResp I without data. The die is not snooped, because a die
        that issued Evict no longer holds the line.
@@ -1566,12 +1582,18 @@ Meetings on one line or one resource
        the die takes its Comp
      - Answered SnpResp I at once. The die is not snooped.
    * - Remote snoop answered by the die with SnpRespData after it issued its
-       WriteBack of the line, with the WriteBack in the tracker, in the REQ
-       input skid or still offered on ``die_req_in``
+       WriteBack of the line, before the WriteData beat
+     - The answer goes to the home at once, wherever the WriteBack is. The beat
+       arrives with state I, and the WriteBack gets Comp from the bridge and
+       is not sent on the link. A later snoop of the line is answered SnpResp
+       I, by the die while the tracker does not hold the WriteBack and by the
+       tracker until the die takes the Comp.
+   * - Remote snoop answered by the die with SnpRespData after the WriteData
+       beat, with the WriteBack in the tracker or in the REQ input skid
      - The answer goes to the home, and the WriteBack's data counts as given
        away, also for a WriteBack that the tracker takes later. A later snoop
        of the line is answered SnpResp I until the die takes the WriteBack's
-       Comp.
+       Comp. The WriteBack is sent and completes at the home as stale.
    * - Home's Comp for our WriteBack or Evict while ``die_rsp_out`` does not
        take Comps
      - The tracker takes the Comp at once, and the die's Comp waits in the

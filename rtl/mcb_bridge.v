@@ -282,8 +282,6 @@ module mcb_bridge #(
   wire [          1:0] trk_req_link;
   wire [         47:0] trk_req_next_addr;
   wire                 trk_req_given;
-  wire [          2:0] trk_held_given;
-  wire [        125:0] trk_held_line;
   wire                 trk_give_valid;
   wire [         47:0] trk_give_addr;
   wire [NUM_LINKS-1:0] trk_req_link_full;
@@ -479,8 +477,6 @@ module mcb_bridge #(
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_given     (trk_req_given),
-      .trk_held_given    (trk_held_given),
-      .trk_held_line     (trk_held_line),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),
       .trk_req_link_full (trk_req_link_full),
@@ -885,8 +881,6 @@ module mcb_bridge #(
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_given     (trk_req_given),
-      .trk_held_given    (trk_held_given),
-      .trk_held_line     (trk_held_line),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),
       .trk_req_link_full (trk_req_link_full),

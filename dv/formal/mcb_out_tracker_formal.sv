@@ -22,8 +22,6 @@ module mcb_out_tracker_formal #(
     // Every other input is left free
     input wire [          1:0] cfg_socket_id,
     input wire                 trk_req_given,
-    input wire [          2:0] trk_held_given,
-    input wire [        125:0] trk_held_line,
     input wire [NUM_LINKS-1:0] link_up,
     input wire [NUM_LINKS-1:0] link_down_set,
     input wire                 trk_rsp_in_valid,
@@ -163,8 +161,6 @@ module mcb_out_tracker_formal #(
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
       .trk_req_given     (trk_req_given),
-      .trk_held_given    (trk_held_given),
-      .trk_held_line     (trk_held_line),
       .trk_give_valid    (),
       .trk_give_addr     (),
       .trk_req_link_full (trk_req_link_full),

@@ -51,6 +51,7 @@ module mcb_out_tracker_sva #(
     input logic [$clog2(ENTRIES)-1:0] free_idx,
     input logic                       alloc_fire,
     input logic                       wd_fire,
+    input logic                       wd_given,
     input logic [$clog2(ENTRIES)-1:0] wd_idx,
     input logic [        ENTRIES-1:0] ent_sent,
     input logic                       sent_valid,
@@ -139,7 +140,7 @@ module mcb_out_tracker_sva #(
       for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_fire && (int'(free_idx) == e)) given_seen[e] <= alloc_given;
         else if ((lb_rd_grant && (int'(lb_rd_idx) == e)) || (comp_wbev && (int'(lrsp_idx) == e)) ||
-                 ent_given[e])
+                 (wd_given && (int'(wd_idx) == e)) || ent_given[e])
           given_seen[e] <= 1'b1;
       end
     end
@@ -313,13 +314,16 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ack_retire && ent_fwd[ack_idx] |-> ent_comp[ack_idx] || comp_same);
 
-  // Send each WriteBack once, into a queue with room
+  // Send each WriteBack once, into a queue with room, and never one completed here
   a_wb_sent_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> ent_valid[sent_idx] && ent_wb[sent_idx] && !ent_sent[sent_idx]);
   a_wb_sent_with_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> ent_wd[sent_idx] || (wd_fire && (sent_idx == wd_idx)));
+  a_wb_given_beat_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> !ent_comp[sent_idx] && !(wd_given && (sent_idx == wd_idx)));
   a_wb_send_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_push |-> send_room[int'(send_link)%NUM_LINKS] && (int'(send_link) < NUM_LINKS));
@@ -411,6 +415,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .free_idx(free_idx),
     .alloc_fire(alloc_fire),
     .wd_fire(wd_fire),
+    .wd_given(wd_given),
     .wd_idx(wd_idx),
     .ent_sent(ent_sent_q),
     .sent_valid(sent_valid),

@@ -171,7 +171,14 @@ def give_then_write_back(bench, line, delay, log):
         log["value"] = value
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
         agent.snooping.add(line)
-        agent.env.after(delay, lambda: agent.env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line)))
+        agent.given.add(line)
+
+        def send():
+            # A beat not yet queued now follows the answer and carries state I
+            agent.given_first.add(line)
+            agent.env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
+
+        agent.env.after(delay, send)
 
     agent._remote_snoop = snoop
 

@@ -20,7 +20,7 @@ from tlm.agents import new_id  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
-                          WRITE_DATA, I, Msg)
+                          WRITE_DATA, I, M, Msg)
 
 REQUESTER = 0
 HOME = 1
@@ -102,8 +102,10 @@ def let_one_through(bench, driver):
 def answer_behind_write_back(bench, line, delay, log):
     """Replace the requester die's snoop handling for line with mesh rule 6 on a WriteBack issued on the snoop.
 
-    The WriteBack's REQ goes first. delay cycles after its transfer the die answers SnpRespData
-    (I, dirty = 1) with the WriteBack's data, and the WriteData beat follows the answer on die_dat_in.
+    The WriteBack's REQ goes first. delay cycles after its transfer the die sends the WriteData beat
+    (state M) and then answers SnpRespData (I, dirty = 1) with the WriteBack's data. The beat goes
+    first, so the bridge learns of the gift only from the answer while the WriteBack waits in the
+    REQ input.
     """
     agent = bench.world.agent(REQUESTER, line)
     plain = agent._remote_snoop
@@ -125,17 +127,18 @@ def answer_behind_write_back(bench, line, delay, log):
         agent.by_txnid[txnid] = line
         agent.state[line] = I
         agent.writebacks[line] = value
+        agent.given.add(line)
         agent.snooping.add(line)
         log["value"] = value
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
-        beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=value)
+        beat = Msg(WRITE_DATA, txnid=txnid, state=M, dirty=1, data=value)
 
-        def answer_then_beat():
-            env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
+        def beat_then_answer():
             env.send(REQUESTER, "dat_in", beat)
+            env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
 
         env.send(REQUESTER, "req_in", Msg(WRITE_BACK, addr=line << LINE_SHIFT, txnid=txnid),
-                 lambda: env.after(delay, answer_then_beat))
+                 lambda: env.after(delay, beat_then_answer))
 
     agent._remote_snoop = snoop
 

@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.tlm import scenarios  # noqa: E402
 from dv.tlm.ideal import IdealSystem  # noqa: E402
 from dv.tlm.refmodel import (COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,  # noqa: E402
-                             SNP_RESP, SNP_UNIQUE, WRITE_BACK, E, I, S, CoherenceError, Msg,
+                             SNP_RESP, SNP_UNIQUE, WRITE_BACK, E, I, M, S, CoherenceError, Msg,
                              RangeMap, RefModel)
 
 TIGHT = dict(lines_per_home=6, filter_sets=2, filter_ways=2)
@@ -196,7 +196,7 @@ def test_lost_write_at_quiescence():
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    model.observe(1, "dat_in", Msg(2, txnid=2, dirty=1, data=0x77))
+    model.observe(1, "dat_in", Msg(2, txnid=2, state=M, dirty=1, data=0x77))
     model.observe(1, "rsp_out", Msg(COMP, txnid=2))
     with pytest.raises(CoherenceError) as caught:
         model.check_quiescent()

@@ -66,7 +66,7 @@ class Tracker:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
                 "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
-                "trk_req_next_addr", "trk_req_given", "trk_held_given", "trk_held_line", "trk_rsp_in_opcode",
+                "trk_req_next_addr", "trk_req_given", "trk_rsp_in_opcode",
                 "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err", "trk_rsp_in_state", "trk_dat_in_opcode",
                 "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",
@@ -403,7 +403,8 @@ async def test_writeback_rate(dut):
                 "trk_req_link": HOME_LINK}
 
     def beat(k):
-        return {"trk_dat_in_opcode": DDAT_WRITE_DATA, "trk_dat_in_txnid": 0x200 + k, "trk_dat_in_data": pattern(k)}
+        return {"trk_dat_in_opcode": DDAT_WRITE_DATA, "trk_dat_in_txnid": 0x200 + k, "trk_dat_in_state": STATE_M,
+                "trk_dat_in_data": pattern(k)}
 
     requests = cocotb.start_soon(stream(dut, "trk_req_valid", "trk_req_ready", count, request))
     await RisingEdge(dut.clk)

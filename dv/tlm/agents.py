@@ -43,6 +43,8 @@ class CachingAgent:
         self.by_txnid = {}
         self.snooping = set()
         self.writebacks = {}
+        self.given = set()
+        self.given_first = set()
         self.txnids = txnids
         self.offsets = False
         self.snoop_delay = 0
@@ -107,8 +109,7 @@ class CachingAgent:
             data = self.data.get(line, 0)
             self.state[line] = I
             self.writebacks[line] = data
-            beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=data)
-            self.env.send(self.socket, "req_in", msg, lambda: self.env.send(self.socket, "dat_in", beat))
+            self.env.send(self.socket, "req_in", msg, lambda: self._write_data(line, txnid, data))
         else:
             if op == EVICT:
                 self.state[line] = I
@@ -128,18 +129,30 @@ class CachingAgent:
             self.env.send(self.socket, "rsp_in", Msg(COMP_ACK, txnid=msg.dbid))
         elif op in (WRITE_BACK, EVICT):
             self.writebacks.pop(line, None)
+            self.given.discard(line)
+            self.given_first.discard(line)
         else:
             raise AssertionError(f"socket {self.socket} read of line {line:#x} answered with Comp")
+
+    def _write_data(self, line, txnid, data):
+        # Send the beat with state I when a snoop answer already carried its data (mesh rule 6)
+        state = I if line in self.given_first else M
+        self.env.send(self.socket, "dat_in", Msg(WRITE_DATA, txnid=txnid, state=state, dirty=1, data=data))
 
     def _remote_snoop(self, msg):
         line = msg.line
         held = self.state.get(line, I)
         kept = S if msg.op == SNP_SHARED and held != I else I
         self.state[line] = kept
-        # Until its Comp arrives a WriteBack's data answers every snoop that reaches the die
-        if line in self.writebacks:
+        # Until its Comp arrives a WriteBack's data answers the first snoop that reaches the die,
+        # whether or not the WriteBack has been offered on die_req_in
+        if line in self.writebacks and line not in self.given:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=self.writebacks[line])
             channel = "dat_in"
+            self.given.add(line)
+        elif line in self.writebacks:
+            answer = Msg(SNP_RESP, txnid=msg.txnid, state=I)
+            channel = "rsp_in"
         elif held == I or (held in (S, E) and self.clean_without_data):
             answer = Msg(SNP_RESP, txnid=msg.txnid, state=kept)
             channel = "rsp_in"
@@ -147,7 +160,13 @@ class CachingAgent:
             answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=kept, dirty=int(held == M), data=self.data[line])
             channel = "dat_in"
         self.snooping.add(line)
-        send = lambda: self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))  # noqa: E731
+        gives = line in self.writebacks and channel == "dat_in"
+
+        def send():
+            # A beat queued after this answer is transferred after it on die_dat_in
+            if gives:
+                self.given_first.add(line)
+            self.env.send(self.socket, channel, answer, lambda: self.snooping.discard(line))
         # Hold the answer back by snoop_delay cycles when a test asks for a slow die
         if self.snoop_delay:
             self.env.after(self.snoop_delay, send)

@@ -120,6 +120,8 @@ class RefModel:
         self.home_snoops = {}
         self.lost = set()
         self.granted_lines = {}
+        # (socket, line) of die snoop answers with data since the socket's last grant of the line
+        self.answered_data = set()
         self.stats = Counter()
         # Set by tests whose die has several requesters ask for one line (mesh rule 2)
         self.several_requesters = False
@@ -225,6 +227,12 @@ class RefModel:
         if request is None or request.kind != WRITE_BACK or request.data_seen:
             self._fail("protocol", f"socket {socket} WriteData txnid {msg.txnid} matches no WriteBack")
         request.data_seen = True
+        # Mesh rule 6: the beat says whether a snoop answer carried its data first
+        given = (socket, request.line) in self.answered_data
+        self.answered_data.discard((socket, request.line))
+        if msg.state != (I if given else M):
+            self._fail("protocol", f"socket {socket} WriteData for line {request.line:#x} has state "
+                                   f"{self._name(msg.state)}, expected {'I' if given else 'M'}")
         if request.wb_value is not None and (msg.data != request.wb_value or not msg.dirty):
             self._fail("data", f"socket {socket} WriteData for line {request.line:#x} is not the modified line")
 
@@ -236,6 +244,7 @@ class RefModel:
             self._fail("response", f"socket {socket} {REQ_NAMES[request.kind]} answered with CompData")
         request.done = True
         del self.requests[(socket, msg.txnid)]
+        self.answered_data.discard((socket, request.line))
         if self._error_response(request, msg):
             # The requester installs I from an error CompData, whatever it held before its request
             self.view[(socket, request.line)] = I
@@ -323,6 +332,8 @@ class RefModel:
             self._fail("snoop", f"socket {socket} drops modified line {line:#x} answering {SNP_NAMES[op]}")
         if has_data and msg.data != self.golden.get(line, 0):
             self._fail("data", f"socket {socket} snoop data for line {line:#x} is stale")
+        if has_data:
+            self.answered_data.add((socket, line))
         self.view[(socket, line)] = kept
 
     # Local home side (the bridge as CA-B)

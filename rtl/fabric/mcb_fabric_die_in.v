@@ -54,16 +54,14 @@ module mcb_fabric_die_in #(
     input wire [ 16*2-1:0] cfg_range_home,
 
     // Tracker requests
-    output wire         trk_req_valid,
-    input  wire         trk_req_ready,
-    output wire [  2:0] trk_req_opcode,
-    output wire [ 47:0] trk_req_addr,
-    output wire [  9:0] trk_req_txnid,
-    output wire [  1:0] trk_req_link,
-    output wire [ 47:0] trk_req_next_addr,
-    output wire         trk_req_given,
-    output wire [  2:0] trk_held_given,
-    output wire [125:0] trk_held_line,
+    output wire        trk_req_valid,
+    input  wire        trk_req_ready,
+    output wire [ 2:0] trk_req_opcode,
+    output wire [47:0] trk_req_addr,
+    output wire [ 9:0] trk_req_txnid,
+    output wire [ 1:0] trk_req_link,
+    output wire [47:0] trk_req_next_addr,
+    output wire        trk_req_given,
 
     // Line of a die SnpRespData that the tracker has just taken
     input wire                 trk_give_valid,
@@ -339,43 +337,16 @@ module mcb_fabric_die_in #(
   wire report_snp_s1 = report_grant_s1[2];
   wire report_free_req_s1 = report_grant_s1[3];
 
-  // Mark a WriteBack offered on die_req_in whose line the die has answered with data, because
-  // the skid takes it with its data given away
+  // Mark given WriteBacks inside the REQ skid only. One still offered on die_req_in has not sent
+  // its WriteData, so the die marks that beat instead.
   wire [LINE_ADDR_W-1:0] give_line = trk_give_addr[ADDR_W-1:OFFSET_W];
-  wire port_give = trk_give_valid && die_req_in_valid && (die_req_in_opcode == MCB_DREQ_WRITE_BACK) &&
-      (die_req_in_addr[ADDR_W-1:OFFSET_W] == give_line);
   wire req_push = die_req_in_valid && die_req_in_ready;
-  reg port_given_q;
-  reg [LINE_ADDR_W-1:0] port_line_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_given_q <= 1'b0;
-    end else if (req_push) begin
-      port_given_q <= 1'b0;
-    end else if (port_give) begin
-      port_given_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (port_give) begin
-      port_line_q <= give_line;
-    end
-  end
-
-  // Report the given WriteBacks to the tracker, whose snoops of their lines get SnpResp I
-  wire [1:0] shadow_held_given;
-  wire [2*LINE_ADDR_W-1:0] shadow_held_line;
-
-  assign trk_held_given = {port_given_q, shadow_held_given};
-  assign trk_held_line  = {port_line_q, shadow_held_line};
 
   // Keep a DAT head offered to the tracker routed there until taken, even if a later WriteBack
   // with its txnid enters the REQ skid and would claim it
   wire head_trk_valid_s1;
   wire head_trk_ready_s1;
-  reg  head_trk_hold_q;
+  reg head_trk_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,7 +381,6 @@ module mcb_fabric_die_in #(
       .die_req_push_opcode(die_req_in_opcode),
       .die_req_push_txnid (die_req_in_txnid),
       .die_req_push_line  (die_req_in_addr[ADDR_W-1:OFFSET_W]),
-      .die_req_push_given (port_given_q || port_give),
       .req_pop_s1         (req_fire_s1),
       .req_pop_remote_s1  (req_fire_s1 && req_to_trk_s1 && (req_opcode_s1 == MCB_DREQ_WRITE_BACK)),
       .req_opcode_s1      (req_opcode_s1),
@@ -418,8 +388,6 @@ module mcb_fabric_die_in #(
       .give_valid         (trk_give_valid),
       .give_line          (give_line),
       .req_given_s1       (trk_req_given),
-      .held_given         (shadow_held_given),
-      .held_line          (shadow_held_line),
       .err_req_valid_s1   (err_req_valid_s1),
       .err_req_ready_s1   (err_req_ready_s1),
       .wd_valid_s1        (wd_valid_s1),

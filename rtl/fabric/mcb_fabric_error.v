@@ -8,7 +8,6 @@ module mcb_fabric_error (
     input wire [ 2:0] die_req_push_opcode,
     input wire [ 9:0] die_req_push_txnid,
     input wire [41:0] die_req_push_line,
-    input wire        die_req_push_given,
     input wire        req_pop_s1,
     input wire        req_pop_remote_s1,
     input wire [ 2:0] req_opcode_s1,
@@ -18,8 +17,6 @@ module mcb_fabric_error (
     input  wire        give_valid,
     input  wire [41:0] give_line,
     output wire        req_given_s1,
-    output wire [ 1:0] held_given,
-    output wire [83:0] held_line,
 
     input  wire err_req_valid_s1,
     output reg  err_req_ready_s1,
@@ -259,8 +256,6 @@ module mcb_fabric_error (
   end
 
   assign req_given_s1 = shadow_given_q[shadow_head_q];
-  assign held_given = shadow_valid_q & shadow_wb_q & shadow_given_q;
-  assign held_line = {shadow_line_q[1], shadow_line_q[0]};
 
   // Track WriteBacks inside the REQ skid
   always @(posedge clk or negedge rst_n) begin
@@ -279,7 +274,7 @@ module mcb_fabric_error (
       if (die_req_push) begin
         shadow_valid_q[shadow_tail_q] <= 1'b1;
         shadow_wb_q[shadow_tail_q] <= (die_req_push_opcode == MCB_DREQ_WRITE_BACK);
-        shadow_given_q[shadow_tail_q] <= die_req_push_given;
+        shadow_given_q[shadow_tail_q] <= 1'b0;
         shadow_tail_q <= !shadow_tail_q;
       end
     end

@@ -24,10 +24,6 @@ module mcb_out_tracker #(
     input  wire [ 1:0] trk_req_link,
     input  wire        trk_req_given,
 
-    // WriteBacks in the fabric port whose data the die has given away
-    input wire [  2:0] trk_held_given,
-    input wire [125:0] trk_held_line,
-
     // Line of the next request at the tracker input
     // Line offset bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -257,8 +253,8 @@ module mcb_out_tracker #(
   wire req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
 
   // A WriteBack enters with its data given away when the die has answered a snoop of its line
-  // with that data. The fabric port marks one that was on its way in, and the answer line of
-  // this cycle is compared here.
+  // with that data. The fabric port marks one in its REQ skid, and the answer line of this cycle
+  // is compared here.
   wire give_valid;
   wire [LINE_W-1:0] give_line;
   wire alloc_given = req_is_wb && (trk_req_given || (give_valid && (give_line == req_line)));
@@ -321,6 +317,10 @@ module mcb_out_tracker #(
 
   // WriteData always goes in at once, so the die DAT channel never waits on REQ credits
   wire wd_fire = trk_dat_in_valid && in_wd && wd_hit;
+
+  // A beat with state I says the die has already answered a snoop with this data. Its WriteBack
+  // is completed here and never sent, because the home already has the data.
+  wire wd_given = wd_fire && (trk_dat_in_state == MCB_STATE_I);
   wire wd_bad = trk_dat_in_valid && in_wd && !wd_hit;
   wire dat_other_bad = trk_dat_in_valid && !in_wd && !in_srd;
   wire rsnp_dat_ready;
@@ -329,8 +329,9 @@ module mcb_out_tracker #(
   // WriteBacks and the line buffer
   // A WriteBack is built only once its link is UP or DOWN, so the link's send queue holds only
   // WriteBacks that the link can take
-  wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ent_open;
-  wire wd_open = |(wd_match & ent_open);
+  wire [ENTRIES-1:0] ent_wb_ready = ent_valid_q & ent_wb & ent_wd_q & ~ent_sent_q & ~ent_comp_q &
+      ent_open;
+  wire wd_open = |(wd_match & ent_open) && !wd_given;
   wire lb_rd_req;
   wire [EW-1:0] lb_rd_idx;
   wire lb_rd_grant;
@@ -480,6 +481,8 @@ module mcb_out_tracker #(
       .ent_ack           (ent_ack_q),
       .ent_hold          (ent_hold_q),
       .down_need         (down_need),
+      .local_comp_valid  (wd_given),
+      .local_comp_idx    (wd_idx),
       .ent_txnid         (ent_txnid_q),
       .ent_link          (ent_link_q),
       .ent_fwd_link      (ent_fwd_link_q),
@@ -569,6 +572,9 @@ module mcb_out_tracker #(
           if (wd_fire && (wd_idx == e[EW-1:0])) begin
             ent_wd_q[e] <= 1'b1;
           end
+          if (wd_given && (wd_idx == e[EW-1:0])) begin
+            ent_comp_q[e] <= 1'b1;
+          end
           if ((sent_valid && (sent_idx == e[EW-1:0])) || issue_sent_match[e]) begin
             ent_sent_q[e] <= 1'b1;
           end
@@ -589,7 +595,7 @@ module mcb_out_tracker #(
             ent_ack_q[e] <= 1'b1;
           end
           if ((lb_rd_grant && (lb_rd_idx == e[EW-1:0])) || (comp_wbev && (lrsp_idx == e[EW-1:0])) ||
-              ent_given[e]) begin
+              (wd_given && (wd_idx == e[EW-1:0])) || ent_given[e]) begin
             ent_answered_q[e] <= 1'b1;
           end
           if (down_data && (down_idx == e[EW-1:0])) begin
@@ -681,14 +687,13 @@ module mcb_out_tracker #(
       .new_valid         (alloc_fire && alloc_given),
       .new_idx           (free_idx),
       .new_line          (req_line),
-      .held_given        (trk_held_given),
-      .held_line         (trk_held_line),
       .ent_given         (ent_given),
       .give_valid        (give_valid),
       .give_line         (give_line),
       .home_comp_valid   (comp_wbev),
       .home_comp_idx     (lrsp_idx),
       .wd_event_valid    (wd_fire),
+      .wd_event_given    (wd_given),
       .wd_event_idx      (wd_idx),
       .retire_valid      (retire_valid),
       .retire_idx        (retire_idx),

@@ -12,16 +12,20 @@ module mcb_out_tracker_comp #(
     input wire [NUM_LINKS-1:0] link_down,
 
     // Entries
-    input wire [   ENTRIES-1:0] ent_valid,
-    input wire [   ENTRIES-1:0] ent_read,
-    input wire [   ENTRIES-1:0] ent_wb,
-    input wire [   ENTRIES-1:0] ent_sent,
-    input wire [   ENTRIES-1:0] ent_data,
-    input wire [   ENTRIES-1:0] ent_comp,
-    input wire [   ENTRIES-1:0] ent_fwd,
-    input wire [   ENTRIES-1:0] ent_ack,
-    input wire [   ENTRIES-1:0] ent_hold,
-    input wire [   ENTRIES-1:0] down_need,
+    input wire [ENTRIES-1:0] ent_valid,
+    input wire [ENTRIES-1:0] ent_read,
+    input wire [ENTRIES-1:0] ent_wb,
+    input wire [ENTRIES-1:0] ent_sent,
+    input wire [ENTRIES-1:0] ent_data,
+    input wire [ENTRIES-1:0] ent_comp,
+    input wire [ENTRIES-1:0] ent_fwd,
+    input wire [ENTRIES-1:0] ent_ack,
+    input wire [ENTRIES-1:0] ent_hold,
+    input wire [ENTRIES-1:0] down_need,
+
+    // WriteBacks completed here, whose data the die has given away
+    input wire                  local_comp_valid,
+    input wire [        EW-1:0] local_comp_idx,
     input wire [ENTRIES*10-1:0] ent_txnid,
     input wire [ ENTRIES*2-1:0] ent_link,
     input wire [ ENTRIES*2-1:0] ent_fwd_link,
@@ -153,6 +157,16 @@ module mcb_out_tracker_comp #(
   ) u_down_decode (
       .index (down_idx),
       .onehot(down_sel)
+  );
+
+  wire [ENTRIES-1:0] local_sel;
+
+  mcb_decode #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_local_decode (
+      .index (local_comp_idx),
+      .onehot(local_sel)
   );
 
   // Die output registers
@@ -446,7 +460,8 @@ module mcb_out_tracker_comp #(
 
   assign down_data = down_read_data || down_read_fwd;
 
-  // Keep each home Comp for a WriteBack or Evict in its entry while the die output is busy
+  // Keep each home Comp for a WriteBack or Evict in its entry while the die output is busy. A
+  // local Comp always waits here, so it never competes with the home's Comp for the direct path.
   reg  [ENTRIES-1:0] owe_comp_q;
   reg  [ENTRIES-1:0] owe_err_q;
   wire               owe_comp_valid;
@@ -490,7 +505,7 @@ module mcb_out_tracker_comp #(
       owe_comp_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        if (comp_keep && lrsp_sel[e]) begin
+        if ((comp_keep && lrsp_sel[e]) || (local_comp_valid && local_sel[e])) begin
           owe_comp_q[e] <= 1'b1;
         end else if (owe_comp_take && owe_comp_sel[e]) begin
           owe_comp_q[e] <= 1'b0;
@@ -504,6 +519,8 @@ module mcb_out_tracker_comp #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (comp_keep && lrsp_sel[e]) begin
         owe_err_q[e] <= lrsp_err;
+      end else if (local_comp_valid && local_sel[e]) begin
+        owe_err_q[e] <= 1'b0;
       end
     end
   end

@@ -33,11 +33,10 @@ module mcb_out_tracker_rsnp_state #(
     input wire                      new_valid,
     input wire [            EW-1:0] new_idx,
     input wire [        LINE_W-1:0] new_line,
-    input wire [               2:0] held_given,
-    input wire [      3*LINE_W-1:0] held_line,
     input wire                      home_comp_valid,
     input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
+    input wire                      wd_event_given,
     input wire [            EW-1:0] wd_event_idx,
     input wire [       RETIRES-1:0] retire_valid,
     input wire [    RETIRES*EW-1:0] retire_idx,
@@ -170,8 +169,8 @@ module mcb_out_tracker_rsnp_state #(
   reg [ LINE_W-1:0] s1_line_q;
   reg [ENTRIES-1:0] s1_hit;
 
-  // A WriteBack taken in this cycle with its data given away counts as a live entry, because the
-  // fabric port no longer reports it
+  // A WriteBack taken in this cycle with its data given away counts as a live entry, so the snoop
+  // is answered I here rather than at the die
   always @* begin : cam
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
@@ -183,7 +182,6 @@ module mcb_out_tracker_rsnp_state #(
   // Stage 2, decide from the live entry
   reg               s2_valid_q;
   reg [     FW-1:0] s2_flat_q;
-  reg [ LINE_W-1:0] s2_line_q;
   reg [ENTRIES-1:0] s2_hit_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -200,7 +198,6 @@ module mcb_out_tracker_rsnp_state #(
     s1_flat_q <= alloc_flat;
     s1_line_q <= alloc_line;
     s2_flat_q <= s1_flat_q;
-    s2_line_q <= s1_line_q;
     s2_hit_q  <= s1_hit;
   end
 
@@ -228,25 +225,14 @@ module mcb_out_tracker_rsnp_state #(
     end
   end
 
-  // A WriteBack still in the fabric port whose data the die has given away
-  reg s2_held_given;
-
-  always @* begin : held_match
-    integer h;
-    s2_held_given = 1'b0;
-    for (h = 0; h < 3; h = h + 1) begin
-      s2_held_given = s2_held_given || (held_given[h] && (held_line[h*LINE_W+:LINE_W] == s2_line_q));
-    end
-  end
-
-  wire       s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
-  wire       s2_answered_now = lb_rd_grant && (lb_rd_idx == s2_idx);
-  wire       s2_home_comp_now = home_comp_valid && (home_comp_idx == s2_idx);
-  reg  [2:0] s2_state;
+  wire s2_wd_now = wd_event_valid && (wd_event_idx == s2_idx);
+  wire s2_answered_now = (lb_rd_grant && (lb_rd_idx == s2_idx)) || (s2_wd_now && wd_event_given);
+  wire s2_home_comp_now = home_comp_valid && (home_comp_idx == s2_idx);
+  reg [2:0] s2_state;
 
   always @* begin
     if (!s2_any) begin
-      s2_state = s2_held_given ? ST_ANS_I : ST_DIE;
+      s2_state = ST_DIE;
     end else if (s2_wb && (s2_answered || s2_given || s2_answered_now || s2_home_comp_now)) begin
       s2_state = ST_ANS_I;
     end else if (s2_wb) begin
@@ -345,7 +331,7 @@ module mcb_out_tracker_rsnp_state #(
         end
         ST_WAIT_WD: begin
           if (wd_event_valid && (wd_event_idx == rs_wait_q[t])) begin
-            rs_state_next[t*3+:3] = ST_ANS_LB;
+            rs_state_next[t*3+:3] = wd_event_given ? ST_ANS_I : ST_ANS_LB;
           end
         end
         ST_DIE: begin
