@@ -1033,7 +1033,9 @@ answers each request as follows.
        A CleanUnique is always answered with CompData (E or M).
    * - WriteBack
      - The bridge waits for the WriteData beat, sends WriteBack with the line,
-       and answers Comp (state I) when the home's Comp arrives.
+       and answers Comp (state I) when the home's Comp arrives. A beat with
+       state I is answered Comp (state I) by the bridge, and no WriteBack is
+       sent.
    * - Evict
      - The bridge sends Evict and answers Comp (state I) when the home's Comp
        arrives.

@@ -331,8 +331,9 @@ named state of the outbound tracker entry.
      - (none)
    * - ``test_bridge_2s_wb_paths.py::test_answer_before_tracker_take``
      - With all 128 tracker entries holding reads, the die's WriteBack is
-       taken into the REQ input and the die then answers the home's
-       SnpShared with the WriteBack's data. A SnpShared of the line added at
+       taken into the REQ input, and the die sends its WriteData beat with
+       state M and then answers the home's SnpShared with the WriteBack's
+       data. A SnpShared of the line added at
        the PHY before the WriteBack's Comp is answered SnpResp I without
        data, and memory ends with the home core's newer value. The die's
        answer delay is swept.
@@ -343,6 +344,17 @@ named state of the outbound tracker entry.
        of the line added at the PHY after the home core wrote it is
        answered SnpResp I without data. The number of Evicts and the
        snoop's offset after the Comp are swept.
+     - (none)
+   * - ``test_bridge_2s_wb_beat.py::test_beat_given_after_answer``
+     - With all 128 tracker entries holding reads and three more reads
+       queued, the die's WriteBack is queued on ``die_req_in`` and the die
+       answers the home core's snoop with its data at once. The home's
+       answer must come before the tracker drains. The beat then has state
+       I, the WriteBack gets Comp without going on the link, and the local
+       home gets the data once. A SnpShared of the line added at the PHY,
+       while the WriteBack is queued or after its beat with the die's Comp
+       held, is answered SnpResp I, and in the second case the die is not
+       snooped.
      - (none)
 
 Back-invalidation
