@@ -1260,8 +1260,8 @@ cycles after the snoop is taken, and the state changes of that cycle count.
 The tracker holds a WriteBack or Evict from the cycle it takes the request
 to the end of the cycle after the die takes its Comp on ``die_rsp_out``. The
 entry is not released when the home's Comp arrives, because until the die has
-its Comp it still answers a snoop of the line with the WriteBack's data (mesh
-rule 6).
+its Comp it can still answer a snoop of the line with the WriteBack's data
+(mesh rule 6).
 
 A WriteBack's data is given away when the writeback buffer answers a snoop
 with it, when the tracker takes the home's Comp for the WriteBack, when its

@@ -237,13 +237,13 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
 async def test_answer_before_tracker_take(dut):
     """A snoop after the die gave its WriteBack's data from the REQ input gets SnpResp I.
 
-    The tracker is full, so the die's WriteBack waits in the REQ input after its transfer, and the die
-    answers the home's SnpShared with SnpRespData (I, dirty = 1) and that data (mesh rule 6). The home
-    then owns the data ("Remote snoops at the requesting bridge": the data goes to the home once). The
-    specification counts the data as given away only when the tracker took the WriteBack by the cycle of
-    the die's answer, so this case checks the rule as the case states it: a later SnpShared of the line
-    before the WriteBack's Comp must be answered SnpResp I without data, and the home's newer value must
-    stay in memory. The die's answer delay after the WriteBack's transfer is swept.
+    The tracker is full, so the die's WriteBack waits in the REQ input after its transfer. The die sends
+    its WriteData beat with state M, which waits in the fabric port, and then answers the home's
+    SnpShared with SnpRespData (I, dirty = 1) and that data (mesh rule 6). The home then owns the data
+    ("Remote snoops at the requesting bridge": the data goes to the home once), and only the REQ skid's
+    mark says so. A later SnpShared of the line before the WriteBack's Comp must be answered SnpResp I
+    without data, and the home's newer value must stay in memory. The die's answer delay after the
+    WriteBack's transfer is swept.
     """
     lines = world_lines(len(ANSWER_DELAYS), TRACKER_ENTRIES)
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)

@@ -225,7 +225,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early (seed 5 at a grant of M for a clean line, seed 21 at the transaction watchdog), a read's filter allocation in a crowded set has no bounded wait, a die snoop answer can wait for its WriteBack to be offered on `die_req_in`, one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early (seed 5 at a grant of M for a clean line, seed 21 at the transaction watchdog), a read's filter allocation in a crowded set has no bounded wait, one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
