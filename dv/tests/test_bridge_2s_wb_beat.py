@@ -17,8 +17,8 @@ from test_bridge_2s_wb_paths import (TRACKER_ENTRIES, answer_problem, fill_lines
                                      new_kicker, world_lines, write_home_line_back)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
-from tlm.refmodel import (COMP, COMP_DATA, LINE_SHIFT, READ_SHARED, SNP_RESP, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
-                          WRITE_DATA, I)
+from tlm.refmodel import (COMP, COMP_DATA, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA,  # noqa: E402
+                          I)
 
 REQUESTER = 0
 HOME = 1
@@ -107,7 +107,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
                f"edge {arrived} answered {answer and answer[1]} at edge {answer and answer[0]}, die Comp at edge "
                f"{comp and comp[0]}, die_rsp_out released at edge {released}")
 
-    # The die's answer reaches the home while the tracker is still full
+    # Check that the die's answer reached the home while the tracker was full
     if given is None or given[3].data != value or not given[3].dirty:
         bench.fail(f"{label}: the die did not give its WriteBack's data ({given})")
     elif request is not None and request[0] <= given[0]:
@@ -118,7 +118,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
         bench.fail(f"{label}: the home's snoop answer at edge {home_answer[0]} waited for the tracker to drain "
                    f"(first fill CompData at edge {first_fill})")
 
-    # The beat says the data was given, and the WriteBack ends at the bridge
+    # Check the beat's state and that the WriteBack ended at the bridge
     if beat[3].state != I or beat[3].data != value:
         bench.fail(f"{label}: setup sent the beat with state {beat[3].state}; mesh rule 6 asks for I after the answer")
     if sent:
@@ -130,7 +130,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
     if comp is None or comp[3].err:
         bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
 
-    # The extra snoop gets SnpResp I, and after the beat it is answered without the die
+    # Check the extra snoop's answer, and that the die was not snooped after the beat
     problem = answer_problem(answer)
     if problem:
         bench.fail(f"{label}: {problem}")
