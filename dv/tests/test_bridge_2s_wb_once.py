@@ -96,10 +96,6 @@ async def writeback_given_once(dut, given, second, queued=False):
     world = bench.world
     bench.probing = True
     world.model.several_requesters = True
-    world.model.given_beats = True
-    for socket in (REQUESTER, HOME):
-        for agent in world.dies[socket].agents:
-            agent.mark_given_beat = True
     kicker = Kicker(bench)
     line, held_line = world.lines[HOME][0:2]
     spares = world.lines[HOME][2:4] if queued else world.lines[HOME][2:3]

@@ -195,10 +195,6 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines, agents_per_socket=2)
     world = bench.world
     world.model.several_requesters = True
-    world.model.given_beats = True
-    for socket in SOCKETS:
-        for agent in world.dies[socket].agents:
-            agent.mark_given_beat = True
     kicker = Kicker(bench)
     line, held_line = lines[HOME][0:2]
     spares = lines[HOME][2:4] if queued else lines[HOME][2:3]

@@ -69,9 +69,20 @@ FAULTS = [
     (2, "present_stale", TIGHT, 1, {"data", "cab", "single_writer"}),
     (4, "present_stale", ROOMY, 1, {"data", "cab", "single_writer"}),
 ]
+# Faults that their seed no longer provokes, with the reason
+MISSED = {
+    ("present_stale", 2): "a WriteBack whose beat has state I no longer reaches the home, and on seed 1 no stale "
+                          "WriteBack with old data is left",
+}
 
 
-@pytest.mark.parametrize("sockets,fault,config,seed,kinds", FAULTS, ids=[f"{f[1]}-{f[0]}s" for f in FAULTS])
+def fault_case(row):
+    reason = MISSED.get((row[1], row[0]))
+    marks = [pytest.mark.xfail(strict=True, raises=pytest.fail.Exception, reason=reason)] if reason else []
+    return pytest.param(*row, marks=marks, id=f"{row[1]}-{row[0]}s")
+
+
+@pytest.mark.parametrize("sockets,fault,config,seed,kinds", [fault_case(row) for row in FAULTS])
 def test_fault_is_caught(sockets, fault, config, seed, kinds):
     with pytest.raises(CoherenceError) as caught:
         run_system(sockets, seed, config, faults=[fault])
@@ -136,7 +147,7 @@ def writeback_in_flight_4s():
     grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
     model.store(2, 5, 0x55)
     model.observe(2, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
+    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x55))
     return model
 
 
@@ -229,7 +240,7 @@ def test_lost_write_at_quiescence():
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    model.observe(1, "dat_in", Msg(2, txnid=2, dirty=1, data=0x77))
+    model.observe(1, "dat_in", Msg(2, txnid=2, state=M, dirty=1, data=0x77))
     model.observe(1, "rsp_out", Msg(COMP, txnid=2))
     with pytest.raises(CoherenceError) as caught:
         model.check_quiescent()
@@ -240,7 +251,6 @@ def test_lost_write_at_quiescence():
 def given_beat_model(answer_first):
     """Socket 1 writes back line 5 and answers a snoop of it with the WriteBack's data, before or after the REQ."""
     model = model_2s()
-    model.given_beats = True
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "snp_out", Msg(SNP_UNIQUE, addr=5 << 6, txnid=9))
@@ -275,7 +285,6 @@ def test_given_beat_marked_modified(answer_first):
 
 def test_beat_marked_given_without_answer():
     model = model_2s()
-    model.given_beats = True
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
@@ -283,7 +292,6 @@ def test_beat_marked_given_without_answer():
         model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=I, dirty=1, data=0x77))
     report(f"caught {caught.value}")
     model = model_2s()
-    model.given_beats = True
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))

@@ -85,7 +85,6 @@ class Request:
     others_unique: bool = False
     data_seen: bool = False
     wb_value: object = None
-    given: bool = False
     done: bool = False
 
 
@@ -121,12 +120,11 @@ class RefModel:
         self.home_snoops = {}
         self.lost = set()
         self.granted_lines = {}
+        # (socket, line) of die snoop answers with data since the socket's last grant of the line
+        self.answered_data = set()
         self.stats = Counter()
         # Set by tests whose die has several requesters ask for one line (mesh rule 2)
         self.several_requesters = False
-        # Set by tests whose agents mark a WriteData beat I when their snoop answer gave its data first
-        self.given_beats = False
-        self.dirty_answers = set()
         self.handlers = {
             ("req_in", None): self._request,
             ("dat_in", WRITE_DATA): self._write_data,
@@ -220,15 +218,11 @@ class RefModel:
             if msg.op == WRITE_BACK and state == M:
                 request.wb_value = self.golden.get(line, 0)
                 self._mark_unique(line, socket)
-            # A WriteBack that finds the line already taken by a dirty answer had its data given by that answer
-            if msg.op == WRITE_BACK and state == I and (socket, line) in self.dirty_answers:
-                request.given = True
             # Count an open WriteBack from M as a unique holder, because its writeback buffer answers a forwarding
             # SnpUnique with the dirty line until the die takes its Comp
             request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket) \
                 or any(other.kind == WRITE_BACK and other.wb_value is not None and other.line == line
                        and other.socket != socket for other in self.requests.values())
-        self.dirty_answers.discard((socket, line))
         self.requests[(socket, msg.txnid)] = request
         self.log(f"socket {socket} {REQ_NAMES[msg.op]} line {line:#x} txnid {msg.txnid}")
 
@@ -237,15 +231,15 @@ class RefModel:
         if request is None or request.kind != WRITE_BACK or request.data_seen:
             self._fail("protocol", f"socket {socket} WriteData txnid {msg.txnid} matches no WriteBack")
         request.data_seen = True
-        if self.given_beats:
-            expected = I if request.given else M
-            if msg.state != expected:
-                self._fail("mesh", f"socket {socket} WriteData for line {request.line:#x} carries state "
-                                   f"{self._name(msg.state)}, expected {self._name(expected)} because its data was "
-                                   f"{'' if request.given else 'not '}given by a snoop answer first")
-            # A beat marked I carries no data for the home
-            if msg.state == I:
-                return
+        # Mesh rule 6: the beat says whether a snoop answer carried its data first
+        given = (socket, request.line) in self.answered_data
+        self.answered_data.discard((socket, request.line))
+        if msg.state != (I if given else M):
+            self._fail("mesh", f"socket {socket} WriteData for line {request.line:#x} has state "
+                               f"{self._name(msg.state)}, expected {'I' if given else 'M'}")
+        # A beat marked I carries no data for the home
+        if given:
+            return
         if request.wb_value is not None and (msg.data != request.wb_value or not msg.dirty):
             self._fail("data", f"socket {socket} WriteData for line {request.line:#x} is not the modified line")
 
@@ -257,6 +251,7 @@ class RefModel:
             self._fail("response", f"socket {socket} {REQ_NAMES[request.kind]} answered with CompData")
         request.done = True
         del self.requests[(socket, msg.txnid)]
+        self.answered_data.discard((socket, request.line))
         if self._error_response(request, msg):
             # The requester installs I from an error CompData, whatever it held before its request
             self.view[(socket, request.line)] = I
@@ -344,12 +339,9 @@ class RefModel:
             self._fail("snoop", f"socket {socket} drops modified line {line:#x} answering {SNP_NAMES[op]}")
         if has_data and msg.data != self.golden.get(line, 0):
             self._fail("data", f"socket {socket} snoop data for line {line:#x} is stale")
+        if has_data:
+            self.answered_data.add((socket, line))
         self.view[(socket, line)] = kept
-        if has_data and msg.dirty and kept == I:
-            self.dirty_answers.add((socket, line))
-            for request in self.requests.values():
-                if request.socket == socket and request.line == line and request.kind == WRITE_BACK and not request.data_seen:
-                    request.given = True
 
     # Local home side (the bridge as CA-B)
     def _cab_request(self, home, msg):
