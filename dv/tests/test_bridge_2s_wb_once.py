@@ -160,6 +160,12 @@ async def writeback_given_once(dut, given, second, queued=False):
                                f"{label}: the home's Comp")
         await bench.cycles(4 * bench.half_delay)
 
+    # Drop the Comp hold when no WriteBack went on the link
+    if comp_hold is not None and comp_waiting():
+        comp_hold.channel.rules = [rule for rule in comp_hold.channel.rules if rule[0] is not comp_rule]
+        comp_hold = None
+        bench.info(f"{label}: no home Comp to hold, because the WriteBack did not go on the link")
+
     # Send the later SnpShared
     bench.info(f"{label}: home core wrote the line, so a later SnpShared goes out")
     extra = ExtraSnoop(bench, line)
@@ -167,12 +173,8 @@ async def writeback_given_once(dut, given, second, queued=False):
 
     # Let the held Comp or the die's Comp go
     if comp_hold is not None:
-        if comp_waiting():
-            comp_hold.channel.rules = [rule for rule in comp_hold.channel.rules if rule[0] is not comp_rule]
-            bench.info(f"{label}: no home Comp was held")
-        else:
-            comp_hold.inject(comp_hold.watch.removed[-1].encode(), after=bench.edge_now())
-            await kicker.until_done(comp_hold, f"{label}: held Comp")
+        comp_hold.inject(comp_hold.watch.removed[-1].encode(), after=bench.edge_now())
+        await kicker.until_done(comp_hold, f"{label}: held Comp")
     blocker.release()
     await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line) and blocker.done(), 3000,
                            f"{label}: the later snoop's answer and the die's Comp")
