@@ -32,6 +32,7 @@ rtl/tracker/mcb_out_tracker_rsnp.v
 rtl/tracker/mcb_out_tracker_wb.v
 rtl/tracker/mcb_out_tracker_comp.v
 rtl/tracker/mcb_out_tracker_issue.v
+rtl/tracker/mcb_out_tracker_wait.v
 rtl/tracker/mcb_out_tracker.v
 rtl/proxy/mcb_in_proxy_accept.v
 rtl/proxy/mcb_in_proxy_cam.v

@@ -39,6 +39,7 @@ TRACKER_FILES = COMMON_FILES + [
     "rtl/tracker/mcb_out_tracker_wb.v",
     "rtl/tracker/mcb_out_tracker_comp.v",
     "rtl/tracker/mcb_out_tracker_issue.v",
+    "rtl/tracker/mcb_out_tracker_wait.v",
     "rtl/tracker/mcb_out_tracker.v",
     "dv/formal/mcb_out_tracker_formal.sv",
 ]

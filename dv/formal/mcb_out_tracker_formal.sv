@@ -4,7 +4,8 @@ module mcb_out_tracker_formal #(
     parameter integer NUM_LINKS    = 3,
     parameter integer ENTRIES      = 4,
     parameter integer RSNP_ENTRIES = 4,
-    parameter integer WAIT_ENTRIES = 2
+    parameter integer WAIT_ENTRIES = 2,
+    parameter integer WAIT_SLOTS   = 2
 ) (
     input wire clk,
 
@@ -148,7 +149,8 @@ module mcb_out_tracker_formal #(
       .NUM_LINKS   (NUM_LINKS),
       .ENTRIES     (ENTRIES),
       .RSNP_ENTRIES(RSNP_ENTRIES),
-      .WAIT_ENTRIES(WAIT_ENTRIES)
+      .WAIT_ENTRIES(WAIT_ENTRIES),
+      .WAIT_SLOTS  (WAIT_SLOTS)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -246,31 +248,102 @@ module mcb_out_tracker_formal #(
   wire [      ENTRIES-1:0] ent_valid = u_dut.ent_valid_q;
   wire [ENTRIES*LineW-1:0] ent_line = u_dut.ent_line_q;
 
-  // Find two live entries of one line, and a live entry of the line at the tracker input
-  reg                      line_twice;
-  reg                      req_tracked;
+  // Same-line store, read by name for the same reason
+  localparam integer EntryW = $clog2(ENTRIES);
+  wire [          WAIT_SLOTS-1:0] slot_valid = u_dut.u_wait.slot_valid_q;
+  wire [          WAIT_SLOTS-1:0] slot_live = u_dut.u_wait.slot_live_q;
+  wire [   WAIT_SLOTS*EntryW-1:0] slot_entry = u_dut.u_wait.slot_entry_q;
+  wire [    WAIT_SLOTS*LineW-1:0] slot_line = u_dut.u_wait.slot_line_q;
+  wire [WAIT_SLOTS*WAIT_SLOTS-1:0] slot_older = u_dut.u_wait.slot_older_q;
+  wire [WAIT_SLOTS*WAIT_SLOTS-1:0] slot_ahead = u_dut.u_wait.slot_ahead_q;
+  wire                            release_valid = u_dut.u_wait.release_valid_q;
+  wire [          WAIT_SLOTS-1:0] release_slot = u_dut.u_wait.release_slot_q;
+  wire [               LineW-1:0] alloc_line = u_dut.req_line;
+
+  // Find two live entries of one line, an allocation for a live line, and a line at the input or
+  // in the store that the store's own state does not account for
+  reg                             line_twice;
+  reg                             alloc_tracked;
+  reg                             head_missed;
+  reg                             slot_off;
+  reg                             order_off;
+  reg                             follow_off;
+  reg                             release_off;
 
   always @* begin : scan
     integer i;
     integer j;
-    line_twice  = 1'b0;
-    req_tracked = 1'b0;
+    integer s;
+    integer t;
+    reg head_known;
+    reg first;
+    line_twice    = 1'b0;
+    alloc_tracked = 1'b0;
+    head_known    = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      req_tracked = req_tracked || (ent_valid[i] && (ent_line[i*LineW+:LineW] == req_line_s1));
+      alloc_tracked = alloc_tracked || (ent_valid[i] && (ent_line[i*LineW+:LineW] == alloc_line));
+      head_known = head_known || (ent_valid[i] && (ent_line[i*LineW+:LineW] == req_line_s1));
       for (j = i + 1; j < ENTRIES; j = j + 1) begin
         line_twice = line_twice || (ent_valid[i] && ent_valid[j] &&
             (ent_line[i*LineW+:LineW] == ent_line[j*LineW+:LineW]));
       end
     end
+    slot_off = 1'b0;
+    order_off = 1'b0;
+    follow_off = 1'b0;
+    release_off = 1'b0;
+    for (s = 0; s < WAIT_SLOTS; s = s + 1) begin
+      head_known = head_known || (slot_valid[s] && (slot_line[s*LineW+:LineW] == req_line_s1));
+      first = 1'b1;
+      for (t = 0; t < WAIT_SLOTS; t = t + 1) begin
+        if ((s != t) && slot_valid[s] && slot_valid[t]) begin
+          // Keep one arrival order, with the same-line marks following the lines
+          order_off = order_off || (slot_older[s*WAIT_SLOTS+t] == slot_older[t*WAIT_SLOTS+s]);
+          order_off = order_off || (slot_ahead[s*WAIT_SLOTS+t] != (slot_older[s*WAIT_SLOTS+t] &&
+              (slot_line[s*LineW+:LineW] == slot_line[t*LineW+:LineW])));
+          first = first && !slot_ahead[s*WAIT_SLOTS+t];
+        end
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        // A live entry of a slot's line is the one that the first slot of the line follows
+        if (slot_valid[s] && first && ent_valid[i] &&
+            (ent_line[i*LineW+:LineW] == slot_line[s*LineW+:LineW])) begin
+          follow_off = follow_off || !slot_live[s] || (slot_entry[s*EntryW+:EntryW] != i[EntryW-1:0]);
+        end
+        if (slot_valid[s] && slot_live[s] && ent_valid[i] && (slot_entry[s*EntryW+:EntryW] == i[EntryW-1:0])) begin
+          slot_off = slot_off || (ent_line[i*LineW+:LineW] != slot_line[s*LineW+:LineW]);
+        end
+      end
+      // A held release is the first of its line and no longer follows an entry
+      if (release_valid && release_slot[s]) begin
+        release_off = release_off || !slot_valid[s] || !first || slot_live[s];
+      end
+    end
+    release_off = release_off || (release_valid && ($countones(release_slot) != 1));
+    head_missed = req_valid_s1 && head_known && !u_dut.u_wait.line_hit_q;
   end
 
   // Never two live entries for one line
   a_one_entry_per_line :
   assert property (@(posedge clk) !started || !line_twice);
 
-  // The tracker takes no request whose line is live
-  a_req_line_untracked :
-  assert property (@(posedge clk) !started || !trk_take || !req_tracked);
+  // The tracker allocates no entry for a live line
+  a_alloc_line_untracked :
+  assert property (@(posedge clk) !started || !u_dut.alloc_fire || !alloc_tracked);
+
+  // A request at the input whose line is live or stored goes to the store
+  a_head_line_seen :
+  assert property (@(posedge clk) !started || !head_missed);
+
+  // The store's order, marks and followed entries agree with the lines it holds
+  a_store_order :
+  assert property (@(posedge clk) !started || !order_off);
+  a_store_follows_entry :
+  assert property (@(posedge clk) !started || !follow_off);
+  a_store_entry_line :
+  assert property (@(posedge clk) !started || !slot_off);
+  a_store_release :
+  assert property (@(posedge clk) !started || !release_off);
 
   // Requests for a link that has not yet been UP or DOWN take no more than their share of
   // entries. The link state input is free, so a link that was UP is left out.
@@ -340,9 +413,11 @@ module mcb_out_tracker_formal #(
 
   c_full :
   cover property (@(posedge clk) started && (&ent_valid));
-  c_line_held :
-  cover property (@(posedge clk) started && trk_req_valid && !trk_req_ready && req_tracked &&
-      u_dut.free_valid);
+  c_line_stored :
+  cover property (@(posedge clk) started && (&slot_valid) && trk_req_valid && !trk_req_ready &&
+      u_dut.u_wait.line_hit_q);
+  c_stored_enters :
+  cover property (@(posedge clk) started && release_valid && u_dut.alloc_fire);
   c_link_share :
   cover property (@(posedge clk) started && (trk_req_link_full != {NUM_LINKS{1'b0}}));
   c_line_again :

@@ -13,8 +13,10 @@ module mcb_out_tracker_sva #(
     // Handshakes
     input logic         trk_req_valid,
     input logic         trk_req_ready,
-    input logic [ 41:0] trk_req_line,
+    input logic [ 41:0] alloc_line,
     input logic         line_hit,
+    input logic         store_full,
+    input logic         store_fire,
     input logic [NUM_LINKS-1:0] ltx_req_valid,
     input logic [NUM_LINKS-1:0] ltx_req_ready,
     input logic [NUM_LINKS*128-1:0] ltx_req_hdr,
@@ -280,17 +282,15 @@ module mcb_out_tracker_sva #(
   a_one_entry_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice(ent_valid, ent_line));
 
-  // Take no request whose line is live
-  a_req_line_untracked :
+  // Allocate no entry for a live line
+  a_alloc_line_untracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && trk_req_ready |-> !line_live(ent_valid, ent_line, trk_req_line));
+      alloc_fire |-> !line_live(ent_valid, ent_line, alloc_line));
 
-  // Hold a same-line request for no longer than its entry lives and one cycle
-  a_req_line_released :
+  // Hold the input for its line only while the same-line store is full
+  a_req_line_held_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && !line_live(ent_valid, ent_line, trk_req_line) &&
-      $past(trk_req_valid && !trk_req_ready && !line_live(ent_valid, ent_line, trk_req_line))
-      |-> !line_hit);
+      trk_req_valid && !trk_req_ready && line_hit |-> store_full);
 
   // Allocate only a free entry
   a_alloc_free :
@@ -298,9 +298,9 @@ module mcb_out_tracker_sva #(
       alloc_fire |-> free_valid && !ent_valid[free_idx]);
   a_free_pick_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !ent_valid[free_idx]);
-  a_req_taken_only_when_free :
+  a_req_taken_into_entry_or_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && trk_req_ready |-> alloc_fire);
+      trk_req_valid && trk_req_ready |-> (line_hit ? store_fire : alloc_fire));
 
   // Keep entry flags consistent
   a_ack_after_data :
@@ -365,8 +365,10 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .link_down(link_down),
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
-    .trk_req_line(trk_req_addr[47:6]),
-    .line_hit(line_hit_q),
+    .alloc_line(req_line),
+    .line_hit(u_wait.line_hit_q),
+    .store_full(&u_wait.slot_valid_q),
+    .store_fire(u_wait.store_fire),
     .ltx_req_valid(ltx_req_valid),
     .ltx_req_ready(ltx_req_ready),
     .ltx_req_hdr(ltx_req_hdr),

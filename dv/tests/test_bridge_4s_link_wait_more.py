@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, start_probe  # noqa: E402
 from test_bridge_4s_link_wait import COMPLETION_BOUND, HALF_DELAY, HOME_LATENCY, OBSERVE, SEND_BOUND  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -526,22 +526,189 @@ async def test_link_limit_beside_disabled_link(dut):
     bench.check("test_link_limit_beside_disabled_link")
 
 
+# Case 5: the same-line store fills behind a DISABLED link
+STORE_SLOTS = 8
+# One read holds the line's entry, the store takes the next eight, and the last waits at the input
+BLOCKED_READS = 1 + STORE_SLOTS + 1
+
+
+def check_in_order(bench, line, taken, done, problems):
+    """Check that the die reads of one line completed in the order in which die_req_in took them."""
+    order = [event[3].txnid for event in taken]
+    finished = [event[3].txnid for event in sorted((event for event in done if event), key=lambda event: event[0])]
+    bench.info(f"line {line:#x}: txnids taken {order}, completed {finished}")
+    if finished != order:
+        problems.append(f"line {line:#x}: reads completed in txnid order {finished}, taken in order {order}")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_store_full_beside_disabled_link(dut):
+    """A same-line request past the store's eight slots holds the REQ input.
+
+    Socket 0 reads a line of socket 3 while its link 2 is disabled, then nine more requesters of socket 0
+    read the same line. The first read takes the line's tracker entry, the store takes the next eight,
+    and the tenth waits at the tracker input, so a read of a line of socket 1 issued after them must not
+    be sent while the link stays disabled. Once the link is UP, the ten reads must complete in the order
+    in which they were taken, each within COMPLETION_BOUND of the one before, and the read for socket 1
+    within 2 * COMPLETION_BOUND, with the data of the golden memory.
+    """
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    lines = {home: [home_line(home, 0x40 + k) for k in range(2)] for home in SOCKETS}
+    await bring_up_without(bench, options(agents_per_socket=BLOCKED_READS, lines=lines), REQUESTER, LATE_HOME)
+    world = bench.world
+    world.model.several_requesters = True
+    blocked = lines[LATE_HOME][0]
+    fast = lines[FAST_HOME][0]
+    agents = world.dies[REQUESTER].agents
+    problems = []
+
+    # Issue the blocked read, nine more of its line, then a read for an UP link
+    start_probe(bench)
+    bench.info(f"socket {REQUESTER} ReadShared of line {blocked:#x}, homed on socket {LATE_HOME} behind its disabled "
+               f"link {link_of(REQUESTER, LATE_HOME)}")
+    agents[0].operate("read_shared", blocked)
+    await bench.cycles(20)
+    bench.info(f"{BLOCKED_READS - 1} more requesters of socket {REQUESTER} read line {blocked:#x}")
+    for agent in agents[1:]:
+        agent.operate("read_shared", blocked)
+    await bench.cycles(4 * BLOCKED_READS)
+    bench.info(f"socket {REQUESTER} ReadShared of line {fast:#x}, homed on socket {FAST_HOME} behind UP link "
+               f"{link_of(REQUESTER, FAST_HOME)}")
+    agents[0].operate("read_shared", fast)
+    await bench.cycles(OBSERVE)
+
+    # Nothing of either line may have left while the store is full
+    taken = taken_events(bench, REQUESTER, blocked)
+    bench.info(f"after {OBSERVE} edges: {len(taken)} reads of line {blocked:#x} taken on die_req_in")
+    if sent_headers(bench, REQUESTER, LATE_HOME, blocked, fl.OP_READ_SHARED):
+        problems.append(f"a read of line {blocked:#x} left on the disabled link")
+    early = sent_headers(bench, REQUESTER, FAST_HOME, fast, fl.OP_READ_SHARED)
+    if early:
+        problems.append(f"ReadShared of line {fast:#x} was sent at edge {early[0][0]} past a full same-line store")
+
+    # Enable the late link and let every read complete
+    up = await enable_late_link(bench, REQUESTER, LATE_HOME)
+    await bench.wait_until(world.idle, (BLOCKED_READS + 2) * COMPLETION_BOUND, "every read to complete")
+    taken = taken_events(bench, REQUESTER, blocked)
+    sent = sent_headers(bench, REQUESTER, LATE_HOME, blocked, fl.OP_READ_SHARED)
+    done = [answer_of(bench, REQUESTER, event, "dat_out", COMP_DATA) for event in taken]
+    if len(taken) != BLOCKED_READS or len(sent) != BLOCKED_READS or None in done:
+        problems.append(f"line {blocked:#x}: {len(taken)} reads taken, {len(sent)} sent and "
+                        f"{sum(event is not None for event in done)} completed, expected {BLOCKED_READS} of each")
+    else:
+        check_in_order(bench, blocked, taken, done, problems)
+        for index, answer in enumerate(sorted(done, key=lambda event: event[0])):
+            if answer[0] - up > (index + 1) * COMPLETION_BOUND:
+                problems.append(f"read {index} of line {blocked:#x} completed at edge {answer[0]}, beyond "
+                                f"{index + 1} * {COMPLETION_BOUND} edges of the link coming up at edge {up}")
+    fast_taken = next(iter(taken_events(bench, REQUESTER, fast)), None)
+    fast_done = answer_of(bench, REQUESTER, fast_taken, "dat_out", COMP_DATA)
+    bench.info(f"line {fast:#x}: taken {describe_edge(fast_taken and fast_taken[0])}, CompData "
+               f"{describe_edge(fast_done and fast_done[0])}, link up at edge {up}")
+    if fast_done is None or fast_done[0] - up > 2 * COMPLETION_BOUND:
+        problems.append(f"ReadShared of line {fast:#x} completed {describe_edge(fast_done and fast_done[0])}, bound "
+                        f"2 * {COMPLETION_BOUND} edges after the link came up at edge {up}")
+    for agent in agents:
+        if agent.state.get(blocked, I) != S or agent.data.get(blocked) != world.model.golden[blocked]:
+            problems.append(f"a requester of socket {REQUESTER} holds line {blocked:#x} in state "
+                            f"{'ISEM'[agent.state.get(blocked, I)]}, or with data that differs from the golden memory")
+    if agents[0].data.get(fast) != world.model.golden[fast]:
+        problems.append(f"line {fast:#x}: data differs from the golden memory")
+    await finish(bench, "test_store_full_beside_disabled_link")
+    for problem in problems:
+        bench.fail(problem)
+    bench.check("test_store_full_beside_disabled_link")
+
+
+# Case 6: a stream of same-line reads for an UP link
+STREAM_READS = 6
+STREAM_HOLDER = 2
+# The driver offers one request a cycle, and each waits at most the skid and the tracker's compare
+TAKE_BOUND = 2 * (STREAM_READS + 1) + 8
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_same_line_stream(dut):
+    """Same-line reads for an UP link enter the tracker one after another, in arrival order.
+
+    Socket 2 holds a line of socket 1 in M. Six requesters of socket 0 then read the line back to back,
+    followed by a read of a line of socket 3. Every request must be taken on die_req_in within
+    TAKE_BOUND of its issue, the read of socket 3's line must complete within COMPLETION_BOUND, and
+    the six reads must complete in the order in which they were taken, the k-th (from 0) within
+    (k + 2) * COMPLETION_BOUND, with the data of the golden memory.
+    """
+    bench = Bench4(dut, HALF_DELAY)
+    await bench.start()
+    lines = {home: [home_line(home, 0x40 + k) for k in range(2)] for home in SOCKETS}
+    await bench.bring_up(world_options=options(agents_per_socket=STREAM_READS, lines=lines))
+    await bench.wait_filter_cleared()
+    world = bench.world
+    world.model.several_requesters = True
+    line = lines[FAST_HOME][0]
+    other = lines[LATE_HOME][0]
+    agents = world.dies[REQUESTER].agents
+    problems = []
+
+    # Let another socket hold the line modified
+    bench.info(f"socket {STREAM_HOLDER} takes line {line:#x} (home {FAST_HOME}) unique and stores to it")
+    await bench.operate(STREAM_HOLDER, "read_unique", line)
+    if not world.agent(STREAM_HOLDER, line).store(line):
+        bench.fail(f"socket {STREAM_HOLDER} cannot store to line {line:#x}")
+    await bench.cycles(4 * bench.half_delay + 40)
+
+    # Read the line from every requester of socket 0, then another home's line
+    start_probe(bench)
+    issued = bench.edge_now()
+    bench.info(f"{STREAM_READS} requesters of socket {REQUESTER} read line {line:#x}, then line {other:#x} "
+               f"(home {LATE_HOME})")
+    for agent in agents:
+        agent.operate("read_shared", line)
+    agents[0].operate("read_shared", other)
+    await bench.wait_until(world.idle, (STREAM_READS + 2) * COMPLETION_BOUND, "every read to complete")
+
+    # Check the takes, the order and the data
+    taken = taken_events(bench, REQUESTER, line)
+    done = [answer_of(bench, REQUESTER, event, "dat_out", COMP_DATA) for event in taken]
+    other_taken = next(iter(taken_events(bench, REQUESTER, other)), None)
+    other_done = answer_of(bench, REQUESTER, other_taken, "dat_out", COMP_DATA)
+    bench.info(f"line {line:#x}: taken at edges {[event[0] for event in taken]}, CompData at edges "
+               f"{[event and event[0] for event in done]}; line {other:#x} taken "
+               f"{describe_edge(other_taken and other_taken[0])}, CompData {describe_edge(other_done and other_done[0])}")
+    late = [event[0] for event in taken + [other_taken] if event and event[0] - issued > TAKE_BOUND]
+    if len(taken) != STREAM_READS or other_taken is None or late:
+        problems.append(f"{len(taken)} reads of line {line:#x} and {int(other_taken is not None)} of line {other:#x} "
+                        f"taken, takes at edges {late} beyond {TAKE_BOUND} edges of the issue at edge {issued}")
+    if other_done is None or other_done[0] - issued > COMPLETION_BOUND:
+        problems.append(f"ReadShared of line {other:#x} completed {describe_edge(other_done and other_done[0])}, "
+                        f"bound {COMPLETION_BOUND} edges after edge {issued}")
+    if None in done:
+        problems.append(f"line {line:#x}: {sum(event is not None for event in done)} of {len(taken)} reads completed")
+    else:
+        check_in_order(bench, line, taken, done, problems)
+        for index, answer in enumerate(sorted(done, key=lambda event: event[0])):
+            if answer[0] - issued > (index + 2) * COMPLETION_BOUND:
+                problems.append(f"read {index} of line {line:#x} completed at edge {answer[0]}, beyond "
+                                f"{index + 2} * {COMPLETION_BOUND} edges of edge {issued}")
+    for agent in agents:
+        if agent.state.get(line, I) == I or agent.data.get(line) != world.model.golden[line]:
+            problems.append(f"a requester of socket {REQUESTER} holds line {line:#x} in state "
+                            f"{'ISEM'[agent.state.get(line, I)]}, or with data that differs from the golden memory")
+    await finish(bench, "test_same_line_stream")
+    for problem in problems:
+        bench.fail(problem)
+    bench.check("test_same_line_stream")
+
+
 TEST_NAMES = [
     "test_second_request_beside_disabled_link",
     "test_writebacks_beside_link_without_credit",
     "test_forward_beside_init_link",
     "test_forward_beside_disabled_link",
     "test_link_limit_beside_disabled_link",
+    "test_store_full_beside_disabled_link",
+    "test_same_line_stream",
 ]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_second_request_beside_disabled_link": KnownFailure(
-        "the tracker keeps one entry per line, so by the specification's meetings table (two die requests for "
-        "one line at the requesting bridge) the second read waits in the REQ input skid with every request "
-        "behind it until the first read's entry retires, which waits for the disabled link",
-        r"ERROR .* ReadShared of line 0xc0040 taken at edge 1058 was sent on its UP link never, bound 24 edges$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_4s_link_wait_more = bridge_4s_cases(__name__, TEST_NAMES)

@@ -178,22 +178,26 @@ class Tracker:
     def acks(self):
         return [(header.txnid, link) for header, link in self.rsp_headers if header.opcode == fl.OP_COMP_ACK]
 
-    async def ready_for(self, line):
-        """trk_req_ready in the cycle after the fabric port announces the line as its next request."""
+    async def line_hit_for(self, line):
+        """The tracker's same-line compare in the cycle after the fabric port announces the line as its next request.
+
+        A request whose line is live goes into the same-line store rather than holding trk_req_ready low, so the
+        compare itself is read.
+        """
         await FallingEdge(self.dut.clk)
         self.dut.trk_req_next_addr.value = line << 6
         await RisingEdge(self.dut.clk)
         await ReadOnly()
-        ready = int(self.dut.trk_req_ready.value)
+        hit = int(self.dut.u_wait.line_hit_q.value)
         await FallingEdge(self.dut.clk)
         self.dut.trk_req_next_addr.value = 0
-        return ready
+        return hit
 
     async def line_held(self, line):
-        """Whether the tracker would hold a die request for the line at its REQ input."""
-        held = not await self.ready_for(line)
-        # An untracked line must be taken, so a low ready above comes from the line alone
-        assert await self.ready_for(UNTRACKED_LINE), "trk_req_ready low for a line that no entry holds"
+        """Whether the tracker would keep a die request for the line out of the entry table."""
+        held = bool(await self.line_hit_for(line))
+        # An untracked line must not match, so a match above comes from the line alone
+        assert not await self.line_hit_for(UNTRACKED_LINE), "the same-line compare matches a line that no entry holds"
         self.log(f"line {line:#x} {'held' if held else 'not held'} at the REQ input")
         return held
 
@@ -427,7 +431,8 @@ def tracker_sources():
     sources += sorted((ROOT / "rtl" / "common" / "sim").glob("*.v"))
     sources += sorted((ROOT / "rtl" / "tracker").glob("*.v"))
     sources += [ROOT / "dv" / "sva" / name for name in
-                ("mcb_sva_start.sv", "mcb_fifo_sva.sv", "mcb_skid_sva.sv", "mcb_out_tracker_sva.sv")]
+                ("mcb_sva_start.sv", "mcb_fifo_sva.sv", "mcb_skid_sva.sv", "mcb_out_tracker_sva.sv",
+                 "mcb_out_tracker_wait_sva.sv")]
     return sources
 
 

@@ -4,7 +4,8 @@ module mcb_out_tracker #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer WAIT_ENTRIES = 32
+    parameter integer WAIT_ENTRIES = 32,
+    parameter integer WAIT_SLOTS   = 8
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -227,41 +228,50 @@ module mcb_out_tracker #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Check the line that the fabric port presents next, and register the result. The request
-  // allocated in this cycle has no live entry yet, so it is compared on its own. An entry that
-  // retires in this cycle still matches, which keeps a held request one cycle longer.
-  wire [LINE_W-1:0] req_line = trk_req_addr[MCB_ADDR_W-1:OFFSET_W];
+  // Same-line store and the request that takes the free entry
   wire [LINE_W-1:0] next_line = trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W];
-  reg               next_hit;
-  reg               line_hit_q;
+  wire                    give_valid;
+  wire [      LINE_W-1:0] give_line;
+  wire [             2:0] alloc_opcode;
+  wire [      LINE_W-1:0] req_line;
+  wire [     TXNID_W-1:0] alloc_txnid;
+  wire [             1:0] alloc_link;
+  wire                    alloc_given;
 
-  always @* begin : next_cam
-    integer e;
-    next_hit = alloc_fire && (req_line == next_line);
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      next_hit = next_hit || (ent_valid_q[e] && (ent_line_q[e*LINE_W+:LINE_W] == next_line));
-    end
-  end
+  mcb_out_tracker_wait #(
+      .NUM_LINKS(NUM_LINKS),
+      .ENTRIES  (ENTRIES),
+      .SLOTS    (WAIT_SLOTS),
+      .LINE_W   (LINE_W),
+      .TXNID_W  (TXNID_W),
+      .EW       (EW)
+  ) u_wait (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (trk_req_valid),
+      .in_ready    (trk_req_ready),
+      .in_opcode   (trk_req_opcode),
+      .in_line     (trk_req_addr[MCB_ADDR_W-1:OFFSET_W]),
+      .in_txnid    (trk_req_txnid),
+      .in_link     (trk_req_link),
+      .in_given    (trk_req_given),
+      .next_line   (next_line),
+      .give_valid  (give_valid),
+      .give_line   (give_line),
+      .ent_valid   (ent_valid_q),
+      .ent_line    (ent_line_q),
+      .free_valid  (free_valid),
+      .free_idx    (free_idx),
+      .link_full   (trk_req_link_full),
+      .alloc_fire  (alloc_fire),
+      .alloc_opcode(alloc_opcode),
+      .alloc_line  (req_line),
+      .alloc_txnid (alloc_txnid),
+      .alloc_link  (alloc_link),
+      .alloc_given (alloc_given)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_hit_q <= 1'b0;
-    end else begin
-      line_hit_q <= next_hit;
-    end
-  end
-
-  // Take a request whose line is not tracked
-  assign trk_req_ready = free_valid && !line_hit_q;
-  assign alloc_fire = trk_req_valid && trk_req_ready;
-  wire req_is_wb = (trk_req_opcode == MCB_DREQ_WRITE_BACK);
-
-  // A WriteBack enters with its data given away when the die has answered a snoop of its line
-  // with that data. The fabric port marks one that was on its way in, and the answer line of
-  // this cycle is compared here.
-  wire give_valid;
-  wire [LINE_W-1:0] give_line;
-  wire alloc_given = req_is_wb && (trk_req_given || (give_valid && (give_line == req_line)));
+  wire req_is_wb = (alloc_opcode == MCB_DREQ_WRITE_BACK);
 
   assign trk_give_valid = give_valid;
   assign trk_give_addr  = {give_line, {OFFSET_W{1'b0}}};
@@ -280,7 +290,7 @@ module mcb_out_tracker #(
         count = wait_count_q[l*WAIT_W+:WAIT_W];
         if (link_up[l] || link_down[l]) begin
           count = {WAIT_W{1'b0}};
-        end else if (alloc_fire && (trk_req_link == l[1:0]) &&
+        end else if (alloc_fire && (alloc_link == l[1:0]) &&
                      (count != WAIT_ENTRIES[WAIT_W-1:0])) begin
           count = count + {{(WAIT_W - 1) {1'b0}}, 1'b1};
         end
@@ -392,9 +402,9 @@ module mcb_out_tracker #(
       .ent_link     (ent_link_q),
       .ent_fields   (issue_view),
       .new_valid    (alloc_fire && !req_is_wb),
-      .new_opcode   (trk_req_opcode),
+      .new_opcode   (alloc_opcode),
       .new_line     (req_line),
-      .new_link     (trk_req_link),
+      .new_link     (alloc_link),
       .new_idx      (free_idx),
       .new_queued   (issue_queued),
       .sent_match   (issue_sent_match),
@@ -621,9 +631,9 @@ module mcb_out_tracker #(
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (alloc_fire && (free_idx == e[EW-1:0])) begin
         ent_line_q[e*LINE_W+:LINE_W] <= req_line;
-        ent_op_q[e] <= trk_req_opcode;
-        ent_txnid_q[e*TXNID_W+:TXNID_W] <= trk_req_txnid;
-        ent_link_q[e*2+:2] <= trk_req_link;
+        ent_op_q[e] <= alloc_opcode;
+        ent_txnid_q[e*TXNID_W+:TXNID_W] <= alloc_txnid;
+        ent_link_q[e*2+:2] <= alloc_link;
       end
       if (comp_read && (lrsp_idx == e[EW-1:0])) begin
         ent_fwd_link_q[e*2+:2] <= comp_fwd_link;

@@ -1,0 +1,146 @@
+// Same-line store checker
+
+// Properties are disabled during the asynchronous reset on purpose
+/* verilator lint_off SYNCASYNCNET */
+module mcb_out_tracker_wait_sva #(
+    parameter integer ENTRIES = 128,
+    parameter integer SLOTS   = 8,
+    parameter integer LINE_W  = 42,
+    parameter integer EW      = 7
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      in_valid,
+    input logic                      in_ready,
+    input logic [        LINE_W-1:0] in_line,
+    input logic                      line_hit,
+    input logic [       ENTRIES-1:0] ent_valid,
+    input logic [ENTRIES*LINE_W-1:0] ent_line,
+    input logic                      store_fire,
+    input logic [         SLOTS-1:0] free_slot,
+    input logic [         SLOTS-1:0] slot_valid,
+    input logic [         SLOTS-1:0] slot_live,
+    input logic [    SLOTS*EW-1:0]   slot_entry,
+    input logic [  SLOTS*LINE_W-1:0] slot_line,
+    input logic [   SLOTS*SLOTS-1:0] slot_older,
+    input logic                      release_valid,
+    input logic [         SLOTS-1:0] release_slot,
+    input logic                      release_fire,
+    input logic                      release_full,
+    input logic [        LINE_W-1:0] release_line
+);
+
+  // Start checking after the first reset
+  logic checking;
+  /* verilator lint_off PINCONNECTEMPTY */
+  mcb_sva_start u_start (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .checking  (checking)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Lines tracked by the entries and held by the slots
+  logic in_tracked;
+  logic in_stored;
+  logic release_tracked;
+  logic release_behind;
+  logic live_off;
+  logic order_off;
+
+  always_comb begin
+    in_tracked = 1'b0;
+    release_tracked = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == in_line)) in_tracked = 1'b1;
+      if (ent_valid[e] && (ent_line[e*LINE_W+:LINE_W] == release_line)) release_tracked = 1'b1;
+    end
+    in_stored = 1'b0;
+    release_behind = 1'b0;
+    live_off = 1'b0;
+    order_off = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_valid[s] && (slot_line[s*LINE_W+:LINE_W] == in_line)) in_stored = 1'b1;
+      for (int t = 0; t < SLOTS; t++) begin
+        if (release_slot[s] && slot_valid[t] && slot_older[s*SLOTS+t] &&
+            (slot_line[t*LINE_W+:LINE_W] == release_line)) begin
+          release_behind = 1'b1;
+        end
+        if ((s != t) && slot_valid[s] && slot_valid[t] &&
+            (slot_older[s*SLOTS+t] == slot_older[t*SLOTS+s])) begin
+          order_off = 1'b1;
+        end
+      end
+      if (slot_valid[s] && slot_live[s] && ent_valid[slot_entry[s*EW+:EW]] &&
+          (ent_line[slot_entry[s*EW+:EW]*LINE_W+:LINE_W] != slot_line[s*LINE_W+:LINE_W])) begin
+        live_off = 1'b1;
+      end
+    end
+  end
+
+  // A request whose line is tracked or stored goes into the store
+  a_tracked_line_stored :
+  assert property (@(posedge clk) disable iff (!checking)
+      in_valid && (in_tracked || in_stored) |-> line_hit);
+
+  // Store only into a free slot
+  a_store_free_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+      store_fire |-> $onehot(free_slot) && ((free_slot & slot_valid) == '0));
+
+  // Release the first stored request of a line, once its line has no live entry
+  a_release_valid_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+      release_valid |-> $onehot(release_slot) && ((release_slot & ~slot_valid) == '0));
+  a_release_untracked :
+  assert property (@(posedge clk) disable iff (!checking) release_fire |-> !release_tracked);
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!checking) release_fire |-> !release_behind);
+
+  // Keep a held release until the tracker takes it
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      release_valid && !release_fire && !release_full |=> release_valid && $stable(release_slot));
+
+  // A slot follows an entry of its own line, and the slots keep one arrival order
+  a_live_entry_line :
+  assert property (@(posedge clk) disable iff (!checking) !live_off);
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!checking) !order_off);
+
+  // The input stays ready while it has room
+  a_ready_with_room :
+  assert property (@(posedge clk) disable iff (!checking)
+      line_hit && (slot_valid != '1) |-> in_ready);
+
+endmodule
+/* verilator lint_on SYNCASYNCNET */
+
+bind mcb_out_tracker_wait mcb_out_tracker_wait_sva #(
+    .ENTRIES(ENTRIES),
+    .SLOTS  (SLOTS),
+    .LINE_W (LINE_W),
+    .EW     (EW)
+) u_mcb_out_tracker_wait_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_line      (in_line),
+    .line_hit     (line_hit_q),
+    .ent_valid    (ent_valid),
+    .ent_line     (ent_line),
+    .store_fire   (store_fire),
+    .free_slot    (free_slot),
+    .slot_valid   (slot_valid_q),
+    .slot_live    (slot_live_q),
+    .slot_entry   (slot_entry_q),
+    .slot_line    (slot_line_q),
+    .slot_older   (slot_older_q),
+    .release_valid(release_valid_q),
+    .release_slot (release_slot_q),
+    .release_fire (release_fire),
+    .release_full (release_full),
+    .release_line (release_line)
+);
