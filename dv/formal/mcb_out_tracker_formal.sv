@@ -366,7 +366,7 @@ module mcb_out_tracker_formal #(
     integer held;
     integer count;
     for (l = 0; l < NUM_LINKS; l = l + 1) begin
-      count = u_dut.wait_count_q[l*WaitW+:WaitW];
+      count = u_dut.u_wait.wait_count_q[l*WaitW+:WaitW];
       held = 0;
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if (ent_valid[e] && (u_dut.ent_link_q[e*2+:2] == l[1:0])) begin
@@ -391,7 +391,7 @@ module mcb_out_tracker_formal #(
 
   // The held free pick is not live, and a taken request gets it
   a_free_pick_fresh :
-  assert property (@(posedge clk) !started || !u_dut.free_valid || !ent_valid[u_dut.free_idx]);
+  assert property (@(posedge clk) !started || !u_dut.u_wait.free_valid || !ent_valid[u_dut.free_idx]);
   a_alloc_free :
   assert property (@(posedge clk) !started || !u_dut.alloc_fire || !ent_valid[u_dut.free_idx]);
 

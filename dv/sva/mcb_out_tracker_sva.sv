@@ -409,7 +409,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ent_ack(ent_ack_q),
     .ent_wd(ent_wd_q),
     .ent_wb(ent_wb),
-    .free_valid(free_valid),
+    .free_valid(u_wait.free_valid),
     .free_idx(free_idx),
     .alloc_fire(alloc_fire),
     .wd_fire(wd_fire),

@@ -39,7 +39,7 @@ module mcb_out_tracker #(
     output wire                 trk_give_valid,
     output wire [         47:0] trk_give_addr,
     // Links that take no more requests until they are UP or DOWN
-    output reg  [NUM_LINKS-1:0] trk_req_link_full,
+    output wire [NUM_LINKS-1:0] trk_req_link_full,
 
     // Die CompAck and SnpResp
     input  wire       trk_rsp_in_valid,
@@ -159,7 +159,6 @@ module mcb_out_tracker #(
   localparam integer RETIRES = 4;
   localparam integer ISSUE_DEPTH = 4;
   localparam integer REQ_W = HDR_W + DATA_W;
-  localparam integer WAIT_W = $clog2(WAIT_ENTRIES + 1);
 
   // Entry table
   reg [        ENTRIES-1:0] ent_valid_q;
@@ -206,30 +205,9 @@ module mcb_out_tracker #(
     end
   end
 
-  // Free entry, chosen a cycle ahead
-  wire          free_valid;
-  wire [EW-1:0] free_idx;
-  wire          alloc_fire;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The load outputs are for callers that act in the pick cycle
-  mcb_rr_pick #(
-      .N      (ENTRIES),
-      .INDEX_W(EW)
-  ) u_free_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .request   (~ent_valid_q & ~ent_hold_q),
-      .take      (alloc_fire),
-      .load      (),
-      .load_index(),
-      .pick_valid(free_valid),
-      .pick_index(free_idx)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Same-line store and the request that takes the free entry
-  wire [LINE_W-1:0] next_line = trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W];
+  // Free entry, chosen a cycle ahead, and the request that takes it
+  wire [            EW-1:0] free_idx;
+  wire                    alloc_fire;
   wire                    give_valid;
   wire [      LINE_W-1:0] give_line;
   wire [             2:0] alloc_opcode;
@@ -241,15 +219,18 @@ module mcb_out_tracker #(
   wire [WAIT_SLOTS*LINE_W-1:0] stored_line;
 
   mcb_out_tracker_wait #(
-      .NUM_LINKS(NUM_LINKS),
-      .ENTRIES  (ENTRIES),
-      .SLOTS    (WAIT_SLOTS),
-      .LINE_W   (LINE_W),
-      .TXNID_W  (TXNID_W),
-      .EW       (EW)
+      .NUM_LINKS   (NUM_LINKS),
+      .ENTRIES     (ENTRIES),
+      .SLOTS       (WAIT_SLOTS),
+      .WAIT_ENTRIES(WAIT_ENTRIES),
+      .LINE_W      (LINE_W),
+      .TXNID_W     (TXNID_W),
+      .EW          (EW)
   ) u_wait (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_up     (link_up),
+      .link_down   (link_down),
       .in_valid    (trk_req_valid),
       .in_ready    (trk_req_ready),
       .in_opcode   (trk_req_opcode),
@@ -257,12 +238,12 @@ module mcb_out_tracker #(
       .in_txnid    (trk_req_txnid),
       .in_link     (trk_req_link),
       .in_given    (trk_req_given),
-      .next_line   (next_line),
+      .next_line   (trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W]),
       .give_valid  (give_valid),
       .give_line   (give_line),
       .ent_valid   (ent_valid_q),
       .ent_line    (ent_line_q),
-      .free_valid  (free_valid),
+      .ent_hold    (ent_hold_q),
       .free_idx    (free_idx),
       .link_full   (trk_req_link_full),
       .alloc_fire  (alloc_fire),
@@ -279,30 +260,6 @@ module mcb_out_tracker #(
 
   assign trk_give_valid = give_valid;
   assign trk_give_addr  = {give_line, {OFFSET_W{1'b0}}};
-
-  // Count the entries taken for each link that is not yet UP or DOWN
-  reg [NUM_LINKS*WAIT_W-1:0] wait_count_q;
-
-  always @(posedge clk or negedge rst_n) begin : wait_counts
-    integer l;
-    reg [WAIT_W-1:0] count;
-    if (!rst_n) begin
-      wait_count_q      <= {(NUM_LINKS * WAIT_W) {1'b0}};
-      trk_req_link_full <= {NUM_LINKS{1'b0}};
-    end else begin
-      for (l = 0; l < NUM_LINKS; l = l + 1) begin
-        count = wait_count_q[l*WAIT_W+:WAIT_W];
-        if (link_up[l] || link_down[l]) begin
-          count = {WAIT_W{1'b0}};
-        end else if (alloc_fire && (alloc_link == l[1:0]) &&
-                     (count != WAIT_ENTRIES[WAIT_W-1:0])) begin
-          count = count + {{(WAIT_W - 1) {1'b0}}, 1'b1};
-        end
-        wait_count_q[l*WAIT_W+:WAIT_W] <= count;
-        trk_req_link_full[l] <= (count == WAIT_ENTRIES[WAIT_W-1:0]);
-      end
-    end
-  end
 
   // Entry fields seen by the issue picks
   reg [ENTRIES*(3+LINE_W)-1:0] issue_view;

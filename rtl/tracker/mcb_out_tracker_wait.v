@@ -3,13 +3,16 @@
 module mcb_out_tracker_wait #(
     parameter integer NUM_LINKS = 1,
     parameter integer ENTRIES   = 128,
-    parameter integer SLOTS     = 8,
-    parameter integer LINE_W    = 42,
-    parameter integer TXNID_W   = 10,
-    parameter integer EW        = $clog2(ENTRIES)
+    parameter integer SLOTS        = 8,
+    parameter integer WAIT_ENTRIES = 32,
+    parameter integer LINE_W       = 42,
+    parameter integer TXNID_W      = 10,
+    parameter integer EW           = $clog2(ENTRIES)
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire [NUM_LINKS-1:0] link_up,
+    input wire [NUM_LINKS-1:0] link_down,
 
     // Die request at the tracker input
     input  wire               in_valid,
@@ -26,11 +29,13 @@ module mcb_out_tracker_wait #(
     input wire [LINE_W-1:0] give_line,
 
     // Entry table and its free pick
-    input wire [       ENTRIES-1:0] ent_valid,
-    input wire [ENTRIES*LINE_W-1:0] ent_line,
-    input wire                      free_valid,
-    input wire [            EW-1:0] free_idx,
-    input wire [     NUM_LINKS-1:0] link_full,
+    input  wire [       ENTRIES-1:0] ent_valid,
+    input  wire [ENTRIES*LINE_W-1:0] ent_line,
+    input  wire [       ENTRIES-1:0] ent_hold,
+    output wire [            EW-1:0] free_idx,
+
+    // Links that take no more requests until they are UP or DOWN
+    output reg [NUM_LINKS-1:0] link_full,
 
     // Request that takes the free entry
     output wire               alloc_fire,
@@ -50,6 +55,28 @@ module mcb_out_tracker_wait #(
   `include "mcb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer WAIT_W = $clog2(WAIT_ENTRIES + 1);
+
+  // Pick a free entry a cycle ahead
+  wire free_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The load outputs are for callers that act in the pick cycle
+  mcb_rr_pick #(
+      .N      (ENTRIES),
+      .INDEX_W(EW)
+  ) u_free_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .request   (~ent_valid & ~ent_hold),
+      .take      (alloc_fire),
+      .load      (),
+      .load_index(),
+      .pick_valid(free_valid),
+      .pick_index(free_idx)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Slot state
   reg [        SLOTS-1:0] slot_valid_q;
   reg [        SLOTS-1:0] slot_live_q;
@@ -63,6 +90,7 @@ module mcb_out_tracker_wait #(
   reg [  SLOTS*SLOTS-1:0] slot_older_q;
   reg [  SLOTS*SLOTS-1:0] slot_ahead_q;
 
+  // Match and release registers
   reg                     line_hit_q;
   reg                     release_valid_q;
   reg [        SLOTS-1:0] release_slot_q;
@@ -256,6 +284,30 @@ module mcb_out_tracker_wait #(
             slot_ahead_q[s*SLOTS+:SLOTS] <= slot_ahead_q[s*SLOTS+:SLOTS] & ~free_slot;
           end
         end
+      end
+    end
+  end
+
+  // Count the entries taken for each link that is not yet UP or DOWN
+  reg [NUM_LINKS*WAIT_W-1:0] wait_count_q;
+
+  always @(posedge clk or negedge rst_n) begin : wait_counts
+    integer l;
+    reg [WAIT_W-1:0] count;
+    if (!rst_n) begin
+      wait_count_q <= {(NUM_LINKS * WAIT_W) {1'b0}};
+      link_full    <= {NUM_LINKS{1'b0}};
+    end else begin
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        count = wait_count_q[l*WAIT_W+:WAIT_W];
+        if (link_up[l] || link_down[l]) begin
+          count = {WAIT_W{1'b0}};
+        end else if (alloc_fire && (alloc_link == l[1:0]) &&
+                     (count != WAIT_ENTRIES[WAIT_W-1:0])) begin
+          count = count + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+        end
+        wait_count_q[l*WAIT_W+:WAIT_W] <= count;
+        link_full[l] <= (count == WAIT_ENTRIES[WAIT_W-1:0]);
       end
     end
   end
