@@ -53,11 +53,11 @@ Units
      - 1 / 1
      - APB registers, range table, link control, counters, error log, interrupt
    * - Outbound tracker
-     - ``mcb_out_tracker`` with ``_comp``, ``_issue``, ``_wb``, ``_rsnp``,
-       ``_rsnp_state``
+     - ``mcb_out_tracker`` with ``_comp``, ``_issue``, ``_wait``, ``_wb``,
+       ``_rsnp``, ``_rsnp_state``
      - 1 / 1
-     - 128 entries with a same-line CAM, 128-line buffer, 64-entry
-       remote-snoop table per link
+     - 128 entries with a same-line CAM, 8-slot same-line store, 128-line
+       buffer, 64-entry remote-snoop table per link
    * - Inbound proxy
      - ``mcb_in_proxy`` with ``_accept``, ``_cam``, ``_data``, ``_fields``,
        ``_free``, ``_grant``, ``_issue``, ``_report``, ``_state``
@@ -206,7 +206,8 @@ before it takes the request. It makes that compare a cycle early on the line
 that the fabric port's REQ skid will present next (``trk_req_next_addr``,
 from the skid's ``out_next_data``) and registers the result, so
 ``trk_req_ready`` and ``die_req_in_ready`` come from registers. A request
-whose line is live waits in the REQ skid.
+whose line is live goes into the tracker's same-line store, and waits in the
+REQ skid only while the store is full.
 
 The tracker's per-link limit on entries for a link that is not UP is a
 register per link (``trk_req_link_full``). The fabric port selects the bit of
@@ -517,21 +518,45 @@ the order units then links, is captured.
 Outbound tracker
 ================
 
-The same-line CAM compares the line that the fabric port's REQ skid will
-present in the next cycle with every live entry and with the request taken in
-this cycle, and registers the match. While the match is set,
-``trk_req_ready`` is low and the request waits in the REQ skid. Its WriteData
-waits in the fabric port as for any WriteBack still in the skid. Once offered
-to the DAT merge, a WriteData stays offered until it is taken, even when a
-later WriteBack enters the REQ skid. An entry that
-retires still matches in its last cycle, so a held request is taken one cycle
-after its line is freed. A die request takes an entry in the ``_s1`` cycle of
-the fabric port if its line is not live and an entry is free. Otherwise it
-waits in the REQ skid. The free entry is chosen a cycle ahead by
-``mcb_rr_pick``, in rotating order. No link state enters
-``trk_req_ready``. A request whose line is live holds the requests behind it
-while that line's entry waits, also when the entry waits for a link that is
-not UP.
+The same-line CAM in ``mcb_out_tracker_wait`` compares the line that the
+fabric port's REQ skid will present in the next cycle with every live entry,
+with the 8 slots of the same-line store and with the request that takes an
+entry or a slot in this cycle, and registers the match together with the
+index of the matching entry. A die request whose line did not match takes an
+entry in the ``_s1`` cycle of the fabric port if an entry is free and no
+stored request enters in that cycle. A request whose line matched goes into a
+free slot instead, so the requests behind it go on. ``trk_req_ready`` is a
+multiplexer of registers (the match, the free pick, the store's full flag and
+its pending release), and no link state enters it. The free entry is chosen a
+cycle ahead by ``mcb_rr_pick``, in rotating order. A WriteBack's WriteData
+waits in the fabric port as for any WriteBack that the tracker has not taken.
+Once offered to the DAT merge, a WriteData stays offered until it is taken,
+even when a later WriteBack enters the REQ skid.
+
+A slot records the entry that its line waits for. A slot that arrives behind
+an older slot of its line records that slot instead, through a same-line
+mark, and follows the older slot's entry once that slot enters. A slot stops
+following its entry in the cycle after the entry is seen free. The free pick
+is registered, so an entry stays free for at least that cycle and the slot
+never follows a reused entry. An entry that retires still matches in the CAM
+in its last cycle, so the store checks the matched entry again when it takes
+the request. The store then picks the oldest slot that follows no entry and
+has no older slot of its line, in arrival order over all lines, and holds the
+pick until an entry is free. A stored request takes its entry 3 cycles after
+its line's entry retires and is then handled as a new request. While the
+store is full, a request whose line matched waits in the REQ skid with every
+request behind it. A slot whose link has reached its limit of entries for a
+link that is not UP is not picked. Requests of one line share a link, so that
+only happens when the range table was reprogrammed between them.
+
+A stored request is not in the entry table, so a remote snoop of its line is
+decided by the line's live entry. A die SnpRespData for the line of a stored
+WriteBack marks the slot, and the slot's mark is shown to the remote-snoop
+table with the WriteBacks of the fabric port, so such a WriteBack enters with
+its data given away and a snoop decided while its line has no entry is
+answered SnpResp I. When a link goes DOWN, the line's entry completes with the
+error flag and retires, and the stored request then enters and completes with
+the error flag as any new request for that link does.
 
 A count per link of the entries taken while that link is neither UP nor DOWN
 raises ``trk_req_link_full`` at 32. Entries of such a link cannot retire,
@@ -1020,9 +1045,10 @@ through its own copy of the fabric port's REQ skid (``mcb_skid``), wired as in
 drives ``trk_req_next_addr``. The harness holds
 the head while ``trk_req_link_full`` is set for its link, as the fabric port
 does, and runs the tracker with a limit of 2 entries per link that is not UP.
-Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
-``ent_link_q``, ``free_valid``, ``free_idx``, ``alloc_fire`` and
-``wait_count_q`` for the assertions.
+Inside the tracker the harness reads ``ent_valid_q``, ``ent_line_q``,
+``ent_link_q``, ``free_valid``, ``free_idx``, ``alloc_fire``, the allocated
+line and ``wait_count_q``, and the same-line store's slots, marks, match and
+pending release. The store has 2 slots in the harness.
 
 .. list-table::
    :header-rows: 1
@@ -1032,8 +1058,18 @@ Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
      - Claim
    * - ``a_one_entry_per_line``
      - No two live entries have the same line.
-   * - ``a_req_line_untracked``
-     - A request that the tracker takes has no live entry of its line.
+   * - ``a_alloc_line_untracked``
+     - A request that takes an entry, from the input or from the store, has
+       no live entry of its line.
+   * - ``a_head_line_seen``
+     - The registered match is set while the skid head's line has a live
+       entry or a stored request.
+   * - ``a_store_order``, ``a_store_follows_entry``, ``a_store_entry_line``,
+       ``a_store_release``
+     - The slots keep one arrival order with same-line marks that agree with
+       their lines. The first stored request of a line follows the line's
+       live entry, and a followed entry that is live holds the slot's line.
+       A pending release is the first of its line and follows no entry.
    * - ``a_link_share``
      - A link that has been neither UP nor DOWN since reset holds no more
        live entries than the limit.
@@ -1042,11 +1078,12 @@ Inside the tracker the harness reads only ``ent_valid_q``, ``ent_line_q``,
    * - ``a_free_pick_fresh``
      - The free entry held by ``mcb_rr_pick`` is not live.
    * - ``a_alloc_free``
-     - A request taken by the tracker gets an entry that is not live.
+     - A request that takes an entry gets one that is not live.
 
 The assertions are proved together by k-induction at depth 10.
-``a_req_line_untracked`` states at the tracker's request port the step that
-ties the request at the skid head to the table of the cycle before.
+``a_head_line_seen`` ties the request at the skid head to the table and the
+store of the cycle before, and the four store assertions are the invariants
+that make ``a_alloc_line_untracked`` inductive.
 ``a_link_share`` is not inductive on its own, so ``a_link_count`` also
 asserts that the tracker's count of a link not yet opened is at least its
 live entries and at most the limit, and that ``trk_req_link_full`` is set
@@ -1070,10 +1107,10 @@ Every other input is free in every cycle, including the link messages, the
 die's answers and every ready. The proof therefore covers any order and timing
 of completions, retirements and link-down events, legal or not.
 
-The harness reaches a request held back while its line is live, with a free
-entry, at step 5, a link at its limit at step 6, and a full table and a
-second entry for a line after the first one retired at step 8 (``make
-formal-cover``).
+The harness reaches a link at its limit at step 6, a request held at the
+input by a full store at step 7, a full table and a second entry for a line
+after the first one retired at step 8, and a stored request taking its entry
+at step 9 (``make formal-cover``).
 
 Link layer
 ----------
@@ -1191,12 +1228,13 @@ named assertion fail.
      - ``a_link_stays``
      - 8
    * - 9
-     - The tracker's CAM leaves out the request taken in the same cycle
-     - ``a_req_line_untracked``
+     - The same-line CAM leaves out the request that takes an entry in the
+       same cycle
+     - ``a_head_line_seen``
      - 5
    * - 10
-     - The tracker's CAM leaves out entry 0
-     - ``a_req_line_untracked``
+     - The same-line CAM leaves out entry 0
+     - ``a_head_line_seen``
      - 6
    * - 11
      - The free pick ignores which entries are live
@@ -1207,12 +1245,20 @@ named assertion fail.
      - ``a_free_pick_fresh``
      - 8
    * - 13
-     - ``trk_req_ready`` ignores the registered line match
-     - ``a_req_line_untracked``
+     - A request whose line matched takes an entry
+     - ``a_alloc_line_untracked``
      - 5
    * - 14
      - The skid's ``out_next_data`` skips a request in its second register
-     - ``a_req_line_untracked``
+     - ``a_head_line_seen``
+     - 7
+   * - 15
+     - ``trk_req_link_full`` never rises
+     - ``a_link_count``
+     - 6
+   * - 16
+     - The store releases a slot that still follows a live entry
+     - ``a_store_release``
      - 7
 
 Faults 1, 4, 5 and 6 first fail at step 22, so the depth of 23, which checks
@@ -1224,8 +1270,11 @@ Simulation counterparts
 
 Each property also runs as a concurrent assertion in Verilator. The tracker's
 bound checker (``dv/sva/mcb_out_tracker_sva.sv``) has ``a_one_entry_per_line``,
-``a_req_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``, checked
-in every testbench that holds a tracker. The link pair testbench
+``a_alloc_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``, and the
+store's checker (``dv/sva/mcb_out_tracker_wait_sva.sv``) has
+``a_tracked_line_stored``, ``a_release_untracked``, ``a_release_in_order``,
+``a_live_entry_line`` and ``a_slot_order``, checked in every testbench that
+holds a tracker. The link pair testbench
 (``dv/tb/mcb_link_pair_tb.sv``) compares every delivered message with the
 oldest offered one of its class (``a_in_order``) and has ``a_ack_sent``, in
 every test that leaves the flits on the wire unaltered. ``a_link_stays``

@@ -558,15 +558,17 @@ row E1 was checked against the rules as merged.
        skid, and requests for the UP links then wait at ``die_req_in``.
      - critical
      - Requests for a link that is not UP take at most 32 entries, so the
-       tracker cannot fill. A second request for the line still waits in the
-       REQ input skid with the requests behind it, because the tracker keeps
-       one entry per line. That wait is stated in the specification's
-       meetings table and is not fixed.
-     - ``test_bridge_4s_link_wait.py`` (a single request) and
+       tracker cannot fill. A second request for the line goes into the
+       tracker's 8-slot same-line store, so the requests behind it go on.
+       Only a request past the 8 slots waits in the REQ input skid with the
+       requests behind it.
+     - ``test_bridge_4s_link_wait.py`` (a single request),
        ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
-       (the limit). The limit is also proved at 2 by the tracker's formal
-       harness. ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
-       fails as a known failure on the second request's wait.
+       (the limit), ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
+       (the second request) and
+       ``test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link``
+       (a full store). The limit is also proved at 2 by the tracker's formal
+       harness.
    * - E3
      - 4S: a forwarding snoop whose forward socket's link is in INIT holds
        the forwarder's answer, so the home's remote phase and its line wait
@@ -697,11 +699,10 @@ the merged text. The changes were then reworked as the table says.
        tracker would hold two entries for one line, against the required
        proof that it never does.
      - critical
-     - Withdrawn. A second request for a line waits at the REQ input again,
-       and the formal property is the required one.
+     - Withdrawn. A second request for a line waits in the same-line store
+       outside the entry table, and the formal property is the required one.
      - ``make formal``;
        ``test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link``
-       (a known failure on the stated wait)
    * - F5
      - 4S: three links offer a Comp every cycle for several cycles, so link
        0's sixth Comp reaches the tracker about 10 cycles after its receiver

@@ -1256,7 +1256,7 @@ with it, when the tracker takes the home's Comp for the WriteBack, or when the
 tracker takes a die SnpRespData that answers a remote snoop of the line after
 the die issued the WriteBack (mesh rule 6). The die's answer gives the data
 away wherever the WriteBack then is: offered on ``die_req_in``, in the REQ
-input skid or in the tracker. A WriteBack that enters the tracker after such
+input skid, in the same-line store or in the tracker. A WriteBack that enters the tracker after such
 an answer enters with its data given away. A die answer counts for snoops
 decided from the second cycle after the tracker takes it. A second snoop of
 the line cannot be decided sooner, because the home sends it only after it
@@ -1279,7 +1279,8 @@ than the snoop.
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
    * - No entry, and a WriteBack of the line whose data has been given away
-       is in the REQ input skid or offered on ``die_req_in``
+       is in the same-line store, in the REQ input skid or offered on
+       ``die_req_in``
      - Answered SnpResp I without data. The die is not snooped, because it
        would answer with the WriteBack's data again (mesh rule 6).
    * - WriteBack, WriteData beat received, data not given away
@@ -1501,11 +1502,18 @@ Meetings on one line or one resource
    * - Case
      - Outcome
    * - Two die requests for one line at the requesting bridge
-     - The second waits in the REQ input skid, and so does every request
-       behind it. It is taken in the cycle after the first request's tracker
-       entry retires. If that entry waits for a link that is DISABLED or in
-       INIT, the requests behind the second, including those for the links
-       that are UP, wait until that link is UP or DOWN and the entry retires.
+     - The tracker takes the second into its same-line store, and the
+       requests behind it go on. It takes a tracker entry 3 cycles after the
+       first request's entry retires, when an entry is free and no older
+       stored request of another line is ready (each one ahead adds a
+       cycle). It is then handled as a new request. Requests of one line
+       enter in the order ``die_req_in`` took them.
+   * - Nine or more die requests for one line waiting at once
+     - The store has 8 slots, shared by all lines. A request whose line has
+       a tracker entry or a stored request waits in the REQ input skid while
+       the store is full, and so does every request behind it, for every
+       link. It is taken into the store in the cycle after a stored request
+       takes its tracker entry.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT
@@ -1566,8 +1574,9 @@ Meetings on one line or one resource
        the die takes its Comp
      - Answered SnpResp I at once. The die is not snooped.
    * - Remote snoop answered by the die with SnpRespData after it issued its
-       WriteBack of the line, with the WriteBack in the tracker, in the REQ
-       input skid or still offered on ``die_req_in``
+       WriteBack of the line, with the WriteBack in the tracker, in the
+       same-line store, in the REQ input skid or still offered on
+       ``die_req_in``
      - The answer goes to the home, and the WriteBack's data counts as given
        away, also for a WriteBack that the tracker takes later. A later snoop
        of the line is answered SnpResp I until the die takes the WriteBack's

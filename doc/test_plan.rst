@@ -641,9 +641,26 @@ Replay and link-down
      - As above, with a second requester of socket 0 reading the line of
        socket 3 before the four. The four are sent and complete within the
        same bound of their issue, and both reads of the line complete, one
-       after the other, once link 2 is UP. This is a known failure, because
-       the second read waits in the REQ input skid and the four wait behind
-       it.
+       after the other, once link 2 is UP.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link``
+     - Socket 0 reads a line of socket 3 with its link 2 disabled, then nine
+       more requesters of socket 0 read the same line, and then a line of
+       socket 1. The read of socket 1's line is not sent within 2,000 cycles
+       while link 2 stays disabled, because the tenth read of the line waits
+       at the tracker input behind the 8 full slots. Once link 2 is UP, the
+       ten reads complete in the order ``die_req_in`` took them, the k-th
+       (from 1) within k times twice the idle round trip plus 100 cycles of
+       the link coming up, the read of socket 1's line within twice that
+       bound, and every requester holds the line in S with the golden data.
+     - none
+   * - ``test_bridge_4s_link_wait_more.py::test_same_line_stream``
+     - Socket 2 holds a line of socket 1 in M. Six requesters of socket 0
+       read the line back to back, then a line of socket 3. Every request is
+       taken on ``die_req_in`` within 22 cycles of the issue, the read of
+       socket 3's line completes within twice the idle round trip plus 100
+       cycles, and the six reads complete in the order they were taken, the
+       k-th (from 0) within k + 2 times that bound, with the golden data.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
      - Socket 0 reads 32 lines of socket 3 while its link 2 is disabled, then

@@ -113,7 +113,7 @@ and are never written into the RTL itself.
 Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
-- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead and holds a same-line request there until the entry retires, so `trk_req_ready` comes from a register, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid or offered on `die_req_in`, answered SnpResp I for such a marked WriteBack the tracker has not yet taken, held behind a partly answered request, or sent to the die). Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
+- Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, in the same-line store or offered on `die_req_in`, answered SnpResp I for such a marked WriteBack that has no entry yet, held behind a partly answered request, or sent to the die). Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
 - Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. An allocation's victim presence leaves out what an update of that line still waiting in its slot clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
@@ -122,7 +122,7 @@ Built and tested in this release:
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
 - Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop early, seed 5 at a coherence check, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
-- Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
+- Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 2 same-line store slots, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
 
@@ -233,7 +233,6 @@ Failing tests:
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
-- `test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link`: a second die request for the line of a request that waits for a DISABLED link waits in the REQ input skid, because the tracker keeps one entry per line, so the reads for UP links behind it are not sent within the case's bound until that link is UP. The specification's meetings table states this wait.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 3,685 (socket 0's ReadShared of line 0x1dc00a granted M for a clean line), so a 4S coherence fault remains whose cause is not yet found. Seed 21 stops at the transaction watchdog at edge 4,977 on socket 2's ReadUnique of line 0x1cb009, open since edge 337, in the crowded set whose filter allocations can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Before this version's merge each seed ran past its former failure on the remote-phase and presence mend alone: seed 5 to the same watchdog stop on line 0x1ca009 and seed 21 to the fabric port's DAT handshake fault, which is now mended.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
@@ -243,11 +242,11 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- Of this version's changes only the fabric port was synthesized (`mcb_fabric_port` in the unit table). The link's replay-loop count and re-request rule, the tracker's kept-Comp and owed-CompAck picks, per-link WriteBack send queues and entry counts, the fabric port's given-WriteBack marks and the snoop table's compare against them, the proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop) and the snoop engine's per-socket presence spare have neither cell counts nor slack, nor have the earlier unsynthesized changes: the tracker's die-answer compare and per-link issue queues, the proxy's victim veto and the RELEASE flag in the proxy's snoop lookup CAM.
+- Of this version's changes only the fabric port was synthesized (`mcb_fabric_port` in the unit table). The link's replay-loop count and re-request rule, the tracker's kept-Comp and owed-CompAck picks, per-link WriteBack send queues and entry counts, the fabric port's given-WriteBack marks and the snoop table's compare against them, the proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), the snoop engine's per-socket presence spare and the tracker's same-line store (8 more line compares in the CAM and in the remote-snoop table's decision stage) have neither cell counts nor slack, nor have the earlier unsynthesized changes: the tracker's die-answer compare and per-link issue queues, the proxy's victim veto and the RELEASE flag in the proxy's snoop lookup CAM.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrives 574.5 ps after the clock in the `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+398.9 ps), was timed. The path across the two units is not timed.
-- Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. A second die request for the line of such a request still waits in the REQ input skid, because the tracker keeps one entry per line, so `die_req_in` stalls for every link until that link is UP or DOWN and the first entry retires (`test_bridge_4s_link_wait_more.py::test_second_request_beside_disabled_link`).
+- Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
 - A local-home snoop that waits for a grant's RELEASE can wait while up to 255 proxy filter requests are taken (the bound the specification states), because the RELEASE takes its turn in the proxy's rotating filter pick. Giving such a RELEASE priority is not built.
 - WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
 - The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
@@ -281,4 +280,4 @@ Mutants and other weaknesses:
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
-- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 674, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 618. `mcb_in_proxy.v` (993) and `mcb_bridge.v` (1,265) are mostly port lists and instance wiring.
+- Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 661, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 620. `mcb_in_proxy.v` (993) and `mcb_bridge.v` (1,265) are mostly port lists and instance wiring.
