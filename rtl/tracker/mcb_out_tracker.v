@@ -215,8 +215,6 @@ module mcb_out_tracker #(
   wire [     TXNID_W-1:0] alloc_txnid;
   wire [             1:0] alloc_link;
   wire                    alloc_given;
-  wire [      WAIT_SLOTS-1:0] stored_given;
-  wire [WAIT_SLOTS*LINE_W-1:0] stored_line;
 
   mcb_out_tracker_wait #(
       .NUM_LINKS   (NUM_LINKS),
@@ -251,9 +249,7 @@ module mcb_out_tracker #(
       .alloc_line  (req_line),
       .alloc_txnid (alloc_txnid),
       .alloc_link  (alloc_link),
-      .alloc_given (alloc_given),
-      .stored_given(stored_given),
-      .stored_line (stored_line)
+      .alloc_given (alloc_given)
   );
 
   wire req_is_wb = (alloc_opcode == MCB_DREQ_WRITE_BACK);
@@ -633,8 +629,7 @@ module mcb_out_tracker #(
       .NUM_LINKS   (NUM_LINKS),
       .ENTRIES     (ENTRIES),
       .RSNP_ENTRIES(RSNP_ENTRIES),
-      .RETIRES     (RETIRES),
-      .HELD        (3 + WAIT_SLOTS)
+      .RETIRES     (RETIRES)
   ) u_rsnp (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -653,8 +648,8 @@ module mcb_out_tracker #(
       .new_valid         (alloc_fire && alloc_given),
       .new_idx           (free_idx),
       .new_line          (req_line),
-      .held_given        ({stored_given, trk_held_given}),
-      .held_line         ({stored_line, trk_held_line}),
+      .held_given        (trk_held_given),
+      .held_line         (trk_held_line),
       .ent_given         (ent_given),
       .give_valid        (give_valid),
       .give_line         (give_line),

@@ -4,8 +4,7 @@ module mcb_out_tracker_rsnp #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
     parameter integer RSNP_ENTRIES = 64,
-    parameter integer RETIRES      = 4,
-    parameter integer HELD         = 3
+    parameter integer RETIRES      = 4
 ) (
     input wire       clk,
     input wire       rst_n,
@@ -28,8 +27,8 @@ module mcb_out_tracker_rsnp #(
     input wire                               new_valid,
     input wire [        $clog2(ENTRIES)-1:0] new_idx,
     input wire [                       41:0] new_line,
-    input wire [                   HELD-1:0] held_given,
-    input wire [                HELD*42-1:0] held_line,
+    input wire [                        2:0] held_given,
+    input wire [                      125:0] held_line,
     input wire                               home_comp_valid,
     input wire [        $clog2(ENTRIES)-1:0] home_comp_idx,
     input wire                               wd_event_valid,
@@ -248,8 +247,7 @@ module mcb_out_tracker_rsnp #(
       .ENTRIES     (ENTRIES),
       .RSNP_ENTRIES(RSNP_ENTRIES),
       .RETIRES     (RETIRES),
-      .LINE_W      (LINE_W),
-      .HELD        (HELD)
+      .LINE_W      (LINE_W)
   ) u_state (
       .clk             (clk),
       .rst_n           (rst_n),

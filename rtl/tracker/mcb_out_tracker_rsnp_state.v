@@ -9,8 +9,7 @@ module mcb_out_tracker_rsnp_state #(
     parameter integer FW           = $clog2(TOTAL),
     parameter integer RW           = $clog2(RSNP_ENTRIES),
     parameter integer EW           = $clog2(ENTRIES),
-    parameter integer LINE_W       = 42,
-    parameter integer HELD         = 3
+    parameter integer LINE_W       = 42
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,8 +33,8 @@ module mcb_out_tracker_rsnp_state #(
     input wire                      new_valid,
     input wire [            EW-1:0] new_idx,
     input wire [        LINE_W-1:0] new_line,
-    input wire [          HELD-1:0] held_given,
-    input wire [   HELD*LINE_W-1:0] held_line,
+    input wire [               2:0] held_given,
+    input wire [      3*LINE_W-1:0] held_line,
     input wire                      home_comp_valid,
     input wire [            EW-1:0] home_comp_idx,
     input wire                      wd_event_valid,
@@ -229,13 +228,13 @@ module mcb_out_tracker_rsnp_state #(
     end
   end
 
-  // A WriteBack in the fabric port or the same-line store whose data the die has given away
+  // A WriteBack still in the fabric port whose data the die has given away
   reg s2_held_given;
 
   always @* begin : held_match
     integer h;
     s2_held_given = 1'b0;
-    for (h = 0; h < HELD; h = h + 1) begin
+    for (h = 0; h < 3; h = h + 1) begin
       s2_held_given = s2_held_given || (held_given[h] && (held_line[h*LINE_W+:LINE_W] == s2_line_q));
     end
   end

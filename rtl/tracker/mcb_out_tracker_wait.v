@@ -43,11 +43,7 @@ module mcb_out_tracker_wait #(
     output wire [ LINE_W-1:0] alloc_line,
     output wire [TXNID_W-1:0] alloc_txnid,
     output wire [        1:0] alloc_link,
-    output wire               alloc_given,
-
-    // Stored WriteBacks whose data the die has given away
-    output wire [       SLOTS-1:0] stored_given,
-    output wire [SLOTS*LINE_W-1:0] stored_line
+    output wire               alloc_given
 );
 
   // Shared include files define more names than one unit uses
@@ -311,20 +307,6 @@ module mcb_out_tracker_wait #(
       end
     end
   end
-
-  // Show given WriteBacks to the remote-snoop table, which answers SnpResp I for them while their
-  // line has no live entry
-  reg [SLOTS-1:0] slot_wb;
-
-  always @* begin : writebacks
-    integer s;
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      slot_wb[s] = (slot_opcode_q[s*3+:3] == MCB_DREQ_WRITE_BACK);
-    end
-  end
-
-  assign stored_given = slot_valid_q & slot_given_q & slot_wb;
-  assign stored_line  = slot_line_q;
 
   // Slot fields
   always @(posedge clk) begin : fields
