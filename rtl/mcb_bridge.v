@@ -281,6 +281,7 @@ module mcb_bridge #(
   wire [          9:0] trk_req_txnid;
   wire [          1:0] trk_req_link;
   wire [         47:0] trk_req_next_addr;
+  wire                 trk_req_next_wb;
   wire                 trk_req_given;
   wire [          2:0] trk_held_given;
   wire [        125:0] trk_held_line;
@@ -478,6 +479,7 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_next_wb   (trk_req_next_wb),
       .trk_req_given     (trk_req_given),
       .trk_held_given    (trk_held_given),
       .trk_held_line     (trk_held_line),
@@ -884,6 +886,7 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_next_wb   (trk_req_next_wb),
       .trk_req_given     (trk_req_given),
       .trk_held_given    (trk_held_given),
       .trk_held_line     (trk_held_line),

@@ -133,6 +133,7 @@ module mcb_out_tracker_formal #(
   wire [ 9:0] trk_req_txnid = req_txnid_s1;
   wire [ 1:0] trk_req_link = req_link_s1;
   wire [47:0] trk_req_next_addr = {req_next_line, {OffsetW{1'b0}}};
+  wire        trk_req_next_wb = (req_data_s0[LineLsb+LineW+:3] == MCB_DREQ_WRITE_BACK);
   wire        trk_take = trk_req_valid && trk_req_ready;
 
   assign req_ready_s1 = req_to_trk_s1 ? (trk_req_ready && !req_link_full_s1) : err_ready;
@@ -164,6 +165,7 @@ module mcb_out_tracker_formal #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_next_wb   (trk_req_next_wb),
       .trk_req_given     (trk_req_given),
       .trk_held_given    (trk_held_given),
       .trk_held_line     (trk_held_line),

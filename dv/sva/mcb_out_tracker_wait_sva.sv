@@ -12,6 +12,7 @@ module mcb_out_tracker_wait_sva #(
     input logic                      rst_n,
     input logic                      in_valid,
     input logic                      in_ready,
+    input logic                      in_wb,
     input logic [        LINE_W-1:0] in_line,
     input logic                      line_hit,
     input logic [       ENTRIES-1:0] ent_valid,
@@ -84,6 +85,10 @@ module mcb_out_tracker_wait_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       in_valid && (in_tracked || in_stored) |-> line_hit);
 
+  // Store no WriteBack, whose WriteData the fabric port releases once the WriteBack is taken
+  a_store_no_writeback :
+  assert property (@(posedge clk) disable iff (!checking) store_fire |-> !in_wb);
+
   // Store only into a free slot
   a_store_free_slot :
   assert property (@(posedge clk) disable iff (!checking)
@@ -127,6 +132,7 @@ bind mcb_out_tracker_wait mcb_out_tracker_wait_sva #(
     .rst_n        (rst_n),
     .in_valid     (in_valid),
     .in_ready     (in_ready),
+    .in_wb        (in_opcode == MCB_DREQ_WRITE_BACK),
     .in_line      (in_line),
     .line_hit     (line_hit_q),
     .ent_valid    (ent_valid),

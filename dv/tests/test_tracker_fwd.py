@@ -66,7 +66,7 @@ class Tracker:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         idle = ["trk_req_valid", "trk_rsp_in_valid", "trk_dat_in_valid", "lrx_rsp_valid", "lrx_dat_valid",
                 "lrx_snp_valid", "trk_req_opcode", "trk_req_addr", "trk_req_txnid", "trk_req_link",
-                "trk_req_next_addr", "trk_req_given", "trk_held_given", "trk_held_line", "trk_rsp_in_opcode",
+                "trk_req_next_addr", "trk_req_next_wb", "trk_req_given", "trk_held_given", "trk_held_line", "trk_rsp_in_opcode",
                 "trk_rsp_in_txnid", "trk_rsp_in_dbid", "trk_rsp_in_err", "trk_rsp_in_state", "trk_dat_in_opcode",
                 "trk_dat_in_txnid", "trk_dat_in_dbid", "trk_dat_in_err",
                 "trk_dat_in_state", "trk_dat_in_dirty", "trk_dat_in_data", "lrx_rsp_hdr", "lrx_rsp_link",

@@ -61,6 +61,7 @@ module mcb_fabric_die_in #(
     output wire [  9:0] trk_req_txnid,
     output wire [  1:0] trk_req_link,
     output wire [ 47:0] trk_req_next_addr,
+    output wire         trk_req_next_wb,
     output wire         trk_req_given,
     output wire [  2:0] trk_held_given,
     output wire [125:0] trk_held_line,
@@ -464,6 +465,7 @@ module mcb_fabric_die_in #(
 
   // Line of the next REQ head, for the tracker's registered same-line check
   assign trk_req_next_addr = {req_data_s0[TXNID_W+:LINE_ADDR_W], {OFFSET_W{1'b0}}};
+  assign trk_req_next_wb = (req_data_s0[TXNID_W+LINE_ADDR_W+:REQ_OP_W] == MCB_DREQ_WRITE_BACK);
   assign trk_req_txnid = req_txnid_s1;
   assign trk_req_link = dec_link_s1;
   assign req_ready_s1 = req_to_trk_s1 ? (trk_req_ready && !req_link_full_s1) :

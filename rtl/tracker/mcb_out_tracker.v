@@ -34,6 +34,7 @@ module mcb_out_tracker #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [47:0] trk_req_next_addr,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire        trk_req_next_wb,
 
     // Line of a die SnpRespData just taken, whose WriteBack may still be on its way in
     output wire                 trk_give_valid,
@@ -237,6 +238,7 @@ module mcb_out_tracker #(
       .in_link     (trk_req_link),
       .in_given    (trk_req_given),
       .next_line   (trk_req_next_addr[MCB_ADDR_W-1:OFFSET_W]),
+      .next_wb     (trk_req_next_wb),
       .give_valid  (give_valid),
       .give_line   (give_line),
       .ent_valid   (ent_valid_q),

@@ -23,6 +23,7 @@ module mcb_out_tracker_wait #(
     input  wire [        1:0] in_link,
     input  wire               in_given,
     input  wire [ LINE_W-1:0] next_line,
+    input  wire               next_wb,
 
     // Line of a die SnpRespData just taken
     input wire              give_valid,
@@ -76,7 +77,6 @@ module mcb_out_tracker_wait #(
   // Slot state
   reg [        SLOTS-1:0] slot_valid_q;
   reg [        SLOTS-1:0] slot_live_q;
-  reg [        SLOTS-1:0] slot_given_q;
   reg [   SLOTS*EW-1:0] slot_entry_q;
   reg [ SLOTS*LINE_W-1:0] slot_line_q;
   reg [      SLOTS*3-1:0] slot_opcode_q;
@@ -88,6 +88,7 @@ module mcb_out_tracker_wait #(
 
   // Match and release registers
   reg                     line_hit_q;
+  reg                     line_wb_q;
   reg                     release_valid_q;
   reg [        SLOTS-1:0] release_slot_q;
   reg                     hit_entry_q;
@@ -120,18 +121,22 @@ module mcb_out_tracker_wait #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_hit_q  <= 1'b0;
+      line_wb_q   <= 1'b0;
       hit_entry_q <= 1'b0;
       hit_idx_q   <= {EW{1'b0}};
     end else begin
       line_hit_q  <= next_entry_hit || next_slot_hit;
+      line_wb_q   <= next_wb;
       hit_entry_q <= next_entry_hit;
       hit_idx_q   <= next_entry_idx;
     end
   end
 
-  // Take a tracked line into a slot, any other line into the free entry
+  // Take a tracked line into a slot, any other line into the free entry. A WriteBack of a tracked
+  // line waits at the input instead, because the fabric port holds its WriteData only while the
+  // WriteBack is in the REQ skid.
   wire store_room = !(&slot_valid_q);
-  assign in_ready = line_hit_q ? store_room : (free_valid && !release_valid_q);
+  assign in_ready = line_hit_q ? (store_room && !line_wb_q) : (free_valid && !release_valid_q);
   assign store_fire = in_valid && in_ready && line_hit_q;
   wire in_alloc = in_valid && in_ready && !line_hit_q;
   wire release_full;
@@ -155,7 +160,6 @@ module mcb_out_tracker_wait #(
   reg [ LINE_W-1:0] release_line;
   reg [TXNID_W-1:0] release_txnid;
   reg [        1:0] release_link;
-  reg               release_given;
 
   always @* begin : release_read
     integer s;
@@ -163,14 +167,12 @@ module mcb_out_tracker_wait #(
     release_line   = {LINE_W{1'b0}};
     release_txnid  = {TXNID_W{1'b0}};
     release_link   = 2'd0;
-    release_given  = 1'b0;
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (release_slot_q[s]) begin
         release_opcode = release_opcode | slot_opcode_q[s*3+:3];
         release_line   = release_line | slot_line_q[s*LINE_W+:LINE_W];
         release_txnid  = release_txnid | slot_txnid_q[s*TXNID_W+:TXNID_W];
         release_link   = release_link | slot_link_q[s*2+:2];
-        release_given  = release_given || slot_given_q[s];
       end
     end
   end
@@ -182,9 +184,9 @@ module mcb_out_tracker_wait #(
   assign alloc_txnid  = release_valid_q ? release_txnid : in_txnid;
   assign alloc_link   = release_valid_q ? release_link : in_link;
 
-  wire alloc_marked = release_valid_q ? release_given : in_given;
-  wire alloc_give = give_valid && (give_line == alloc_line);
-  assign alloc_given = (alloc_opcode == MCB_DREQ_WRITE_BACK) && (alloc_marked || alloc_give);
+  // Stored requests are never WriteBacks
+  wire in_give = give_valid && (give_line == in_line);
+  assign alloc_given = !release_valid_q && (in_opcode == MCB_DREQ_WRITE_BACK) && (in_given || in_give);
 
   // Keep the share of entries for a link that is not UP. Requests of one line share a link, so
   // this holds back only requests whose link changed under a reprogrammed range table.
@@ -242,7 +244,6 @@ module mcb_out_tracker_wait #(
     if (!rst_n) begin
       slot_valid_q <= {SLOTS{1'b0}};
       slot_live_q  <= {SLOTS{1'b0}};
-      slot_given_q <= {SLOTS{1'b0}};
       slot_entry_q <= {(SLOTS * EW) {1'b0}};
       slot_older_q <= {(SLOTS * SLOTS) {1'b0}};
       slot_ahead_q <= {(SLOTS * SLOTS) {1'b0}};
@@ -251,7 +252,6 @@ module mcb_out_tracker_wait #(
         if (store_fire && free_slot[s]) begin
           slot_valid_q[s] <= 1'b1;
           slot_live_q[s]  <= in_live;
-          slot_given_q[s] <= in_given || (give_valid && (give_line == in_line));
           slot_entry_q[s*EW+:EW] <= in_entry;
           for (t = 0; t < SLOTS; t = t + 1) begin
             slot_older_q[s*SLOTS+t] <= slot_valid_q[t];
@@ -268,10 +268,6 @@ module mcb_out_tracker_wait #(
             slot_entry_q[s*EW+:EW] <= free_idx;
           end else if (!ent_valid[slot_entry_q[s*EW+:EW]]) begin
             slot_live_q[s] <= 1'b0;
-          end
-
-          if (give_valid && (give_line == slot_line_q[s*LINE_W+:LINE_W])) begin
-            slot_given_q[s] <= 1'b1;
           end
 
           // A new slot is later than every other
