@@ -204,10 +204,11 @@ operation on the line must be issued after the update.
 The outbound tracker must compare a die request's line with its entries
 before it takes the request. It makes that compare a cycle early on the line
 that the fabric port's REQ skid will present next (``trk_req_next_addr``,
-from the skid's ``out_next_data``) and registers the result, so
-``trk_req_ready`` and ``die_req_in_ready`` come from registers. A request
-whose line is live goes into the tracker's same-line store, and waits in the
-REQ skid only while the store is full.
+from the skid's ``out_next_data``, with ``trk_req_next_wb`` set for a
+WriteBack) and registers the result, so ``trk_req_ready`` and
+``die_req_in_ready`` come from registers. A request whose line is live goes
+into the tracker's same-line store, and waits in the REQ skid only while the
+store is full or when it is a WriteBack.
 
 The tracker's per-link limit on entries for a link that is not UP is a
 register per link (``trk_req_link_full``). The fabric port selects the bit of
@@ -522,12 +523,16 @@ The same-line CAM in ``mcb_out_tracker_wait`` compares the line that the
 fabric port's REQ skid will present in the next cycle with every live entry,
 with the 8 slots of the same-line store and with the request that takes an
 entry or a slot in this cycle, and registers the match together with the
-index of the matching entry. A die request whose line did not match takes an
-entry in the ``_s1`` cycle of the fabric port if an entry is free and no
-stored request enters in that cycle. A request whose line matched goes into a
-free slot instead, so the requests behind it go on. ``trk_req_ready`` is a
-multiplexer of registers (the match, the free pick, the store's full flag and
-its pending release), and no link state enters it. The free entry is chosen a
+index of the matching entry and the next head's WriteBack flag. A die request
+whose line did not match takes an entry in the ``_s1`` cycle of the fabric
+port if an entry is free and no stored request enters in that cycle. A
+request whose line matched goes into a free slot instead, so the requests
+behind it go on. A WriteBack whose line matched waits in the REQ skid until
+the line has neither an entry nor a slot, because the fabric port releases
+its WriteData to the tracker once the tracker takes it and the store keeps no
+data. ``trk_req_ready`` is a multiplexer of registers (the match, the
+WriteBack flag, the free pick, the store's full flag and its pending
+release), and no link state enters it. The free entry is chosen a
 cycle ahead by ``mcb_rr_pick``, in rotating order. A WriteBack's WriteData
 waits in the fabric port as for any WriteBack that the tracker has not taken.
 Once offered to the DAT merge, a WriteData stays offered until it is taken,
@@ -550,13 +555,9 @@ link that is not UP is not picked. Requests of one line share a link, so that
 only happens when the range table was reprogrammed between them.
 
 A stored request is not in the entry table, so a remote snoop of its line is
-decided by the line's live entry. A die SnpRespData for the line of a stored
-WriteBack marks the slot, and the slot's mark is shown to the remote-snoop
-table with the WriteBacks of the fabric port, so such a WriteBack enters with
-its data given away and a snoop decided while its line has no entry is
-answered SnpResp I. When a link goes DOWN, the line's entry completes with the
-error flag and retires, and the stored request then enters and completes with
-the error flag as any new request for that link does.
+decided by the line's live entry. When a link goes DOWN, the line's entry
+completes with the error flag and retires, and the stored request then enters
+and completes with the error flag as any new request for that link does.
 
 A count per link of the entries taken while that link is neither UP nor DOWN
 raises ``trk_req_link_full`` at 32. Entries of such a link cannot retire,

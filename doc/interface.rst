@@ -1256,7 +1256,7 @@ with it, when the tracker takes the home's Comp for the WriteBack, or when the
 tracker takes a die SnpRespData that answers a remote snoop of the line after
 the die issued the WriteBack (mesh rule 6). The die's answer gives the data
 away wherever the WriteBack then is: offered on ``die_req_in``, in the REQ
-input skid, in the same-line store or in the tracker. A WriteBack that enters the tracker after such
+input skid or in the tracker. A WriteBack that enters the tracker after such
 an answer enters with its data given away. A die answer counts for snoops
 decided from the second cycle after the tracker takes it. A second snoop of
 the line cannot be decided sooner, because the home sends it only after it
@@ -1279,8 +1279,7 @@ than the snoop.
    * - No entry
      - The snoop goes to the die, and the die's answer goes to the home.
    * - No entry, and a WriteBack of the line whose data has been given away
-       is in the same-line store, in the REQ input skid or offered on
-       ``die_req_in``
+       is in the REQ input skid or offered on ``die_req_in``
      - Answered SnpResp I without data. The die is not snooped, because it
        would answer with the WriteBack's data again (mesh rule 6).
    * - WriteBack, WriteData beat received, data not given away
@@ -1507,7 +1506,17 @@ Meetings on one line or one resource
        first request's entry retires, when an entry is free and no older
        stored request of another line is ready (each one ahead adds a
        cycle). It is then handled as a new request. Requests of one line
-       enter in the order ``die_req_in`` took them.
+       enter in the order ``die_req_in`` took them. A stored request is not
+       in the tracker, so a remote snoop of its line is decided by the
+       line's entry. When that entry completes with ``err`` = 1 because its
+       link went DOWN, the stored request then enters and completes with
+       ``err`` = 1 as a new request does.
+   * - A WriteBack for a line that has a tracker entry or a stored request
+     - The WriteBack waits in the REQ input skid with its WriteData, and so
+       does every request behind it, until the line has neither. The store
+       keeps no data. The die can only write back a line whose own earlier
+       request has completed, so such an entry waits for no link that is
+       DISABLED or in INIT.
    * - Nine or more die requests for one line waiting at once
      - The store has 8 slots, shared by all lines. A request whose line has
        a tracker entry or a stored request waits in the REQ input skid while
@@ -1574,9 +1583,8 @@ Meetings on one line or one resource
        the die takes its Comp
      - Answered SnpResp I at once. The die is not snooped.
    * - Remote snoop answered by the die with SnpRespData after it issued its
-       WriteBack of the line, with the WriteBack in the tracker, in the
-       same-line store, in the REQ input skid or still offered on
-       ``die_req_in``
+       WriteBack of the line, with the WriteBack in the tracker, in the REQ
+       input skid or still offered on ``die_req_in``
      - The answer goes to the home, and the WriteBack's data counts as given
        away, also for a WriteBack that the tracker takes later. A later snoop
        of the line is answered SnpResp I until the die takes the WriteBack's
