@@ -21,7 +21,7 @@ module mcb_out_tracker_wait_sva #(
     input logic [         SLOTS-1:0] free_slot,
     input logic [         SLOTS-1:0] slot_valid,
     input logic [         SLOTS-1:0] slot_live,
-    input logic [    SLOTS*EW-1:0]   slot_entry,
+    input logic [      SLOTS*EW-1:0] slot_entry,
     input logic [  SLOTS*LINE_W-1:0] slot_line,
     input logic [   SLOTS*SLOTS-1:0] slot_older,
     input logic                      release_valid,
@@ -114,10 +114,10 @@ module mcb_out_tracker_wait_sva #(
   a_slot_order :
   assert property (@(posedge clk) disable iff (!checking) !order_off);
 
-  // The input stays ready while it has room
+  // The input stays ready for a tracked line other than a WriteBack while the store has room
   a_ready_with_room :
   assert property (@(posedge clk) disable iff (!checking)
-      line_hit && (slot_valid != '1) |-> in_ready);
+      in_valid && line_hit && !in_wb && (slot_valid != '1) |-> in_ready);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -207,15 +207,15 @@ module mcb_out_tracker #(
   end
 
   // Free entry, chosen a cycle ahead, and the request that takes it
-  wire [            EW-1:0] free_idx;
-  wire                    alloc_fire;
-  wire                    give_valid;
-  wire [      LINE_W-1:0] give_line;
-  wire [             2:0] alloc_opcode;
-  wire [      LINE_W-1:0] req_line;
-  wire [     TXNID_W-1:0] alloc_txnid;
-  wire [             1:0] alloc_link;
-  wire                    alloc_given;
+  wire [     EW-1:0] free_idx;
+  wire               alloc_fire;
+  wire               give_valid;
+  wire [ LINE_W-1:0] give_line;
+  wire [        2:0] alloc_opcode;
+  wire [ LINE_W-1:0] req_line;
+  wire [TXNID_W-1:0] alloc_txnid;
+  wire [        1:0] alloc_link;
+  wire               alloc_given;
 
   mcb_out_tracker_wait #(
       .NUM_LINKS   (NUM_LINKS),

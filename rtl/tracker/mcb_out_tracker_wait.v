@@ -1,8 +1,8 @@
 // Outbound tracker same-line store
 
 module mcb_out_tracker_wait #(
-    parameter integer NUM_LINKS = 1,
-    parameter integer ENTRIES   = 128,
+    parameter integer NUM_LINKS    = 1,
+    parameter integer ENTRIES      = 128,
     parameter integer SLOTS        = 8,
     parameter integer WAIT_ENTRIES = 32,
     parameter integer LINE_W       = 42,
@@ -75,31 +75,31 @@ module mcb_out_tracker_wait #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Slot state
-  reg [        SLOTS-1:0] slot_valid_q;
-  reg [        SLOTS-1:0] slot_live_q;
-  reg [   SLOTS*EW-1:0] slot_entry_q;
-  reg [ SLOTS*LINE_W-1:0] slot_line_q;
-  reg [      SLOTS*3-1:0] slot_opcode_q;
-  reg [SLOTS*TXNID_W-1:0] slot_txnid_q;
-  reg [      SLOTS*2-1:0] slot_link_q;
+  reg  [        SLOTS-1:0] slot_valid_q;
+  reg  [        SLOTS-1:0] slot_live_q;
+  reg  [     SLOTS*EW-1:0] slot_entry_q;
+  reg  [ SLOTS*LINE_W-1:0] slot_line_q;
+  reg  [      SLOTS*3-1:0] slot_opcode_q;
+  reg  [SLOTS*TXNID_W-1:0] slot_txnid_q;
+  reg  [      SLOTS*2-1:0] slot_link_q;
   // Row s marks the slots that arrived before slot s, and those of them with the same line
-  reg [  SLOTS*SLOTS-1:0] slot_older_q;
-  reg [  SLOTS*SLOTS-1:0] slot_ahead_q;
+  reg  [  SLOTS*SLOTS-1:0] slot_older_q;
+  reg  [  SLOTS*SLOTS-1:0] slot_ahead_q;
 
   // Match and release registers
-  reg                     line_hit_q;
-  reg                     line_wb_q;
-  reg                     release_valid_q;
-  reg [        SLOTS-1:0] release_slot_q;
-  reg                     hit_entry_q;
-  reg [           EW-1:0] hit_idx_q;
+  reg                      line_hit_q;
+  reg                      line_wb_q;
+  reg                      release_valid_q;
+  reg  [        SLOTS-1:0] release_slot_q;
+  reg                      hit_entry_q;
+  reg  [           EW-1:0] hit_idx_q;
 
   // Compare the next input line with the entries, the slots and this cycle's moves. An entry that
   // retires in this cycle still matches, and the store checks it again when it takes the request.
-  wire              store_fire;
-  reg               next_entry_hit;
-  reg  [    EW-1:0] next_entry_idx;
-  reg               next_slot_hit;
+  wire                     store_fire;
+  reg                      next_entry_hit;
+  reg  [           EW-1:0] next_entry_idx;
+  reg                      next_slot_hit;
 
   always @* begin : next_cam
     integer e;
@@ -136,7 +136,7 @@ module mcb_out_tracker_wait #(
   // line waits at the input instead, because the fabric port holds its WriteData only while the
   // WriteBack is in the REQ skid.
   wire store_room = !(&slot_valid_q);
-  assign in_ready = line_hit_q ? (store_room && !line_wb_q) : (free_valid && !release_valid_q);
+  assign in_ready   = line_hit_q ? (store_room && !line_wb_q) : (free_valid && !release_valid_q);
   assign store_fire = in_valid && in_ready && line_hit_q;
   wire in_alloc = in_valid && in_ready && !line_hit_q;
   wire release_full;
@@ -251,7 +251,7 @@ module mcb_out_tracker_wait #(
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (store_fire && free_slot[s]) begin
           slot_valid_q[s] <= 1'b1;
-          slot_live_q[s]  <= in_live;
+          slot_live_q[s] <= in_live;
           slot_entry_q[s*EW+:EW] <= in_entry;
           for (t = 0; t < SLOTS; t = t + 1) begin
             slot_older_q[s*SLOTS+t] <= slot_valid_q[t];
