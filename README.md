@@ -218,10 +218,10 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 
 | Proof | Size | Engine | Result | Time |
 |---|---|---|---|---|
-| Outbound tracker: never two entries for one line | 4 entries, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 21 s |
+| Outbound tracker: never two entries for one line | 4 entries, 2 same-line store slots, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 12 s |
 | Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
 
-The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` catches all 15 planted faults (8 link, 7 tracker, among them the tracker's limit of entries for a link that is not UP).
+The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` has 16 planted faults (8 link, 8 tracker, among them the tracker's limit of entries for a link that is not UP and a store release of a line that is still live). The 8 tracker rows were run on this version and all are caught. The 8 link rows, whose RTL did not change, were not run again.
 
 ## Known issues
 
@@ -251,7 +251,7 @@ Targets and checks not met or not measured:
 - WriteBacks at the home: a WriteBack stream from one socket measures 0.252 lines a cycle at L = 100, against the 0.72 that reads reach, because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
 - The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
 - `make model`: three of the six runs do not finish within 300 s on a loaded machine and pass with a longer limit (see Measured results). They have not been timed on an idle machine.
-- `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s.
+- `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s. The tracker proof's base case at depth 10 does not reach a same-line request stored in the cycle its line's stored request takes an entry: a planted fault that drops that case (the new slot then follows no entry) leaves the proof undecided, with a failing induction step, rather than failing in the base case, so it is not a row of `dv/formal/faults.tsv`.
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, and the three new U and RELEASE assertions have not been shown to fire on a planted fault.
 - CI time on a 2-core machine is not measured for this version. On this 8-core machine, `.ci/run` on a clone of this version's RTL took 56 s for `make lint` and 2,354 s for `make test` with every testbench built from scratch (328 passed, 8 expected failures, and the two 4S stress seeds, whose known-failure entries were then matched again on that run's logs), and `make elab` took 107 s. `make formal` passed and `make formal-faults` caught 15 of 15 in the integration worktree. `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 38 minutes, most of it the 4S row M32 (2,140 s with its own 4S build). Row M32 is the table's first 4S row and builds a 4S copy of its own, which lengthens the mutant run by a 4S build. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
