@@ -15,6 +15,7 @@ module mcb_out_tracker_sva #(
     input logic         trk_req_ready,
     input logic [ 41:0] alloc_line,
     input logic         line_hit,
+    input logic         line_wb,
     input logic         store_full,
     input logic         store_fire,
     input logic [NUM_LINKS-1:0] ltx_req_valid,
@@ -287,10 +288,10 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire |-> !line_live(ent_valid, ent_line, alloc_line));
 
-  // Hold the input for its line only while the same-line store is full
+  // Hold the input for its line only while the same-line store is full, or for a WriteBack
   a_req_line_held_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_req_valid && !trk_req_ready && line_hit |-> store_full);
+      trk_req_valid && !trk_req_ready && line_hit |-> store_full || line_wb);
 
   // Allocate only a free entry
   a_alloc_free :
@@ -367,6 +368,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .trk_req_ready(trk_req_ready),
     .alloc_line(req_line),
     .line_hit(u_wait.line_hit_q),
+    .line_wb(u_wait.line_wb_q),
     .store_full(&u_wait.slot_valid_q),
     .store_fire(u_wait.store_fire),
     .ltx_req_valid(ltx_req_valid),
