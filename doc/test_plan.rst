@@ -270,8 +270,11 @@ Same-line conflicts
      - Checks
      - Cover points
    * - ``test_bridge_2s_conflicts.py::test_same_line_requests``
-     - Two die requests for one line. The second waits at the REQ input until
-       the first entry retires, and so does every request behind it.
+     - Two die requests for one line. The case still requires the second's
+       die handshake to wait until the first entry retires, which the
+       specification no longer asks for, because the tracker takes the second
+       into its same-line store. It is a known failure until it checks the
+       second request's send instead.
      - req_same_line_wait
    * - ``test_bridge_2s_holds.py::test_remote_request_during_snoop``
      - A remote request for a line with a local snoop in the snoop table waits

@@ -122,8 +122,8 @@ TESTS = ["test_same_line_random", "test_same_line_requests"]
 KNOWN_FAILURES = {
     "test_same_line_requests": KnownFailure(
         "the case requires the die handshake of the second same-line request to wait for the first entry's "
-        "retirement, while the specification now lets the REQ input skid take it and hold it there until the "
-        "tracker takes it; the case is not yet changed to check the tracker's take",
+        "retirement, while the specification lets the tracker take it into its same-line store at once; the "
+        "case is not yet changed to check that the second request leaves on the link only after that retirement",
         r"ERROR .* socket 0, line 0xc0000: the second request for the line was taken at edge 1064, before the "
         r"first request's entry retired on its CompAck at edge 1126$"),
 }

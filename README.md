@@ -231,7 +231,7 @@ Failing tests:
 
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
-- `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification now lets the REQ input skid take it and hold it there until the tracker takes it. The case is not yet changed to check the tracker's take.
+- `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): seed 5 stops at the reference model's grant check at edge 3,685 (socket 0's ReadShared of line 0x1dc00a granted M for a clean line), so a 4S coherence fault remains whose cause is not yet found. Seed 21 stops at the transaction watchdog at edge 4,977 on socket 2's ReadUnique of line 0x1cb009, open since edge 337, in the crowded set whose filter allocations can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Before this version's merge each seed ran past its former failure on the remote-phase and presence mend alone: seed 5 to the same watchdog stop on line 0x1ca009 and seed 21 to the fabric port's DAT handshake fault, which is now mended.
