@@ -1517,8 +1517,8 @@ Meetings on one line or one resource
        keeps no data. The die can only write back a line whose own earlier
        request has completed, so such an entry waits for no link that is
        DISABLED or in INIT.
-   * - Nine or more die requests for one line waiting at once
-     - The store has 8 slots, shared by all lines. A request whose line has
+   * - All 8 slots of the same-line store busy
+     - The slots are shared by all lines. A request whose line has
        a tracker entry or a stored request waits in the REQ input skid while
        the store is full, and so does every request behind it, for every
        link. It is taken into the store in the cycle after a stored request
