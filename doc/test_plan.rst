@@ -658,12 +658,13 @@ Replay and link-down
        bound, and every requester holds the line in S with the golden data.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_same_line_stream``
-     - Socket 2 holds a line of socket 1 in M. Six requesters of socket 0
+     - Socket 2 holds a line of socket 1 in S. Six requesters of socket 0
        read the line back to back, then a line of socket 3. Every request is
        taken on ``die_req_in`` within 22 cycles of the issue, the read of
        socket 3's line completes within twice the idle round trip plus 100
        cycles, and the six reads complete in the order they were taken, the
-       k-th (from 0) within k + 2 times that bound, with the golden data.
+       k-th (from 0) within k + 2 times that bound, each in S with the golden
+       data.
      - none
    * - ``test_bridge_4s_link_wait_more.py::test_link_limit_beside_disabled_link``
      - Socket 0 reads 32 lines of socket 3 while its link 2 is disabled, then

@@ -632,8 +632,10 @@ TAKE_BOUND = 2 * (STREAM_READS + 1) + 8
 async def test_same_line_stream(dut):
     """Same-line reads for an UP link enter the tracker one after another, in arrival order.
 
-    Socket 2 holds a line of socket 1 in M. Six requesters of socket 0 then read the line back to back,
-    followed by a read of a line of socket 3. Every request must be taken on die_req_in within
+    Socket 2 holds a line of socket 1 in S. Six requesters of socket 0 then read the line back to back,
+    followed by a read of a line of socket 3. A holder in M is not used, because in 4S the first read
+    may then be granted M with the dirty data, and the reads behind it would ask for a line their own
+    die holds in M. Every request must be taken on die_req_in within
     TAKE_BOUND of its issue, the read of socket 3's line must complete within COMPLETION_BOUND, and
     the six reads must complete in the order in which they were taken, the k-th (from 0) within
     (k + 2) * COMPLETION_BOUND, with the data of the golden memory.
@@ -650,11 +652,9 @@ async def test_same_line_stream(dut):
     agents = world.dies[REQUESTER].agents
     problems = []
 
-    # Let another socket hold the line modified
-    bench.info(f"socket {STREAM_HOLDER} takes line {line:#x} (home {FAST_HOME}) unique and stores to it")
-    await bench.operate(STREAM_HOLDER, "read_unique", line)
-    if not world.agent(STREAM_HOLDER, line).store(line):
-        bench.fail(f"socket {STREAM_HOLDER} cannot store to line {line:#x}")
+    # Let another socket share the line
+    bench.info(f"socket {STREAM_HOLDER} reads line {line:#x} (home {FAST_HOME}) shared")
+    await bench.operate(STREAM_HOLDER, "read_shared", line)
     await bench.cycles(4 * bench.half_delay + 40)
 
     # Read the line from every requester of socket 0, then another home's line
@@ -691,7 +691,7 @@ async def test_same_line_stream(dut):
                 problems.append(f"read {index} of line {line:#x} completed at edge {answer[0]}, beyond "
                                 f"{index + 2} * {COMPLETION_BOUND} edges of edge {issued}")
     for agent in agents:
-        if agent.state.get(line, I) == I or agent.data.get(line) != world.model.golden[line]:
+        if agent.state.get(line, I) != S or agent.data.get(line) != world.model.golden[line]:
             problems.append(f"a requester of socket {REQUESTER} holds line {line:#x} in state "
                             f"{'ISEM'[agent.state.get(line, I)]}, or with data that differs from the golden memory")
     await finish(bench, "test_same_line_stream")
