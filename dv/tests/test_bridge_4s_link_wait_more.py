@@ -151,10 +151,8 @@ async def wait_or_observe(bench, pending, limit):
 async def test_second_request_beside_disabled_link(dut):
     """A second die request for a line that waits for a DISABLED link holds no traffic for other links.
 
-    The design keeps one tracker entry per line, so the specification's meetings table holds a second die
-    request for one line in the REQ input skid with every request behind it until the line's entry
-    retires. The case checks the stronger behaviour and is a known failure on that rule. Two requesters
-    of socket 0 read a line of socket 3 while socket 0's link 2 is disabled (mesh rule 2 allows it), then
+    The tracker keeps one entry per line, and the second request waits in its same-line store, so the
+    requests behind it go on (the specification's meetings table). Two requesters of socket 0 read a line of socket 3 while socket 0's link 2 is disabled (mesh rule 2 allows it), then
     four lines of sockets 1 and 2 are read. The four must be sent and complete within COMPLETION_BOUND of
     their issue while the two wait, and the two must complete, one after the other, once link 2 is UP.
     """
