@@ -1043,7 +1043,7 @@ The harness ``mcb_out_tracker_formal`` drives the tracker's request ports
 through its own copy of the fabric port's REQ skid (``mcb_skid``), wired as in
 ``mcb_fabric_die_in``. The skid head drives ``trk_req_addr``,
 ``trk_req_opcode`` and ``trk_req_txnid``, and the skid's ``out_next_data``
-drives ``trk_req_next_addr``. The harness holds
+drives ``trk_req_next_addr`` and ``trk_req_next_wb``. The harness holds
 the head while ``trk_req_link_full`` is set for its link, as the fabric port
 does, and runs the tracker with a limit of 2 entries per link that is not UP.
 Inside the tracker the harness reads ``ent_valid_q``, ``ent_line_q``,
