@@ -1541,11 +1541,28 @@ Meetings on one line or one resource
    * - Case
      - Outcome
    * - Two die requests for one line at the requesting bridge
-     - The second waits in the REQ input skid, and so does every request
-       behind it. It is taken in the cycle after the first request's tracker
-       entry retires. If that entry waits for a link that is DISABLED or in
-       INIT, the requests behind the second, including those for the links
-       that are UP, wait until that link is UP or DOWN and the entry retires.
+     - The tracker takes the second into its same-line store, and the
+       requests behind it go on. It takes a tracker entry 3 cycles after the
+       first request's entry retires, when an entry is free and no older
+       stored request of another line is ready (each one ahead adds a
+       cycle). It is then handled as a new request. Requests of one line
+       enter in the order ``die_req_in`` took them. A stored request is not
+       in the tracker, so a remote snoop of its line is decided by the
+       line's entry. When that entry completes with ``err`` = 1 because its
+       link went DOWN, the stored request then enters and completes with
+       ``err`` = 1 as a new request does.
+   * - A WriteBack for a line that has a tracker entry or a stored request
+     - The WriteBack waits in the REQ input skid with its WriteData, and so
+       does every request behind it, until the line has neither. The store
+       keeps no data. The die can only write back a line whose own earlier
+       request has completed, so such an entry waits for no link that is
+       DISABLED or in INIT.
+   * - All 8 slots of the same-line store busy
+     - The slots are shared by all lines. A request whose line has
+       a tracker entry or a stored request waits in the REQ input skid while
+       the store is full, and so does every request behind it, for every
+       link. It is taken into the store in the cycle after a stored request
+       takes its tracker entry.
    * - All 128 tracker entries busy, or held after a link-down (4S)
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT

@@ -281,6 +281,7 @@ module mcb_bridge #(
   wire [          9:0] trk_req_txnid;
   wire [          1:0] trk_req_link;
   wire [         47:0] trk_req_next_addr;
+  wire                 trk_req_next_wb;
   wire                 trk_req_given;
   wire                 trk_give_valid;
   wire [         47:0] trk_give_addr;
@@ -476,6 +477,7 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_next_wb   (trk_req_next_wb),
       .trk_req_given     (trk_req_given),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),
@@ -880,6 +882,7 @@ module mcb_bridge #(
       .trk_req_txnid     (trk_req_txnid),
       .trk_req_link      (trk_req_link),
       .trk_req_next_addr (trk_req_next_addr),
+      .trk_req_next_wb   (trk_req_next_wb),
       .trk_req_given     (trk_req_given),
       .trk_give_valid    (trk_give_valid),
       .trk_give_addr     (trk_give_addr),

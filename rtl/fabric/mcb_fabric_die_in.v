@@ -54,14 +54,15 @@ module mcb_fabric_die_in #(
     input wire [ 16*2-1:0] cfg_range_home,
 
     // Tracker requests
-    output wire        trk_req_valid,
-    input  wire        trk_req_ready,
-    output wire [ 2:0] trk_req_opcode,
-    output wire [47:0] trk_req_addr,
-    output wire [ 9:0] trk_req_txnid,
-    output wire [ 1:0] trk_req_link,
-    output wire [47:0] trk_req_next_addr,
-    output wire        trk_req_given,
+    output wire         trk_req_valid,
+    input  wire         trk_req_ready,
+    output wire [  2:0] trk_req_opcode,
+    output wire [ 47:0] trk_req_addr,
+    output wire [  9:0] trk_req_txnid,
+    output wire [  1:0] trk_req_link,
+    output wire [ 47:0] trk_req_next_addr,
+    output wire         trk_req_next_wb,
+    output wire         trk_req_given,
 
     // Line of a die SnpRespData that the tracker has just taken
     input wire                 trk_give_valid,
@@ -432,6 +433,7 @@ module mcb_fabric_die_in #(
 
   // Line of the next REQ head, for the tracker's registered same-line check
   assign trk_req_next_addr = {req_data_s0[TXNID_W+:LINE_ADDR_W], {OFFSET_W{1'b0}}};
+  assign trk_req_next_wb = (req_data_s0[TXNID_W+LINE_ADDR_W+:REQ_OP_W] == MCB_DREQ_WRITE_BACK);
   assign trk_req_txnid = req_txnid_s1;
   assign trk_req_link = dec_link_s1;
   assign req_ready_s1 = req_to_trk_s1 ? (trk_req_ready && !req_link_full_s1) :
