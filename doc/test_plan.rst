@@ -357,7 +357,8 @@ named state of the outbound tracker entry.
        still queued in the die. The die answers the home's SnpUnique with
        the WriteBack's data ahead of the beat (beat I) or after it (beat M),
        and a SnpShared of the line added at the PHY follows while the
-       home's Comp is held at the PHY, after the die's Comp, or while
+       home's Comp (when the WriteBack went on the link) is held at the
+       PHY, after the die's Comp, or while
        ``die_rsp_out`` holds the die's Comp. It is answered SnpResp I, the
        die gets Comp, the WriteBack's data reaches the home die once, and a
        WriteBack whose beat is I does not go on the link.

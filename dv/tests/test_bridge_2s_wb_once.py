@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
 from test_bridge_2s_wb_given import ExtraSnoop, Kicker, check_error_log, rx_edge, world_lines  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -286,38 +286,5 @@ TEST_NAMES = ["test_given_offered_comp_held", "test_given_offered_comp_passed",
               "test_given_queued_die_comp_stalled", "test_late_answer_comp_held", "test_late_answer_comp_passed",
               "test_late_answer_die_comp_stalled"]
 
-# Cases that fail on the design today, each with the failure it must end in
-LINK_SEND = ("the requesting bridge sends on the link a WriteBack whose data the die's snoop answer gave ahead of "
-             "its beat, and the home bridge drops it as stale, where it must complete it with Comp to the die")
-KNOWN_FAILURES = {
-    "test_given_offered_comp_held": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop held: the WriteBack went "
-        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
-    "test_given_offered_comp_passed": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop passed: the WriteBack went "
-        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
-    "test_given_offered_die_comp_stalled": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, WriteBack offered, answer before the beat, second snoop stalled: the WriteBack went "
-        r"on the link at edge 1329 after the die gave its data; expected Comp at the requesting bridge$"),
-    "test_given_queued_comp_held": KnownFailure(
-        "a die answer with a WriteBack's data, given while that WriteBack is still queued in the die behind a "
-        "request offered on die_req_in, does not mark the WriteBack's data as given away, so a later snoop before "
-        "the home's Comp is answered from the writeback buffer with the old data",
-        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop held: the later "
-        r"SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its data to the "
-        r"home$"),
-    "test_given_queued_comp_passed": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop passed: the WriteBack went "
-        r"on the link at edge 1330 after the die gave its data; expected Comp at the requesting bridge$"),
-    "test_given_queued_die_comp_stalled": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, WriteBack queued in the die, answer before the beat, second snoop stalled: the WriteBack went "
-        r"on the link at edge 1330 after the die gave its data; expected Comp at the requesting bridge$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_wb_once = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_wb_once = bridge_2s_cases(__name__, TEST_NAMES)

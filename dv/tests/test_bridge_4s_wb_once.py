@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, new_bench, start_probe  # noqa: E402
 from test_bridge_4s_protocol import arrived, die_events, sent  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -369,59 +369,5 @@ for _name in SHAPES:
 
 TEST_NAMES = list(SHAPES)
 
-# Cases that fail on the design today, each with the failure it must end in
-LINK_SEND = ("the owner's bridge sends on the link a WriteBack whose data the die's snoop answer gave ahead of its "
-             "beat, and the home bridge drops it as stale, where it must complete it with Comp to the die")
-QUEUED_ANSWER = ("a die answer with a WriteBack's data, given while that WriteBack is still queued in the die, does not "
-                 "mark the WriteBack's data as given away, so a later snoop before the home's Comp is answered from "
-                 "the writeback buffer with the old data")
-KNOWN_FAILURES = {
-    "test_given_offered_comp_held": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop held: the "
-        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_given_offered_comp_passed": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop passed: the "
-        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_given_offered_die_comp_stalled": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack offered, answer before the beat, second snoop stalled: the "
-        r"WriteBack went on the link at edge 1371 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_given_queued_comp_passed": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop passed: the "
-        r"WriteBack went on the link at edge 1372 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_given_queued_die_comp_stalled": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop stalled: the "
-        r"WriteBack went on the link at edge 1372 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_forward_given_offered_comp_held": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack offered, answer before the beat, second snoop held: the "
-        r"WriteBack went on the link at edge 1365 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_forward_given_queued_die_comp_stalled": KnownFailure(
-        LINK_SEND,
-        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack queued in the die, answer before the beat, second snoop stalled: the "
-        r"WriteBack went on the link at edge 1366 after the die gave its data; expected Comp at the requesting "
-        r"bridge$"),
-    "test_given_queued_comp_held": KnownFailure(
-        QUEUED_ANSWER,
-        r"ERROR .* line 0xc0300, SnpUnique, WriteBack queued in the die, answer before the beat, second snoop held: "
-        r"the later SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its "
-        r"data away$"),
-    "test_forward_given_queued_comp_held": KnownFailure(
-        QUEUED_ANSWER,
-        r"ERROR .* line 0xc0300, forwarding SnpUnique, WriteBack queued in the die, answer before the beat, second snoop held: "
-        r"the later SnpShared was answered opcode 25 state 0 dirty 1; expected SnpResp I because the die gave its "
-        r"data away$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_wb_once = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_4s_wb_once = bridge_4s_cases(__name__, TEST_NAMES)

@@ -239,8 +239,6 @@ Failing tests:
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadUnique in a crowded set, seed 5 at edge 4,893 (socket 0's ReadUnique of line 0x15c00a, open since edge 243) and seed 21 at edge 4,989 (socket 2's ReadUnique of line 0x1cb009, open since edge 337). In both runs the first CA-B read of the line comes hundreds to thousands of cycles after the first remote read of it reached the home, and only 1 (seed 5) and 5 (seed 21) SnpBackInv are sent in the first 2,500 cycles, although each crowded set holds twice as many lines as ways. This fits allocations answered RETRY at every try (see the victim-veto line below), but the filter's answers are not seen at the ports, so the cause is not confirmed.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
-- `test_bridge_2s_wb_once.py`, five cases (`test_given_offered_comp_held`, `test_given_offered_comp_passed`, `test_given_offered_die_comp_stalled`, `test_given_queued_comp_passed`, `test_given_queued_die_comp_stalled`), and in `test_bridge_4s_wb_once.py` the same five and `test_forward_given_offered_comp_held` and `test_forward_given_queued_die_comp_stalled`: the die answers a snoop with its WriteBack's data ahead of the WriteData beat and marks the beat I, and the requesting bridge still sends the WriteBack on the link, where the home bridge drops it as stale. The cases drive the revised mesh rule 6 (agent option `mark_given_beat`, model option `given_beats`), under which such a WriteBack is completed at the requesting bridge with Comp to the die. The specification does not state that rule yet, and the design ignores the beat's state.
-- `test_bridge_2s_wb_once.py::test_given_queued_comp_held`, `test_bridge_4s_wb_once.py::test_given_queued_comp_held` and `test_bridge_4s_wb_once.py::test_forward_given_queued_comp_held`: the die answers the home's SnpUnique (in the last case a forwarding SnpUnique for another socket's ReadUnique) with its WriteBack's data while that WriteBack is still queued in the die behind a request offered on `die_req_in`, which the revised mesh rule 6 allows. The bridge does not count that data as given away, so a SnpShared of the line added at the PHY while the home's Comp is held is answered from the writeback buffer with SnpRespData (I, dirty = 1) and the old data, after the home core (or the socket that read the line) has written a newer value.
 
 Targets and checks not met or not measured:
 
@@ -284,7 +282,6 @@ Mutants and other weaknesses:
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
-- The caching agents mark a WriteBack's WriteData beat (I when a snoop answer gave its data first, M otherwise) only with their option `mark_given_beat`, and the reference model checks that mark only with `given_beats`. Only `test_bridge_2s_wb_once.py` and `test_bridge_4s_wb_once.py` turn them on, so every other test sends beats with state 0 (I) whatever the answers were. The model does not itself check that a WriteBack's data reaches the home once, which those two files check at the home die.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
 - Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 658, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 618. `mcb_in_proxy.v` (993) and `mcb_bridge.v` (1,265) are mostly port lists and instance wiring.
