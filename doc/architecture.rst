@@ -33,10 +33,11 @@ Units
        round-robin arbiter, reset
        synchronizer, CRC-32 over the body, the slots and the control field
    * - Link transmit
-     - ``mcb_link_tx`` with ``_queue``, ``_credit``, ``_pack``, ``_replay``
+     - ``mcb_link_tx`` with ``_queue``, ``_order``, ``_credit``, ``_pack``,
+       ``_replay``
      - 1 / 3
-     - four class queues, credit counters, slot packer, sequence window,
-       128-flit replay buffer
+     - four class queues, snoop order behind RSP, credit counters, slot
+       packer, sequence window, 128-flit replay buffer
    * - Link receive
      - ``mcb_link_rx`` with ``_state``, ``_unpack``, ``_buffer``
      - 1 / 3
@@ -345,6 +346,19 @@ arriving message to the arbiter directly.
        read. Ack, flags, kind and epoch are inserted here, so a replayed flit
        carries the current ones, and the CRC is finished by folding in the
        control part from ``mcb_crc32_ctrl`` in front of the output register.
+
+A snoop is held in the SNP queue while an RSP message accepted before it waits
+in the RSP queue. ``mcb_link_tx_order`` keeps a 3-bit wait count for each SNP
+entry, ordered by age, which is the number of RSP messages still queued ahead
+of that snoop. A pushed snoop is written with the RSP queue's count plus an RSP
+message accepted in the same cycle, and every count above 0 is decremented
+when an RSP message leaves, whether it is taken or dropped. A snoop that
+bypasses an empty SNP queue is checked against the same sum directly. The
+arbiter places the head snoop when its count is 0, or when it is 1 and the RSP
+head is placed in the same flit, which needs a free slot after the snoop's.
+The count never exceeds the RSP queue depth, so it cannot wrap however long a
+snoop waits for SNP credit. SNP and RSP readies are unchanged, and the RSP
+class is never held for a snoop.
 
 Each class queue is a four-entry ``mcb_fifo``. While the link is DISABLED the
 queues refuse messages, and once it is DOWN they take and drop every message,

@@ -729,12 +729,26 @@ it in its own buffer waits for at most 2(k + 1) messages of other links. At the
 proxy it can also wait for the retry of a held request, at most one after every
 three new requests.
 
-The classes are independent with one exception. A receiver offers a snoop only
-after every RSP message that arrived on its link in an earlier flit or in the
-snoop's own flit has been taken from the RSP buffer. The RSP message of the
-snoop's own flit counts as earlier because the transmitter places headers by
-class, so their slot order says nothing about the order in which they were
-sent. This keeps a snoop behind every Comp that reached the receiver no later
+The classes are independent with two exceptions, one at each end of a link,
+which together keep a snoop behind every Comp that its home sent before it.
+
+A transmitter never sends a snoop in a flit ahead of the flit that carries an
+RSP message accepted before the snoop. An RSP message accepted in the same
+cycle as the snoop counts as earlier, and the snoop may go in the flit of its
+last earlier RSP message. The RSP queue holds 4 messages, so a snoop waits for
+at most 4 earlier RSP messages, which leave one a flit in their own order. A
+snoop with a SNP credit goes in the flit of its last earlier RSP message, or in
+the next flit that the transmitter builds when leftover line data leaves room
+only for that RSP message. Note that a snoop therefore also waits for RSP
+credit. With no RSP credit on the link, its wait depends on the peer: each
+earlier RSP message needs one credit, which comes back when the peer's
+receiver frees an RSP buffer entry and a sequenced flit carries the return.
+
+A receiver offers a snoop only after every RSP message that arrived on its
+link in an earlier flit or in the snoop's own flit has been taken from the RSP
+buffer. The RSP message of the snoop's own flit counts as earlier because the
+transmitter places headers by class, so their slot order says nothing about
+the order in which they were sent. This keeps a snoop behind every Comp that reached the receiver no later
 than the snoop (see `Remote snoops at the requesting bridge`_). Every RSP consumer takes a message
 in the cycle the receive routing offers it, so the routing takes a link's RSP
 message no more than ``NUM_LINKS`` − 1 cycles after the receiver offers it.
@@ -1542,7 +1556,8 @@ Meetings on one line or one resource
        other entry for the same link. Requests for other links do not delay
        it.
    * - No REQ, SNP, RSP or DAT credit on a link
-     - Messages of that class wait in the transmitter. Other classes go on.
+     - Messages of that class wait in the transmitter. Other classes go on,
+       except snoops accepted after an RSP message that waits for RSP credit.
        WriteBacks for that link wait in the tracker without delaying
        WriteBacks or requests for other links.
    * - Every proxy entry of a link busy

@@ -1073,6 +1073,13 @@ every delivered message and the credit count on each side.
    * - ``test_link_pair.py::test_checker_sensitivity``
      - A message altered on the wire with its CRC rewritten is reported by
        the scoreboard.
+   * - ``test_link_pair.py::test_snoop_behind_rsp``
+     - B takes no RSP message, so A spends its 128 RSP credits. A then offers
+       one to three RSP messages and a snoop, in the cycle of the last RSP
+       message or 0 to 5 cycles after it, and B frees one RSP credit at a
+       time. The snoop stays off the wire until its last earlier RSP message
+       goes, then goes in that flit, and B delivers it after every earlier
+       RSP message.
    * - ``test_link_pair.py::test_disabled``
      - Disabled sides deliver and accept nothing, and the link forms once
        both are enabled at several staggers.

@@ -11,6 +11,7 @@ rtl/common/mcb_onehot_mux.v
 rtl/common/mcb_crc32.v
 rtl/common/mcb_crc32_slots.v
 rtl/common/mcb_crc32_ctrl.v
+rtl/link/mcb_link_tx_order.v
 rtl/link/mcb_link_tx_queue.v
 rtl/link/mcb_link_tx_credit.v
 rtl/link/mcb_link_tx_pack.v

@@ -27,6 +27,7 @@ LINK_FILES = [file for file in COMMON_FILES if not Path(file).name.startswith("m
     "rtl/link/mcb_link_tx.v",
     "rtl/link/mcb_link_tx_credit.v",
     "rtl/link/mcb_link_tx_pack.v",
+    "rtl/link/mcb_link_tx_order.v",
     "rtl/link/mcb_link_tx_queue.v",
     "rtl/link/mcb_link_tx_replay.v",
     "dv/formal/mcb_crc32_null.v",

@@ -22,7 +22,9 @@ module mcb_link_tx_sva #(
 
     // Class handshakes
     input logic req_ready,
+    input logic snp_valid,
     input logic snp_ready,
+    input logic rsp_valid,
     input logic rsp_ready,
     input logic dat_ready,
 
@@ -249,6 +251,54 @@ module mcb_link_tx_sva #(
       replay_start |-> timer_expired ||
       (peer_seen && rx_peer_replay_req && (rx_peer_replay_epoch != epoch_served)));
 
+  // Snoop order behind RSP messages
+  // Each accepted snoop keeps the count of RSP messages accepted up to and including its own
+  // cycle. A link that goes down drops every queued message, so the model restarts empty.
+  localparam integer SnoopSlots = QUEUE_DEPTH + 1;
+
+  logic [31:0] rsp_in_total;
+  logic [31:0] rsp_out_total;
+  logic [31:0] snoop_tag[SnoopSlots];
+  logic [$clog2(SnoopSlots):0] snoop_held;
+
+  wire rsp_accept = rsp_valid && rsp_ready;
+  wire snp_accept = snp_valid && snp_ready;
+  wire [31:0] rsp_in_now = rsp_in_total + 32'(rsp_accept);
+  wire [31:0] rsp_out_now = rsp_out_total + 32'(rsp_take);
+  wire [31:0] head_tag = (snoop_held != 0) ? snoop_tag[0] : rsp_in_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_in_total  <= '0;
+      rsp_out_total <= '0;
+      snoop_held    <= '0;
+    end else if (rx_link_down) begin
+      rsp_in_total  <= rsp_in_now;
+      rsp_out_total <= rsp_in_now;
+      snoop_held    <= '0;
+    end else begin
+      logic [$clog2(SnoopSlots):0] held;
+      rsp_in_total  <= rsp_in_now;
+      rsp_out_total <= rsp_out_now;
+      held = snoop_held;
+      if (snp_take && held != 0) begin
+        for (int i = 0; i < SnoopSlots - 1; i++) snoop_tag[i] <= snoop_tag[i+1];
+        held = held - 1'b1;
+      end
+      if (snp_accept && !(snp_take && snoop_held == 0)) begin
+        snoop_tag[$clog2(SnoopSlots)'(held)] <= rsp_in_now;
+        held = held + 1'b1;
+      end
+      snoop_held <= held;
+    end
+  end
+
+  a_snoop_behind_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n || rx_link_down)
+      snp_take |-> rsp_out_now >= head_tag);
+  a_snoop_model_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(snoop_held) <= QUEUE_DEPTH);
+
 endmodule
 
 bind mcb_link_tx mcb_link_tx_sva #(
@@ -268,7 +318,9 @@ bind mcb_link_tx mcb_link_tx_sva #(
     .rx_link_down        (rx_link_down),
     .rx_init_seen        (rx_init_seen),
     .req_ready           (req_ready),
+    .snp_valid           (snp_valid),
     .snp_ready           (snp_ready),
+    .rsp_valid           (rsp_valid),
     .rsp_ready           (rsp_ready),
     .dat_ready           (dat_ready),
     .rx_peer_valid       (rx_peer_valid),

@@ -69,12 +69,13 @@ class LinkCheckError(Exception):
 class Entry:
     """One message on its way from a transmitter to the far receiver."""
 
-    __slots__ = ("message", "handshake", "wire", "accepted", "first_valid", "lossy")
+    __slots__ = ("message", "handshake", "wire", "accepted", "first_valid", "lossy", "delivered")
 
     def __init__(self, message, handshake):
         self.message = message
         self.handshake = handshake
         self.wire = None
+        self.delivered = None
         self.accepted = None
         self.first_valid = None
         self.lossy = False
@@ -637,6 +638,7 @@ class Env:
             self.error(f"{direction.name} {NAMES[c]} delivered a message never sent: {seen.describe()}")
             return
         entry = queue.popleft()
+        entry.delivered = cycle
         self.delivered_ids.add(id(entry.message))
         if not entry.message.same_as(seen):
             self.error(
@@ -2204,6 +2206,101 @@ async def test_checker_sensitivity(dut):
     env.info("altered message caught as expected")
 
 
+def find_entry(direction, message):
+    """The transmit entry of a message offered on a direction, before or after it went on the wire."""
+    for queue in (direction.offered[message.cls], direction.onwire[message.cls]):
+        for entry in queue:
+            if entry.message is message:
+                return entry
+    return None
+
+
+async def offer_one(env, side, message, limit=40):
+    """Offer one message and return its entry once the transmitter has taken it."""
+    direction = env.outgoing[side.name]
+    side.sources[message.cls].queue.append(message)
+    await env.wait_until(lambda: find_entry(direction, message) is not None, limit, f"{NAMES[message.cls]} handshake")
+    return find_entry(direction, message)
+
+
+@cocotb.test()
+async def test_snoop_behind_rsp(dut):
+    """Snoops offered after RSP messages that wait for RSP credit."""
+    await start_clock(dut)
+    half = 8
+    env = await new_env(dut, 2626, half_delay=half)
+    await env.link_up(400)
+    await env.cycles(200)
+    set_consumers(env, ready=1.0, lifetime=(1, 4))
+    rsp_consumer = env.b.consumers[fl.RSP]
+    rsp_consumer.hold = True
+    rsp_consumer.allow = 0
+
+    # Spend every RSP credit of A while B takes no RSP message
+    source = env.a.sources[fl.RSP]
+    start = env.ab.sent[fl.RSP]
+    source.rate = 1.0
+    source.budget = ADVERTISED[fl.RSP]
+    await env.wait_until(lambda: env.ab.sent[fl.RSP] - start >= ADVERTISED[fl.RSP], 20 * ADVERTISED[fl.RSP] + 500,
+                         "every RSP credit spent")
+    source.rate = 0.0
+    await env.cycles(4 * half + 100)
+    env.info(f"A has sent {env.ab.sent[fl.RSP] - start} RSP messages and holds no RSP credit")
+
+    # Offer RSP messages, then a snoop after a gap, and free one RSP credit at a time
+    # A gap of None offers the snoop in the cycle of the last RSP message.
+    rounds = ((1, None), (1, 0), (1, 1), (1, 5), (2, 0), (3, 2), (2, None))
+    for rsps, gap in rounds:
+        what = f"{rsps} RSP then SNP " + ("in the same cycle" if gap is None else f"after {gap} cycles")
+        env.info(f"{what}: offering")
+        rsp_entries = []
+        for _ in range(rsps - 1):
+            rsp_entries.append(await offer_one(env, env.a, env.a.sources[fl.RSP].make()))
+        last_rsp = env.a.sources[fl.RSP].make()
+        snoop_message = env.a.sources[fl.SNP].make()
+        if gap is None:
+            env.a.sources[fl.SNP].queue.append(snoop_message)
+        rsp_entries.append(await offer_one(env, env.a, last_rsp))
+        if gap is not None:
+            await env.cycles(gap)
+            env.a.sources[fl.SNP].queue.append(snoop_message)
+        await env.wait_until(lambda: find_entry(env.ab, snoop_message) is not None, 40, "SNP handshake")
+        snoop = find_entry(env.ab, snoop_message)
+        if gap is None and snoop.handshake != rsp_entries[-1].handshake:
+            env.error(f"{what}: handshakes at cycles {rsp_entries[-1].handshake} and {snoop.handshake}")
+        for index, rsp_entry in enumerate(rsp_entries):
+            await env.cycles(4 * half + 60)
+            if rsp_entry.wire is not None:
+                env.error(f"{what}: RSP {index} went on the wire with no RSP credit")
+            if snoop.wire is not None:
+                env.error(f"{what}: SNP went on the wire at cycle {snoop.wire} before RSP {index}")
+            env.info(f"{what}: RSP {index} and the SNP still wait, freeing one RSP credit at B")
+            rsp_consumer.allow += 1
+            await env.wait_until(lambda: rsp_entry.wire is not None, 4 * half + 60, f"RSP {index} on the wire")
+            env.info(f"{what}: RSP {index} on the wire at cycle {rsp_entry.wire}")
+        await env.wait_until(lambda: snoop.wire is not None, 40, "the SNP on the wire")
+        last = rsp_entries[-1].wire
+        env.info(f"{what}: SNP on the wire at cycle {snoop.wire}, last earlier RSP at cycle {last}")
+        if snoop.wire != last:
+            env.error(f"{what}: SNP went at cycle {snoop.wire}, not in the flit of its last earlier RSP (cycle {last})")
+
+    # Let B take everything and compare the delivery order
+    snoops = [entry for entry in env.ab.onwire[fl.SNP]]
+    rsps = [entry for entry in env.ab.onwire[fl.RSP]]
+    rsp_consumer.hold = False
+    await env.quiesce()
+    for snoop in snoops:
+        earlier = [entry for entry in rsps if entry.handshake <= snoop.handshake]
+        late = [entry for entry in earlier if entry.delivered is None or entry.delivered > snoop.delivered]
+        if snoop.delivered is None:
+            env.error(f"SNP offered at cycle {snoop.handshake} was not delivered")
+        elif late:
+            env.error(f"SNP offered at cycle {snoop.handshake} delivered at {snoop.delivered}, before an earlier RSP")
+    env.info(f"{len(snoops)} snoops delivered behind {len(rsps)} RSP messages")
+    env.credits_conserved()
+    env.check("snoop behind RSP")
+
+
 @cocotb.test()
 async def test_disabled(dut):
     await start_clock(dut)
@@ -2469,6 +2566,7 @@ TEST_NAMES = [
     "test_replay_limit_low",
     "test_random_soak",
     "test_checker_sensitivity",
+    "test_snoop_behind_rsp",
     "test_disabled",
     "test_epoch_resync",
     "test_reset_reenable",

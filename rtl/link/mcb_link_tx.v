@@ -189,6 +189,38 @@ module mcb_link_tx #(
   assign rsp_ready = rsp_queue_ready && rx_link_enabled;
   assign dat_ready = dat_queue_ready && rx_link_enabled;
 
+  // Track the RSP messages queued ahead of each snoop
+  // A queue that is dropping pops one entry a cycle, so those pops count as leaving too.
+  wire                         rsp_enter;
+  wire                         rsp_leave;
+  wire                         snp_push;
+  wire                         snp_pop;
+  wire [$clog2(QUEUE_DEPTH):0] snp_head_wait;
+  wire                         snp_rsp_clear;
+  wire                         snp_rsp_last;
+
+  assign rsp_enter = rsp_valid && rsp_ready;
+  assign rsp_leave = rsp_take || (rx_link_down && (rsp_count != 0));
+  assign snp_push  = snp_valid && snp_ready && !(snp_take && (snp_count == 0));
+  assign snp_pop   = (snp_count != 0) && (snp_take || rx_link_down);
+
+  mcb_link_tx_order #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rsp_count    (rsp_count),
+      .rsp_enter    (rsp_enter),
+      .rsp_leave    (rsp_leave),
+      .snp_count    (snp_count),
+      .snp_push     (snp_push),
+      .snp_pop      (snp_pop),
+      .snp_head_wait(snp_head_wait)
+  );
+
+  assign snp_rsp_clear = snp_head_wait == 0;
+  assign snp_rsp_last  = snp_head_wait == 1;
+
   // Credit counters
   wire                                 peer_credit_valid;
   wire                                 req_credit_ok;
@@ -298,6 +330,8 @@ module mcb_link_tx #(
       .snp_head_valid(snp_head_valid),
       .snp_head_hdr  (snp_head),
       .snp_credit_ok (snp_credit_ok),
+      .snp_rsp_clear (snp_rsp_clear),
+      .snp_rsp_last  (snp_rsp_last),
       .snp_take      (snp_take),
       .rsp_head_valid(rsp_head_valid),
       .rsp_head_hdr  (rsp_head),

@@ -15,6 +15,8 @@ module mcb_link_tx_pack #(
     input  wire         snp_head_valid,
     input  wire [127:0] snp_head_hdr,
     input  wire         snp_credit_ok,
+    input  wire         snp_rsp_clear,
+    input  wire         snp_rsp_last,
     output wire         snp_take,
     input  wire         rsp_head_valid,
     input  wire [127:0] rsp_head_hdr,
@@ -129,8 +131,14 @@ module mcb_link_tx_pack #(
   wire [Slots-1:0] rsp_slot;
   wire [Slots-1:0] req_single_slot;
 
+  // Hold a snoop until its last earlier RSP message goes in the same or an earlier flit
+  // With one RSP message left, the snoop goes only if that RSP also fits behind it here.
+  wire             snp_order_ok;
+
+  assign snp_order_ok = snp_rsp_clear || (snp_rsp_last && rsp_want && !line_fill_q[Slots-2]);
+
   assign fill_snp_next = {line_fill_q[Slots-2:0], 1'b1};
-  assign snp_place = build_enable && snp_want && !line_fill_q[Slots-1];
+  assign snp_place = build_enable && snp_want && snp_order_ok && !line_fill_q[Slots-1];
   assign snp_slot = snp_place ? (fill_snp_next & ~line_fill_q) : {Slots{1'b0}};
   assign fill_snp = snp_place ? fill_snp_next : line_fill_q;
 

@@ -271,7 +271,7 @@ Mutants and other weaknesses:
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - Mesh rule 6 requires a die whose WriteBack is issued to have raised its `die_req_in_valid` before it transfers a SnpRespData that answers a snoop of the line with the WriteBack's data. Because `die_req_in` is in order, a WriteBack queued behind a request that cannot be taken cannot raise its valid, so the snoop answer, the home's snoop-table entry and its transaction on the line wait on REQ progress (design review row F2). Marking the WriteData beat instead, when the answer goes first, would remove the wait and is not built.
-- A home's link transmitter can still send a snoop ahead of an earlier Comp for a WriteBack. RSP leaves one message a flit from a 4-entry queue behind a merge of the tracker and the proxy, and waits whole while the link has no RSP credit, while a later snoop goes out in the next flit. The requesting bridge then decides the snoop without the Comp and answers from the writeback buffer. The receiver's order rule does not cover this, and no test reaches it.
+- The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
 - A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, and likely 4S stress seed 21).
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
