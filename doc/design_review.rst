@@ -713,9 +713,13 @@ the merged text. The changes were then reworked as the table says.
        arrived before it or in its flit has been taken, and the routing
        passes a Comp to the tracker in the cycle it leaves the receiver. In
        2S the RSP consumers take every message at once, so no Comp waits
-       behind another and the case cannot be reached there.
-     - ``test_bridge_4s_comp_order.py``; ``a_snp_after_rsp`` and
-       ``a_lrx_rsp_wait``
+       behind another and the case cannot be reached there. The link
+       transmitter never sends a snoop in a flit ahead of an RSP message
+       accepted before it, so a Comp that waits for RSP credit is not
+       overtaken on the wire either.
+     - ``test_bridge_4s_comp_order.py``,
+       ``test_link_pair.py::test_snoop_behind_rsp``; ``a_snp_after_rsp``,
+       ``a_lrx_rsp_wait`` and ``a_snoop_behind_rsp``
    * - G1
      - A good flit ahead that was sent before the replay arrives R after the
        request, because the first request flit was lost, and a second request
