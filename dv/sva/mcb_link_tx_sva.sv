@@ -34,6 +34,7 @@ module mcb_link_tx_sva #(
     input logic rx_peer_replay_epoch,
 
     // Queues
+    input logic [QUEUE_DEPTH*($clog2(QUEUE_DEPTH)+1)-1:0] order_wait,
     input logic [$clog2(QUEUE_DEPTH):0] req_count,
     input logic [$clog2(QUEUE_DEPTH):0] snp_count,
     input logic [$clog2(QUEUE_DEPTH):0] rsp_count,
@@ -296,6 +297,24 @@ module mcb_link_tx_sva #(
   a_snoop_behind_rsp :
   assert property (@(posedge clk) disable iff (!rst_n || rx_link_down)
       snp_take |-> rsp_out_now >= head_tag);
+  // Wait counts stay within the RSP queue and grow with age
+  localparam integer WaitW = $clog2(QUEUE_DEPTH) + 1;
+
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_order_wait
+    wire [WaitW-1:0] wait_count = order_wait[e*WaitW+:WaitW];
+
+    a_wait_within_rsp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(snp_count) > e |-> wait_count <= rsp_count);
+    a_wait_empty_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(snp_count) <= e |-> wait_count == 0);
+    if (e > 0) begin : g_older
+      a_wait_by_age :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          32'(snp_count) > e |-> order_wait[(e-1)*WaitW+:WaitW] <= wait_count);
+    end
+  end
+
   a_snoop_model_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(snoop_held) <= QUEUE_DEPTH);
 
@@ -326,6 +345,7 @@ bind mcb_link_tx mcb_link_tx_sva #(
     .rx_peer_valid       (rx_peer_valid),
     .rx_peer_replay_req  (rx_peer_replay_req),
     .rx_peer_replay_epoch(rx_peer_replay_epoch),
+    .order_wait          (u_order.wait_q),
     .req_count           (req_count),
     .snp_count           (snp_count),
     .rsp_count           (rsp_count),
