@@ -1564,7 +1564,9 @@ Meetings on one line or one resource
        in the tracker, so a remote snoop of its line is decided by the
        line's entry. When that entry completes with ``err`` = 1 because its
        link went DOWN, the stored request then enters and completes with
-       ``err`` = 1 as a new request does.
+       ``err`` = 1 as a new request does. An entry that is held out of use
+       after that completion (4S, see `What the die sees on link-down`_) no longer counts as the
+       line's entry.
    * - A WriteBack for a line that has a tracker entry or a stored request
      - The WriteBack waits in the REQ input skid with its WriteData, and so
        does every request behind it, until the line has neither. The store
