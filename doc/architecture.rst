@@ -849,8 +849,8 @@ its victim was chosen, and a remote phase none cleared after its decision,
 whichever table it waited in. A hit sends snoops to the present sockets,
 gathers their answers and data in the entry, updates the filter and sends one
 combined answer. The update clears the sockets that answered I, except the
-requester of an active read of the line, which the proxy CAM reports per link
-(``prx_cam_home``). The entry leaves gathering in the cycle of its last
+requester of an active read of the line whose grant is not yet decided, which
+the proxy CAM reports per link (``prx_cam_home``). The entry leaves gathering in the cycle of its last
 answer. An unpresented WriteBack in the proxy can be taken as the snoop's
 data.
 

@@ -983,8 +983,12 @@ Filter presence is always a superset of the remote holders. A socket's
 presence bit is set when a proxy transaction from it becomes active, in the
 same filter write that allocates the way. Snoop answers clear the presence of
 sockets that answered I, except the presence of a socket whose read of that
-line is active at the home. The other sockets that answered I lose their
-presence even while such a read is active. Entries that only wait behind an
+line is active at the home and has no decided grant yet. Once the grant is
+decided, the local home orders its later snoops after that grant, so an I
+answer from the requester then clears its presence, also while the read's entry
+is still active. A WriteBack that crossed such a snoop therefore ends stale.
+The other sockets that answered I lose their presence even while such a read
+is active. Entries that only wait behind an
 active transaction set no presence until they become active.
 
 The domain-unique bit U exists in 4S. It is written on every grant to a remote

@@ -192,6 +192,7 @@ module mcb_in_proxy #(
   wire [            ENTRIES-1:0] ent_backinv_q;
   wire [            ENTRIES-1:0] ent_victim_wb_q;
   wire [            ENTRIES-1:0] ent_decided_q;
+  wire [            ENTRIES-1:0] ent_home_read;
   wire [            ENTRIES-1:0] ent_alloc_done_q;
   wire [            ENTRIES-1:0] ent_granted_q;
   wire [            ENTRIES-1:0] ent_reserved_q;
@@ -927,6 +928,10 @@ module mcb_in_proxy #(
       .prx_dat_out_data  (prx_dat_out_data)
   );
 
+  // Keep a requester present through a local snoop's I answer only until its grant is decided.
+  // The local home orders any later snoop after that grant, so the answer must then clear it.
+  assign ent_home_read = ent_valid_q & ent_active_q & ent_read & ~ent_decided_q;
+
   // A decided grant whose RELEASE the filter has not answered yet holds local snoops of its line,
   // because the RELEASE writes U and the presence that a remote phase cleared. In 2S only a
   // reserved way ends with a RELEASE.
@@ -961,7 +966,7 @@ module mcb_in_proxy #(
       .ent_line           (ent_line),
       .ent_link           (ent_link),
       .ent_victim_line    (ent_victim_line),
-      .ent_home           (ent_valid_q & ent_active_q & ent_read),
+      .ent_home           (ent_home_read),
       .ent_wb_wait        (ent_takeable),
       .ent_wb_home        (ent_valid_q & ent_presented_q & ent_wb),
       .ent_victim_busy    (ent_backinv_q),
