@@ -930,7 +930,8 @@ whichever table it waited in. A hit sends snoops to the present sockets,
 gathers their answers and data in the entry, updates the filter and sends one
 combined answer once the filter's update slot has taken the update. The update
 clears the sockets that answered I, except the requester of an active read of
-the line, which the proxy CAM reports per link (``prx_cam_home``). The entry leaves gathering in the cycle of its last
+the line whose grant is not yet decided, which the proxy CAM reports per link
+(``prx_cam_home``). The entry leaves gathering in the cycle of its last
 answer. An unpresented WriteBack in the proxy can be taken as the snoop's
 data.
 
