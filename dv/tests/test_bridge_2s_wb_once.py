@@ -12,8 +12,9 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
-from test_bridge_2s_wb_given import ExtraSnoop, Kicker, check_error_log, rx_edge, world_lines  # noqa: E402
+from test_bridge_2s_wb_given import ExtraSnoop, Kicker, check_error_log, world_lines  # noqa: E402
 from tlm import flit as fl  # noqa: E402
+from tlm.bench2s import home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, EVICT, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA,  # noqa: E402
                           I, M)
@@ -32,54 +33,82 @@ def die_events(bench, socket, channel, predicate=lambda msg: True, after=0):
             and predicate(event[3])]
 
 
+# Slots of the tracker's same-line store, shared by all lines
+STORE_SLOTS = 8
+# One held line more than the store has slots, so that the last second request waits in the REQ input skid
+HELD_LINES = STORE_SLOTS + 1
+
+
 class Blocker:
     """Holds the die REQ input of the requester behind a second request for a line whose Evict is not yet completed.
 
-    The Evict's Comp is held on die_rsp_out, so its tracker entry stays, and the second requester's ReadShared of
-    the line waits in the two-entry REQ input skid. A ReadShared of a spare line takes the other skid entry, so
-    the next request stays offered on die_req_in. A second spare ReadShared is then the one offered, and the next
-    request stays queued in the die with its valid low.
+    Each held line gets an Evict whose Comp is held on die_rsp_out, so its tracker entry stays, and then a
+    ReadShared from the socket's other requester. The first STORE_SLOTS of these ReadShareds fill the same-line
+    store, and the last one waits in the two-entry REQ input skid. A ReadShared of a spare line takes the other skid
+    entry, so the next request stays offered on die_req_in. A second spare ReadShared is then the one offered, and the
+    next request stays queued in the die with its valid low.
     """
 
-    def __init__(self, bench, line, spares):
+    def __init__(self, bench, lines, spares):
         self.bench = bench
-        self.line = line
+        self.lines = list(lines)
         self.spares = spares
         dies = bench.world.dies[REQUESTER]
-        self.owner = dies.owner(line)
-        self.second = next(agent for agent in dies.agents if agent is not self.owner)
+        self.owners = [dies.owner(line) for line in self.lines]
+        self.seconds = [next(agent for agent in dies.agents if agent is not owner) for owner in self.owners]
         self.responses = bench.world.env.monitors[(REQUESTER, "rsp_out")]
         self.restall = False
+        self.evict_comps = 0
         bench.listeners.append(self.observe)
 
     def observe(self, edge, socket, channel, msg):
-        # Stall die_rsp_out again in the cycle after the Evict's Comp, ahead of the WriteBack's Comp
+        # Stall die_rsp_out again in the cycle after the last Evict's Comp, ahead of the WriteBack's Comp
         if self.restall and socket == REQUESTER and channel == "rsp_out" and msg.op == COMP:
-            self.responses.stall = 1.0
-            self.restall = False
+            self.evict_comps += 1
+            if self.evict_comps == len(self.lines):
+                self.responses.stall = 1.0
+                self.restall = False
 
     async def hold(self, label):
         bench = self.bench
-        await bench.operate(REQUESTER, "read_unique", self.line)
+        for line in self.lines:
+            await bench.operate(REQUESTER, "read_unique", line)
+
+        # Evict every held line with die_rsp_out stalled
         self.responses.stall = 1.0
-        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then a second ReadShared of it")
-        self.owner.operate("evict", self.line)
-        await bench.wait_until(lambda: rx_edge(bench, REQUESTER, fl.OP_COMP) is not None, 2000,
-                               f"{label}: the home's Comp for the Evict")
-        self.second.request(READ_SHARED, self.line)
-        await bench.wait_until(lambda: die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == READ_SHARED
-                                                  and msg.line == self.line), 500, f"{label}: the second ReadShared")
+        start = bench.edge_now()
+        bench.info(f"{label}: Evict of {len(self.lines)} lines from {self.lines[0]:#x} with die_rsp_out stalled, then "
+                   f"a second ReadShared of each")
+        for owner, line in zip(self.owners, self.lines):
+            owner.operate("evict", line)
+
+        def home_comps():
+            return [item for item in bench.watches[HOME].rx_headers
+                    if item[1].opcode == fl.OP_COMP and item[0] >= start]
+
+        await bench.wait_until(lambda: len(home_comps()) >= len(self.lines), 2000,
+                               f"{label}: the home's Comps for the Evicts")
+
+        # Fill the same-line store and one skid entry
+        for second, line in zip(self.seconds, self.lines):
+            second.request(READ_SHARED, line)
+        held = set(self.lines)
+        await bench.wait_until(lambda: len(die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == READ_SHARED
+                                                      and msg.line in held, after=start)) == len(self.lines), 500,
+                               f"{label}: the second ReadShareds")
         for spare in self.spares:
             bench.world.agent(REQUESTER, spare).operate("read_shared", spare)
         await bench.cycles(8)
 
     def release(self, stall_again=False):
         self.restall = stall_again
+        self.evict_comps = 0
         self.responses.stall = 0.0
 
     def done(self):
         world = self.bench.world
-        return (not self.owner.busy(self.line) and not self.second.busy(self.line)
+        return (not any(owner.busy(line) for owner, line in zip(self.owners, self.lines))
+                and not any(second.busy(line) for second, line in zip(self.seconds, self.lines))
                 and not any(world.agent(REQUESTER, spare).busy(spare) for spare in self.spares))
 
 
@@ -92,20 +121,23 @@ async def writeback_given_once(dut, given, second, queued=False):
     "stalled" after the home's Comp with die_rsp_out stalled. The home core writes X in between, so the later
     snoop must be answered SnpResp I, and the WriteBack's data must reach the home once.
     """
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines(), agents_per_socket=2)
+    lines = world_lines()
+    lines[HOME] = [home_line(HOME, 0x300 + k) for k in range(HELD_LINES + 3)]
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines, agents_per_socket=2)
     world = bench.world
     bench.probing = True
     world.model.several_requesters = True
     kicker = Kicker(bench)
-    line, held_line = world.lines[HOME][0:2]
-    spares = world.lines[HOME][2:4] if queued else world.lines[HOME][2:3]
+    line = world.lines[HOME][0]
+    held_lines = world.lines[HOME][1:HELD_LINES + 1]
+    spares = world.lines[HOME][HELD_LINES + 1:HELD_LINES + (3 if queued else 2)]
     place = "queued in the die" if queued else "offered"
     label = f"line {line:#x}, WriteBack {place}, answer {'before' if given else 'after'} the beat, second snoop {second}"
     agent, value = await modify(bench, REQUESTER, line)
     start_probe(bench)
 
     # Queue the WriteBack behind a request the bridge cannot take
-    blocker = Blocker(bench, held_line, spares)
+    blocker = Blocker(bench, held_lines, spares)
     await blocker.hold(label)
     agent.snoop_delay = 0 if given else LATE_ANSWER
     bench.info(f"{label}: socket {REQUESTER} writes the line back behind the waiting ReadShared")

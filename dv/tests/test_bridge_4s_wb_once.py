@@ -124,53 +124,80 @@ class ExtraSnoop:
             self.towards.credit(fl.RSP, 1, after=self.bench.edge_now())
 
 
-class Blocker:
-    """Holds the owner's die REQ input behind a second request for a line whose Evict is not yet completed.
+# Slots of the tracker's same-line store, shared by all lines
+STORE_SLOTS = 8
+# One held line more than the store has slots, so that the last second request waits in the REQ input skid
+HELD_LINES = STORE_SLOTS + 1
 
-    The Evict's Comp is held on die_rsp_out, so its tracker entry stays, and the second requester's ReadShared of
-    the line waits in the two-entry REQ input skid. One spare ReadShared takes the other skid entry, and a second
-    one is then the request offered on die_req_in.
+
+class Blocker:
+    """Holds the die REQ input of the owner behind a second request for a line whose Evict is not yet completed.
+
+    Each held line gets an Evict whose Comp is held on die_rsp_out, so its tracker entry stays, and then a
+    ReadShared from the socket's other requester. The first STORE_SLOTS of these ReadShareds fill the same-line
+    store, and the last one waits in the two-entry REQ input skid. One spare ReadShared takes the other skid entry,
+    and a second one is then the request offered on die_req_in.
     """
 
-    def __init__(self, bench, line, spares):
+    def __init__(self, bench, lines, spares):
         self.bench = bench
-        self.line = line
+        self.lines = list(lines)
         self.spares = spares
         dies = bench.world.dies[OWNER]
-        self.owner = dies.owner(line)
-        self.second = next(agent for agent in dies.agents if agent is not self.owner)
+        self.owners = [dies.owner(line) for line in self.lines]
+        self.seconds = [next(agent for agent in dies.agents if agent is not owner) for owner in self.owners]
         self.responses = bench.world.env.monitors[(OWNER, "rsp_out")]
         self.restall = False
+        self.evict_comps = 0
         bench.listeners.append(self.observe)
 
     def observe(self, edge, socket, channel, msg):
-        # Stall die_rsp_out again in the cycle after the Evict's Comp, ahead of the WriteBack's Comp
+        # Stall die_rsp_out again in the cycle after the last Evict's Comp, ahead of the WriteBack's Comp
         if self.restall and socket == OWNER and channel == "rsp_out" and msg.op == COMP:
-            self.responses.stall = 1.0
-            self.restall = False
+            self.evict_comps += 1
+            if self.evict_comps == len(self.lines):
+                self.responses.stall = 1.0
+                self.restall = False
 
     async def hold(self, label):
         bench = self.bench
-        await bench.operate(OWNER, "read_unique", self.line)
+        for line in self.lines:
+            await bench.operate(OWNER, "read_unique", line)
+
+        # Evict every held line with die_rsp_out stalled
         self.responses.stall = 1.0
-        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then a second ReadShared of it")
-        self.owner.operate("evict", self.line)
-        await bench.wait_until(lambda: arrived(bench, HOME, OWNER, (fl.OP_COMP,)), 2000,
-                               f"{label}: the home's Comp for the Evict")
-        self.second.request(READ_SHARED, self.line)
-        await bench.wait_until(lambda: die_events(bench, OWNER, "req_in", lambda msg: msg.op == READ_SHARED
-                                                  and msg.line == self.line), 500, f"{label}: the second ReadShared")
+        start = bench.edge_now()
+        bench.info(f"{label}: Evict of {len(self.lines)} lines from {self.lines[0]:#x} with die_rsp_out stalled, then "
+                   f"a second ReadShared of each")
+        for owner, line in zip(self.owners, self.lines):
+            owner.operate("evict", line)
+
+        def home_comps():
+            return arrived(bench, HOME, OWNER, (fl.OP_COMP,), after=start)
+
+        await bench.wait_until(lambda: len(home_comps()) >= len(self.lines), 2000,
+                               f"{label}: the home's Comps for the Evicts")
+
+        # Fill the same-line store and one skid entry
+        for second, line in zip(self.seconds, self.lines):
+            second.request(READ_SHARED, line)
+        held = set(self.lines)
+        await bench.wait_until(lambda: len(die_events(bench, OWNER, "req_in", lambda msg: msg.op == READ_SHARED
+                                                      and msg.line in held, after=start)) == len(self.lines), 500,
+                               f"{label}: the second ReadShareds")
         for spare in self.spares:
             bench.world.agent(OWNER, spare).operate("read_shared", spare)
         await bench.cycles(8)
 
     def release(self, stall_again=False):
         self.restall = stall_again
+        self.evict_comps = 0
         self.responses.stall = 0.0
 
     def done(self):
         world = self.bench.world
-        return (not self.owner.busy(self.line) and not self.second.busy(self.line)
+        return (not any(owner.busy(line) for owner, line in zip(self.owners, self.lines))
+                and not any(second.busy(line) for second, line in zip(self.seconds, self.lines))
                 and not any(world.agent(OWNER, spare).busy(spare) for spare in self.spares))
 
 
@@ -190,14 +217,15 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     core or READER) must not see it overwritten, and the WriteBack's data must reach the home die once, or never
     when it was forwarded.
     """
-    lines = {HOME: [home_line(HOME, 0x300 + k) for k in range(8)],
+    lines = {HOME: [home_line(HOME, 0x300 + k) for k in range(HELD_LINES + 3)],
              OWNER: [home_line(OWNER, 0x200 + k) for k in range(KICK_LINES)]}
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines, agents_per_socket=2)
     world = bench.world
     world.model.several_requesters = True
     kicker = Kicker(bench)
-    line, held_line = lines[HOME][0:2]
-    spares = lines[HOME][2:4] if queued else lines[HOME][2:3]
+    line = lines[HOME][0]
+    held_lines = lines[HOME][1:HELD_LINES + 1]
+    spares = lines[HOME][HELD_LINES + 1:HELD_LINES + (3 if queued else 2)]
     writer = READER if forward else HOME
     place = "queued in the die" if queued else "offered"
     snoop = "forwarding SnpUnique" if forward else "SnpUnique"
@@ -209,7 +237,7 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     start_probe(bench)
 
     # Queue the WriteBack behind a request the bridge cannot take
-    blocker = Blocker(bench, held_line, spares)
+    blocker = Blocker(bench, held_lines, spares)
     await blocker.hold(label)
     agent.snoop_delay = 0 if given else LATE_ANSWER
     bench.info(f"{label}: socket {OWNER} writes the line back behind the waiting ReadShared")
