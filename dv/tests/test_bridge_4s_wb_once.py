@@ -148,14 +148,17 @@ class Blocker:
         self.seconds = [next(agent for agent in dies.agents if agent is not owner) for owner in self.owners]
         self.responses = bench.world.env.monitors[(OWNER, "rsp_out")]
         self.restall = False
-        self.evict_comps = 0
+        self.evict_txnids = set()
+        self.waiting_comps = set()
         bench.listeners.append(self.observe)
 
     def observe(self, edge, socket, channel, msg):
         # Stall die_rsp_out again in the cycle after the last Evict's Comp, ahead of the WriteBack's Comp
         if self.restall and socket == OWNER and channel == "rsp_out" and msg.op == COMP:
-            self.evict_comps += 1
-            if self.evict_comps == len(self.lines):
+            if msg.txnid not in self.waiting_comps:
+                self.bench.fail(f"setup let Comp txnid {msg.txnid} pass die_rsp_out ahead of the held Evicts' Comps")
+            self.waiting_comps.discard(msg.txnid)
+            if not self.waiting_comps:
                 self.responses.stall = 1.0
                 self.restall = False
 
@@ -171,6 +174,7 @@ class Blocker:
                    f"a second ReadShared of each")
         for owner, line in zip(self.owners, self.lines):
             owner.operate("evict", line)
+            self.evict_txnids.add(next(txnid for txnid, pending in owner.by_txnid.items() if pending == line))
 
         def home_comps():
             return arrived(bench, HOME, OWNER, (fl.OP_COMP,), after=start)
@@ -191,7 +195,7 @@ class Blocker:
 
     def release(self, stall_again=False):
         self.restall = stall_again
-        self.evict_comps = 0
+        self.waiting_comps = set(self.evict_txnids)
         self.responses.stall = 0.0
 
     def done(self):
@@ -243,6 +247,7 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     bench.info(f"{label}: socket {OWNER} writes the line back behind the waiting ReadShared")
     agent.operate("write_back", line)
     issued = bench.edge_now()
+    writeback_txnid = next(txnid for txnid, pending in agent.by_txnid.items() if pending == line)
     await bench.cycles(8)
     if die_events(bench, OWNER, "req_in", lambda msg: msg.op == WRITE_BACK and msg.line == line):
         bench.fail(f"{label}: setup could not hold the WriteBack on die_req_in")
@@ -317,7 +322,9 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     # Check the setup
     answer_event = first(die_events(bench, OWNER, "dat_in", lambda msg: msg.op == SNP_RESP_DATA), lambda e: True)
     snoops = die_events(bench, OWNER, "snp_out", lambda msg: msg.line == line)
-    comp = first(die_events(bench, OWNER, "rsp_out", lambda msg: msg.op == COMP), lambda e: e[0] > beat[0])
+    # Pick the WriteBack's Comp by txnid, because Evict Comps of the held lines can still follow the beat
+    comp = first(die_events(bench, OWNER, "rsp_out", lambda msg: msg.op == COMP and msg.txnid == writeback_txnid),
+                 lambda e: e[0] > beat[0])
     answer = extra.answer()
     bench.info(f"{label}: WriteBack issued at edge {issued}, die answer at {answer_event and answer_event[0]}, beat "
                f"{beat[3].state} at {beat[0]}, later snoop at {arrived_edge}, answered {answer and answer[1]}, die "
