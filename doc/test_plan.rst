@@ -352,9 +352,11 @@ named state of the outbound tracker entry.
        snoop's offset after the Comp are swept.
      - (none)
    * - ``test_bridge_2s_wb_once.py`` (nine cases)
-     - The die's WriteBack waits behind a second request for a line whose
-       Evict holds its tracker entry, either offered on ``die_req_in`` or
-       still queued in the die. The die answers the home's SnpUnique with
+     - Nine lines each have an Evict that holds its tracker entry and a
+       ReadShared from the other requester. Eight of the ReadShareds fill
+       the same-line store and the ninth waits in the REQ input skid, so
+       the die's WriteBack waits behind them, either offered on
+       ``die_req_in`` or still queued in the die. The die answers the home's SnpUnique with
        the WriteBack's data ahead of the beat (beat I) or after it (beat M),
        and a SnpShared of the line added at the PHY follows while the
        home's Comp (when the WriteBack went on the link) is held at the
