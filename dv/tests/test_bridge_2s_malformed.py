@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import ADVERTISED, SOCKETS  # noqa: E402
@@ -180,13 +180,5 @@ async def test_malformed_second_of_class(dut):
 
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_malformed_second_of_class": KnownFailure(
-        "socket 0 holds 127 of its 128 REQ credits after the traffic drains: one REQ credit is not returned after "
-        "a malformed flit whose REQ and RSP were dropped (seen since the filter's input slots were added)",
-        r"^11633\.25ns ERROR .* socket 0 holds 127 REQ credits after the traffic drained, 128 advertised$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES)

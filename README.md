@@ -226,11 +226,10 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one malformed-flit case loses a REQ credit, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
@@ -270,6 +269,7 @@ Mutants and other weaknesses:
 - The snoop engine's wake-up for a full take queue cannot happen (data returns 3 cycles after a take and at most one take happens a cycle, so its 4-entry queue holds 3 at most), so its assertion never fires.
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
+- `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has state I is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
