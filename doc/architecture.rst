@@ -529,9 +529,9 @@ tracker sends the line of each die SnpRespData it takes in the next cycle
 entry of that line. The head's flag reaches the tracker as ``trk_req_given``.
 It can rise while the request waits, and the tracker reads it in the cycle it
 takes the request. The flag is needed only for a WriteData beat that went
-ahead of the answer and waits in the early buffer with state M. A WriteBack
-not yet in the skid has not sent its beat, so the die marks that beat with
-state I instead, and no register is kept for ``die_req_in``.
+ahead of the answer and waits in the early buffer with ``dirty`` = 1. A
+WriteBack not yet in the skid has not sent its beat, so the die sends that
+beat with ``dirty`` = 0 instead, and no register is kept for ``die_req_in``.
 
 RSP and DAT inputs are routed by opcode. WriteData released from the
 two-entry buffer of ``mcb_fabric_error`` goes to the tracker's DAT input ahead
@@ -674,25 +674,29 @@ answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
 A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
-home's Comp, by a WriteData beat with state I (``wd_given``) and by a die
+home's Comp, by a WriteData beat with ``dirty`` = 0 (``wd_given``) and by a die
 SnpRespData for the line. The die answer's line is registered with the answer
 and compared with every live WriteBack in the next cycle, and the registered
 hits (``ent_given``) set the flag one cycle later. In that compare cycle the
 line is also compared with a WriteBack being taken, and the fabric port
 compares it with the WriteBacks in its REQ skid. A WriteBack taken with a hit
 or with ``trk_req_given`` starts with the flag set. ``s2`` also reads the
-hits, the home's Comp and a beat with state I of its own cycle, and a snoop
-waiting for the beat moves to the I answer when the beat has state I. The
+hits, the home's Comp and a given beat of its own cycle, and a snoop waiting
+for the beat moves to the I answer when the beat is given. The
 compare has its own register stage, so it stays off the WriteData match path.
 
-A beat with state I also ends its WriteBack at the bridge. The beat is
-written to the line buffer as usual, but it is not cut through to the send
-queue, and the entry's ``ent_comp_q`` is set, which keeps the buffer read
-for the send queue away from it. The Comp to the die (``err`` = 0) is placed
-in the entry's waiting-Comp flag of ``mcb_out_tracker_comp`` and leaves
-through the rotating pick like a home Comp that had to wait. The entry
-retires when the die takes that Comp. A WriteBack goes on the link only with
-its data, so a beat with state I always finds its WriteBack unsent.
+A given beat also ends its WriteBack at the bridge. The beat is written to
+the line buffer as usual, but it is not cut through to the send queue, and
+the entry's ``ent_comp_q`` is set, which keeps the buffer read for the send
+queue away from it. The Comp to the die is placed in the entry's waiting-Comp
+flag of ``mcb_out_tracker_comp`` and leaves through the rotating pick like a
+home Comp that had to wait. A local flag beside the waiting-Comp flag makes
+the pick read the entry's ``ent_down`` as the Comp's ``err`` instead of the
+kept error bit. DOWN lasts until reset, so a link lost at the beat or while
+the Comp waits gives ``err`` = 1. The entry retires when the die
+takes that Comp. A WriteBack goes on the link only with its data, so a given
+beat always finds its WriteBack unsent. The state field of WriteData is not
+read, and the proxy drives it as 0 on its WriteData to the local home.
 
 Inbound proxy
 =============

@@ -319,7 +319,8 @@ ID routing
      - ``txnid`` is the ``dbid`` it received. ReadShared, ReadUnique and
        CleanUnique need a CompAck. WriteBack and Evict do not.
    * - WriteData from a requester
-     - ``txnid`` is the WriteBack's ``txnid`` and ``dirty`` is 1.
+     - ``txnid`` is the WriteBack's ``txnid``. ``dirty`` is 1, or 0 when a
+       snoop answer has already carried the data (mesh rule 6).
    * - CA-B request to the local home
      - ``txnid`` is the proxy entry (0 to 127). The WriteBack of a dirty
        back-invalidation victim uses 128 plus the proxy entry.
@@ -338,9 +339,9 @@ ID routing
        die's SnpResp or SnpRespData echoes it.
 
 Fields that a message does not use are driven as zero by the bridge and ignored
-by it on input. These are ``dbid`` and ``state`` of CompAck, ``dbid`` of
-WriteData, and ``dbid`` of SnpResp and SnpRespData. The bridge drives
-``dirty`` as 0 in its CompData to requesters.
+by it on input. These are ``dbid`` and ``state`` of CompAck, ``dbid`` and
+``state`` of WriteData, and ``dbid`` of SnpResp and SnpRespData. The bridge
+drives ``dirty`` as 0 in its CompData to requesters.
 
 Incoming RSP and DAT beats are routed by opcode. CompAck and SnpResp go to the
 outbound side, and Comp goes to CA-B. WriteData and SnpRespData go to the
@@ -353,11 +354,14 @@ The ``state`` of a SnpResp or SnpRespData is the state the snooped agent keeps
 ``state`` of a Comp or CompData is the granted state. ``err`` marks an error
 completion, which is a CompData of zeros or a Comp.
 
-The ``state`` of a WriteData beat says whether the home still needs its data.
-M means it does. I means that a snoop answer of the writer has already
-carried the same data to the home (mesh rule 6), and the data must not be
-written again. The bridge treats every state other than I as M on
-``die_dat_in``, and it sends WriteData to the local home with state M.
+The ``dirty`` bit of a WriteData beat says whether the home still needs its
+data. A beat with ``dirty`` = 1 carries data for the home. A beat with
+``dirty`` = 0 follows a snoop answer of the writer that has already carried
+the same data to the home (mesh rule 6), and its data must not be written
+again. The bridge sends WriteData to the local home with ``dirty`` = 1.
+A die that never gives a WriteBack's data in a snoop answer before its beat
+therefore needs no change, because it already sends every beat with
+``dirty`` = 1.
 
 Requirements on the die (mesh rules)
 ------------------------------------
@@ -388,7 +392,8 @@ caching agents and home node must obey them too.
    the WriteBack's data, and still sends the WriteData beat. The answer does
    not wait for the WriteBack's REQ transfer or its ``die_req_in_valid``. When
    the answer was transferred on ``die_dat_in`` before the WriteData beat, the
-   beat carries state I (data given). Otherwise it carries state M. The agent
+   beat carries ``dirty`` = 0 (data given). Otherwise it carries ``dirty`` = 1.
+   The agent
    gives the data once, so it answers any further snoop of the line SnpResp I
    until the WriteBack completes. From the WriteBack's issue until its REQ
    transfer the agent issues no other request for the line.
@@ -978,7 +983,9 @@ the others follow one a cycle. A new request completes 5 rising edges after its
 ``die_req_in`` transfer. A read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
-Evict gets Comp (state I). In 4S a read that has the home's Comp but not its
+Evict gets Comp (state I). A WriteBack whose beat carries ``dirty`` = 0
+also gets Comp with ``err`` = 1 when its link is DOWN by the time the bridge
+sends that Comp (see `Remote snoops at the requesting bridge`_). In 4S a read that has the home's Comp but not its
 forwarded data needs only the forwarder's link, and it completes the same way
 when that link goes DOWN (see three-hop forwarding).
 
@@ -1068,8 +1075,8 @@ answers each request as follows.
    * - WriteBack
      - The bridge waits for the WriteData beat, sends WriteBack with the line,
        and answers Comp (state I) when the home's Comp arrives. A beat with
-       state I is answered Comp (state I) by the bridge, and no WriteBack is
-       sent.
+       ``dirty`` = 0 is answered Comp (state I) by the bridge, and no WriteBack
+       is sent.
    * - Evict
      - The bridge sends Evict and answers Comp (state I) when the home's Comp
        arrives.
@@ -1299,7 +1306,7 @@ its Comp it can still answer a snoop of the line with the WriteBack's data
 
 A WriteBack's data is given away when the writeback buffer answers a snoop
 with it, when the tracker takes the home's Comp for the WriteBack, when its
-WriteData beat arrives with state I, or when the tracker takes a die
+WriteData beat arrives with ``dirty`` = 0, or when the tracker takes a die
 SnpRespData that answers a remote snoop of the line while the WriteBack is in
 the REQ input skid or in the tracker. A WriteBack that enters the tracker
 after such an answer enters with its data given away. A die answer counts for
@@ -1309,9 +1316,12 @@ after it has the first answer. A snoop of a line whose WriteBack the tracker
 does not yet hold goes to the die, which answers SnpResp I once it has given
 the data (mesh rule 6).
 
-A WriteBack whose beat arrives with state I is completed at the bridge. The
-tracker sends the die its Comp (``err`` = 0) and never sends the WriteBack on
-the link, because the home already has the data from the die's answer. The
+A WriteBack whose beat arrives with ``dirty`` = 0 is completed at the bridge.
+The tracker sends the die its Comp and never sends the WriteBack on the link,
+because the home already has the data from the die's answer. The Comp carries
+``err`` = 1 when the WriteBack's link has gone DOWN by the cycle the tracker
+sends it towards ``die_rsp_out``, because the answer may then have been lost
+with the link, and ``err`` = 0 otherwise. The
 tracker sends a WriteBack on the link only with its data, so it has never
 been sent when such a beat arrives. A WriteBack given away in any other way
 is still sent with its data, and the home completes it as stale when the
@@ -1344,7 +1354,7 @@ or in the snoop's own flit.
        copy could overwrite a newer value at the local home.
    * - WriteBack, WriteData beat not yet received
      - The snoop waits for the beat, then is answered as above. A beat with
-       state I gives the data away, so the snoop is answered SnpResp I.
+       ``dirty`` = 0 gives the data away, so the snoop is answered SnpResp I.
    * - Evict, until the die takes its Comp
      - Answered SnpResp I without data. The die is not snooped, because a die
        that issued Evict no longer holds the line.
@@ -1640,7 +1650,7 @@ Meetings on one line or one resource
    * - Remote snoop answered by the die with SnpRespData after it issued its
        WriteBack of the line, before the WriteData beat
      - The answer goes to the home at once, wherever the WriteBack is. The beat
-       arrives with state I, and the WriteBack gets Comp from the bridge and
+       arrives with ``dirty`` = 0, and the WriteBack gets Comp from the bridge and
        is not sent on the link. A later snoop of the line is answered SnpResp
        I, by the die while the tracker does not hold the WriteBack and by the
        tracker until the die takes the Comp.

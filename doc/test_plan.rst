@@ -355,19 +355,19 @@ named state of the outbound tracker entry.
      - The die's WriteBack waits behind a second request for a line whose
        Evict holds its tracker entry, either offered on ``die_req_in`` or
        still queued in the die. The die answers the home's SnpUnique with
-       the WriteBack's data ahead of the beat (beat I) or after it (beat M),
+       the WriteBack's data ahead of the beat (``dirty`` = 0) or after it (``dirty`` = 1),
        and a SnpShared of the line added at the PHY follows while the
        home's Comp (when the WriteBack went on the link) is held at the
        PHY, after the die's Comp, or while
        ``die_rsp_out`` holds the die's Comp. It is answered SnpResp I, the
        die gets Comp, the WriteBack's data reaches the home die once, and a
-       WriteBack whose beat is I does not go on the link.
+       WriteBack whose beat has ``dirty`` = 0 does not go on the link.
    * - ``test_bridge_2s_wb_beat.py::test_beat_given_after_answer``
      - With all 128 tracker entries holding reads and three more reads
        queued, the die's WriteBack is queued on ``die_req_in`` and the die
        answers the home core's snoop with its data at once. The home's
-       answer must come before the tracker drains. The beat then has state
-       I, the WriteBack gets Comp without going on the link, and the local
+       answer must come before the tracker drains. The beat then has ``dirty``
+       = 0, the WriteBack gets Comp without going on the link, and the local
        home gets the data once. A SnpShared of the line added at the PHY,
        while the WriteBack is queued or after its beat with the die's Comp
        held, is answered SnpResp I, and in the second case the die is not
@@ -717,6 +717,13 @@ Replay and link-down
        SnpResp I without ``err``, and the new read goes on (in 4S it completes
        at the surviving requester without ``err``).
      - link_down_limit, backinv_clean
+   * - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``
+     - The requester die answers the home core's snoop with its held
+       WriteBack's data, and the link is then cut. Once both sides are DOWN
+       the die offers the WriteBack and its beat with ``dirty`` = 0. The
+       WriteBack must get Comp (state I, ``err`` = 1), and no WriteData
+       reaches the home die after the cut.
+     - link_down_limit, err_completion
    * - ``test_bridge_4s_link_wait.py::test_requests_beside_disabled_link``
      - Socket 0 reads a line of socket 3 with its link 2 disabled, then four
        lines of sockets 1 and 2. The four are sent at once and complete
@@ -991,7 +998,11 @@ Reference model
        ``test_refmodel.py::test_error_completion_only_after_link_down``,
        ``test_refmodel.py::test_decode_error_completion``,
        ``test_refmodel.py::test_writeback_completion_needs_its_data``,
-       ``test_refmodel.py::test_lost_write_at_quiescence``
+       ``test_refmodel.py::test_lost_write_at_quiescence``,
+       ``test_refmodel.py::test_given_beat_carries_no_data``,
+       ``test_refmodel.py::test_given_beat_marked_dirty``,
+       ``test_refmodel.py::test_beat_marked_given_without_answer``,
+       ``test_refmodel.py::test_beat_state_ignored``
      - The model is fed handshakes by hand, and each test checks that one
        rule is raised with its kind, or that a legal sequence is accepted.
    * - ``test_refmodel.py::test_read_shared_forwarded_from_open_writeback``,

@@ -56,6 +56,7 @@ module mcb_out_tracker_sva #(
     input logic                       wd_fire,
     input logic                       wd_given,
     input logic [$clog2(ENTRIES)-1:0] wd_idx,
+    input logic [      ENTRIES*2-1:0] ent_link,
     input logic [        ENTRIES-1:0] ent_sent,
     input logic                       sent_valid,
     input logic [$clog2(ENTRIES)-1:0] sent_idx,
@@ -94,6 +95,13 @@ module mcb_out_tracker_sva #(
     input logic                 lrx_snp_ready,
     input logic [NUM_LINKS-1:0] snp_credit_free
 );
+
+  // Shared include files define more names than one checker uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mcb_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer EW = $clog2(ENTRIES);
 
   // Look for two live entries of one line
   function automatic logic line_twice(input logic [ENTRIES-1:0] valid,
@@ -145,6 +153,27 @@ module mcb_out_tracker_sva #(
         else if ((lb_rd_grant && (int'(lb_rd_idx) == e)) || (comp_wbev && (int'(lrsp_idx) == e)) ||
                  (wd_given && (int'(wd_idx) == e)) || ent_given[e])
           given_seen[e] <= 1'b1;
+      end
+    end
+  end
+
+  // WriteBacks completed from a given beat, and whether their link was DOWN then
+  logic [ENTRIES-1:0] local_done;
+  logic [ENTRIES-1:0] local_down;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_done <= '0;
+      local_down <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (alloc_fire && (int'(free_idx) == e)) begin
+          local_done[e] <= 1'b0;
+          local_down[e] <= 1'b0;
+        end else if (wd_given && (int'(wd_idx) == e)) begin
+          local_done[e] <= 1'b1;
+          local_down[e] <= link_down[int'(ent_link[e*2+:2])%NUM_LINKS];
+        end
       end
     end
   end
@@ -325,6 +354,15 @@ module mcb_out_tracker_sva #(
   a_wb_given_beat_not_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> !ent_comp[sent_idx] && !(wd_given && (sent_idx == wd_idx)));
+  // Complete a given WriteBack with err when its link was DOWN at the beat, and never with err
+  // while its link is not DOWN
+  a_wb_given_comp_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rsp_out_valid && (trk_rsp_out_payload[24:23] == MCB_DRSP_COMP) &&
+      (trk_rsp_out_payload[12:3] < 10'(ENTRIES)) && local_done[trk_rsp_out_payload[3+:EW]] |->
+      (local_down[trk_rsp_out_payload[3+:EW]] ? trk_rsp_out_payload[0] :
+       (!trk_rsp_out_payload[0] ||
+        link_down[int'(ent_link[trk_rsp_out_payload[3+:EW]*2+:2])%NUM_LINKS])));
   a_wb_send_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_push |-> send_room[int'(send_link)%NUM_LINKS] && (int'(send_link) < NUM_LINKS));
@@ -421,6 +459,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .wd_fire(wd_fire),
     .wd_given(wd_given),
     .wd_idx(wd_idx),
+    .ent_link(ent_link_q),
     .ent_sent(ent_sent_q),
     .sent_valid(sent_valid),
     .sent_idx(sent_idx),

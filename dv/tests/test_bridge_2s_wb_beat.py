@@ -17,8 +17,7 @@ from test_bridge_2s_wb_paths import (TRACKER_ENTRIES, answer_problem, fill_lines
                                      new_kicker, world_lines, write_home_line_back)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
-from tlm.refmodel import (COMP, COMP_DATA, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA,  # noqa: E402
-                          I)
+from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -103,7 +102,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
               and event[3].op in (SNP_RESP_DATA, WRITE_DATA) and event[3].data == value]
     bench.info(f"{label}: die answer at edge {given and given[0]}, home answer {home_answer and home_answer[3].op} "
                f"at edge {home_answer and home_answer[0]}, first fill CompData at edge {first_fill}, WriteBack REQ "
-               f"at edge {request and request[0]}, beat state {beat[3].state} at edge {beat[0]}, extra snoop at "
+               f"at edge {request and request[0]}, beat dirty {beat[3].dirty} at edge {beat[0]}, extra snoop at "
                f"edge {arrived} answered {answer and answer[1]} at edge {answer and answer[0]}, die Comp at edge "
                f"{comp and comp[0]}, die_rsp_out released at edge {released}")
 
@@ -118,9 +117,9 @@ async def beat_after_answer(bench, kicker, point, line, where):
         bench.fail(f"{label}: the home's snoop answer at edge {home_answer[0]} waited for the tracker to drain "
                    f"(first fill CompData at edge {first_fill})")
 
-    # Check the beat's state and that the WriteBack ended at the bridge
-    if beat[3].state != I or beat[3].data != value:
-        bench.fail(f"{label}: setup sent the beat with state {beat[3].state}; mesh rule 6 asks for I after the answer")
+    # Check the beat's mark and that the WriteBack ended at the bridge
+    if beat[3].dirty or beat[3].data != value:
+        bench.fail(f"{label}: setup sent the beat with dirty {beat[3].dirty}; mesh rule 6 asks for 0 after the answer")
     if sent:
         bench.fail(f"{label}: the WriteBack went on the link at edge {sent[0][0]}, after its beat said the data was "
                    f"given")
@@ -143,7 +142,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def test_beat_given_after_answer(dut):
     """A die answers a snoop with its WriteBack's data while that WriteBack is queued behind requests the
-    bridge cannot take, and then sends the WriteData beat with state I.
+    bridge cannot take, and then sends the WriteData beat with dirty = 0.
 
     The answer must reach the home at once, the WriteBack must end at the bridge with a Comp to the die and
     never go on the link, and a later SnpShared of the line must get SnpResp I, from the die while the

@@ -174,7 +174,7 @@ def give_then_write_back(bench, line, delay, log):
         agent.given.add(line)
 
         def send():
-            # A beat not yet queued now follows the answer and carries state I
+            # A beat not yet queued now follows the answer and carries dirty = 0
             agent.given_first.add(line)
             agent.env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
 

@@ -16,7 +16,7 @@ from test_bridge_2s_wb_given import ExtraSnoop, Kicker, check_error_log, rx_edge
 from tlm import flit as fl  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, EVICT, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA,  # noqa: E402
-                          I, M)
+                          I)
 
 REQUESTER = 0
 HOME = 1
@@ -86,7 +86,7 @@ class Blocker:
 async def writeback_given_once(dut, given, second, queued=False):
     """The die answers a snoop of line X with its WriteBack's data while the WriteBack waits on die_req_in.
 
-    given picks an answer ahead of the beat (beat I) or after it (beat M), and queued keeps the WriteBack in the
+    given picks an answer ahead of the beat (dirty = 0) or after it (dirty = 1), and queued keeps the WriteBack in the
     die behind a request offered on die_req_in instead of offering it. second places a later SnpShared of X:
     "held" with the home's Comp for the WriteBack held at the PHY, "passed" after the die took its Comp, and
     "stalled" after the home's Comp with die_rsp_out stalled. The home core writes X in between, so the later
@@ -188,12 +188,12 @@ async def writeback_given_once(dut, given, second, queued=False):
     comp = first(die_events(bench, REQUESTER, "rsp_out", lambda msg: msg.op == COMP), lambda e: e[0] > beat[0])
     answer = extra.answer()
     bench.info(f"{label}: WriteBack issued at edge {issued}, die answer at {answer_event and answer_event[0]}, beat "
-               f"{beat[3].state} at {beat[0]}, later snoop at {arrived}, answered {answer and answer[1]}, die Comp "
+               f"dirty {beat[3].dirty} at {beat[0]}, later snoop at {arrived}, answered {answer and answer[1]}, die Comp "
                f"{comp and comp[0]}")
     if answer_event is None or answer_event[3].data != value:
         bench.fail(f"{label}: setup did not have the die answer with its WriteBack's data ({answer_event})")
-    elif given != (answer_event[0] < beat[0]) or beat[3].state != (I if given else M):
-        bench.fail(f"{label}: setup put the answer at edge {answer_event[0]} and the beat, state {beat[3].state}, at "
+    elif given != (answer_event[0] < beat[0]) or beat[3].dirty != (0 if given else 1):
+        bench.fail(f"{label}: setup put the answer at edge {answer_event[0]} and the beat, dirty {beat[3].dirty}, at "
                    f"edge {beat[0]}")
 
     # Check the later snoop's answer and the die's Comp

@@ -20,7 +20,7 @@ from tlm.agents import new_id  # noqa: E402
 from tlm.bench2s import home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
-                          WRITE_DATA, I, M, Msg)
+                          WRITE_DATA, I, Msg)
 
 REQUESTER = 0
 HOME = 1
@@ -103,7 +103,7 @@ def answer_behind_write_back(bench, line, delay, log):
     """Replace the requester die's snoop handling for line with mesh rule 6 on a WriteBack issued on the snoop.
 
     The WriteBack's REQ goes first. delay cycles after its transfer the die sends the WriteData beat
-    (state M) and then answers SnpRespData (I, dirty = 1) with the WriteBack's data. The beat goes
+    (dirty = 1) and then answers SnpRespData (I, dirty = 1) with the WriteBack's data. The beat goes
     first, so the bridge learns of the gift only from the answer while the WriteBack waits in the
     REQ input.
     """
@@ -131,7 +131,7 @@ def answer_behind_write_back(bench, line, delay, log):
         agent.snooping.add(line)
         log["value"] = value
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
-        beat = Msg(WRITE_DATA, txnid=txnid, state=M, dirty=1, data=value)
+        beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=value)
 
         def beat_then_answer():
             env.send(REQUESTER, "dat_in", beat)
@@ -238,7 +238,7 @@ async def test_answer_before_tracker_take(dut):
     """A snoop after the die gave its WriteBack's data from the REQ input gets SnpResp I.
 
     The tracker is full, so the die's WriteBack waits in the REQ input after its transfer. The die sends
-    its WriteData beat with state M, which waits in the fabric port, and then answers the home's
+    its WriteData beat with dirty = 1, which waits in the fabric port, and then answers the home's
     SnpShared with SnpRespData (I, dirty = 1) and that data (mesh rule 6). The home then owns the data
     ("Remote snoops at the requesting bridge": the data goes to the home once), and only the REQ skid's
     mark says so. A later SnpShared of the line before the WriteBack's Comp must be answered SnpResp I

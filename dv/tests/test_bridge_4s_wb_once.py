@@ -17,7 +17,7 @@ from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import CSR  # noqa: E402
 from tlm.bench4s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
-from tlm.refmodel import COMP, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA, I, M  # noqa: E402
+from tlm.refmodel import COMP, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA, I  # noqa: E402
 
 HOME = 1
 OWNER = 2
@@ -292,12 +292,12 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     comp = first(die_events(bench, OWNER, "rsp_out", lambda msg: msg.op == COMP), lambda e: e[0] > beat[0])
     answer = extra.answer()
     bench.info(f"{label}: WriteBack issued at edge {issued}, die answer at {answer_event and answer_event[0]}, beat "
-               f"{beat[3].state} at {beat[0]}, later snoop at {arrived_edge}, answered {answer and answer[1]}, die "
+               f"dirty {beat[3].dirty} at {beat[0]}, later snoop at {arrived_edge}, answered {answer and answer[1]}, die "
                f"Comp {comp and comp[0]}")
     if answer_event is None or answer_event[3].data != value:
         bench.fail(f"{label}: setup did not have the die answer with its WriteBack's data ({answer_event})")
-    elif given != (answer_event[0] < beat[0]) or beat[3].state != (I if given else M):
-        bench.fail(f"{label}: setup put the answer at edge {answer_event[0]} and the beat, state {beat[3].state}, at "
+    elif given != (answer_event[0] < beat[0]) or beat[3].dirty != (0 if given else 1):
+        bench.fail(f"{label}: setup put the answer at edge {answer_event[0]} and the beat, dirty {beat[3].dirty}, at "
                    f"edge {beat[0]}")
     if forward and not arrived(bench, OWNER, READER, (fl.OP_COMP_DATA,)):
         bench.fail(f"{label}: setup forwarded no CompData from socket {OWNER} to socket {READER}")

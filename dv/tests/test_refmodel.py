@@ -147,7 +147,7 @@ def writeback_in_flight_4s():
     grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
     model.store(2, 5, 0x55)
     model.observe(2, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x55))
+    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
     return model
 
 
@@ -240,7 +240,7 @@ def test_lost_write_at_quiescence():
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    model.observe(1, "dat_in", Msg(2, txnid=2, state=M, dirty=1, data=0x77))
+    model.observe(1, "dat_in", Msg(2, txnid=2, dirty=1, data=0x77))
     model.observe(1, "rsp_out", Msg(COMP, txnid=2))
     with pytest.raises(CoherenceError) as caught:
         model.check_quiescent()
@@ -266,8 +266,8 @@ def given_beat_model(answer_first):
 @pytest.mark.parametrize("answer_first", [True, False], ids=["answer-before-req", "answer-after-req"])
 def test_given_beat_carries_no_data(answer_first):
     model = given_beat_model(answer_first)
-    report(f"answer {'before' if answer_first else 'after'} the WriteBack's REQ, beat marked I with other data")
-    model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=I, dirty=1, data=0x55))
+    report(f"answer {'before' if answer_first else 'after'} the WriteBack's REQ, beat with dirty = 0 and other data")
+    model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=0, data=0x55))
     model.observe(1, "rsp_out", Msg(COMP, txnid=2))
     # Write the answer's data at the home, which is the only copy it gets
     model.home_write(0, 5, 0x77)
@@ -275,10 +275,10 @@ def test_given_beat_carries_no_data(answer_first):
 
 
 @pytest.mark.parametrize("answer_first", [True, False], ids=["answer-before-req", "answer-after-req"])
-def test_given_beat_marked_modified(answer_first):
+def test_given_beat_marked_dirty(answer_first):
     model = given_beat_model(answer_first)
-    with pytest.raises(CoherenceError, match="expected I") as caught:
-        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x77))
+    with pytest.raises(CoherenceError, match="expected 0") as caught:
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x77))
     report(f"caught {caught.value}")
     assert caught.value.kind == "mesh"
 
@@ -288,15 +288,30 @@ def test_beat_marked_given_without_answer():
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
-    with pytest.raises(CoherenceError, match="expected M") as caught:
-        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=I, dirty=1, data=0x77))
+    with pytest.raises(CoherenceError, match="expected 1") as caught:
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=0, data=0x77))
     report(f"caught {caught.value}")
     model = model_2s()
     grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
     model.store(1, 5, 0x77)
     model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
     with pytest.raises(CoherenceError, match="not the modified line"):
-        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=M, dirty=1, data=0x55))
+        model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
+
+
+@pytest.mark.parametrize("state", [I, M], ids=["state-I", "state-M"])
+def test_beat_state_ignored(state):
+    report(f"a WriteData beat's state {state} is unused, so only dirty says whether the data was given")
+    model = given_beat_model(True)
+    model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=state, dirty=0, data=0x77))
+    model.observe(1, "rsp_out", Msg(COMP, txnid=2))
+    model.home_write(0, 5, 0x77)
+    model.check_quiescent()
+    model = model_2s()
+    grant(model, 1, 5, 1, READ_UNIQUE, E, 0)
+    model.store(1, 5, 0x77)
+    model.observe(1, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    model.observe(1, "dat_in", Msg(WRITE_DATA, txnid=2, state=state, dirty=1, data=0x77))
 
 
 # Directed scenarios

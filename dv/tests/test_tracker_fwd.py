@@ -407,7 +407,7 @@ async def test_writeback_rate(dut):
                 "trk_req_link": HOME_LINK}
 
     def beat(k):
-        return {"trk_dat_in_opcode": DDAT_WRITE_DATA, "trk_dat_in_txnid": 0x200 + k, "trk_dat_in_state": STATE_M,
+        return {"trk_dat_in_opcode": DDAT_WRITE_DATA, "trk_dat_in_txnid": 0x200 + k, "trk_dat_in_dirty": 1,
                 "trk_dat_in_data": pattern(k)}
 
     requests = cocotb.start_soon(stream(dut, "trk_req_valid", "trk_req_ready", count, request))

@@ -135,9 +135,9 @@ class CachingAgent:
             raise AssertionError(f"socket {self.socket} read of line {line:#x} answered with Comp")
 
     def _write_data(self, line, txnid, data):
-        # Send the beat with state I when a snoop answer already carried its data (mesh rule 6)
-        state = I if line in self.given_first else M
-        self.env.send(self.socket, "dat_in", Msg(WRITE_DATA, txnid=txnid, state=state, dirty=1, data=data))
+        # Clear dirty when a snoop answer already carried the data (mesh rule 6)
+        dirty = 0 if line in self.given_first else 1
+        self.env.send(self.socket, "dat_in", Msg(WRITE_DATA, txnid=txnid, dirty=dirty, data=data))
 
     def _remote_snoop(self, msg):
         line = msg.line

@@ -423,10 +423,10 @@ class BenchEnv(CocotbEnv):
         unused = []
         if channel in ("req_out", "snp_out") and msg.addr & ((1 << LINE_SHIFT) - 1):
             unused.append(f"addr {msg.addr:#x} has offset bits set")
-        if (channel, msg.op) == ("rsp_out", COMP_ACK) and (msg.dbid or msg.state):
+        if (channel, msg.op) in (("rsp_out", COMP_ACK), ("dat_out", WRITE_DATA)) and (msg.dbid or msg.state):
             unused.append(f"dbid {msg.dbid} and state {msg.state} must be 0")
-        if (channel, msg.op) == ("dat_out", WRITE_DATA) and (msg.dbid or msg.state != M):
-            unused.append(f"dbid {msg.dbid} must be 0 and state {msg.state} must be M")
+        if (channel, msg.op) == ("dat_out", WRITE_DATA) and not msg.dirty:
+            unused.append("dirty must be 1")
         if (channel, msg.op) in (("rsp_out", SNP_RESP), ("dat_out", SNP_RESP_DATA)) and msg.dbid:
             unused.append(f"dbid {msg.dbid} must be 0")
         if (channel, msg.op) == ("dat_out", COMP_DATA) and msg.dirty:

@@ -211,8 +211,8 @@ class IdealBridge:
             return self.send_die("rsp_out", Msg(COMP, txnid=msg.txnid, dbid=ERR_DBID, err=1))
         entry = self.entries[entry_id]
         entry.data = msg.data
-        # A beat with state I follows a snoop answer that gave the data, so the WriteBack ends here
-        if msg.state == I:
+        # A beat with dirty clear follows a snoop answer that gave the data, so the WriteBack ends here
+        if not msg.dirty:
             self.send_die("rsp_out", Msg(COMP, txnid=entry.txnid, dbid=entry_id, state=I))
             return self.retire(entry_id)
         self.send_link(entry.home, LinkMsg("WriteBack", entry.line, entry_id, src=self.socket, data=msg.data))
@@ -339,7 +339,7 @@ class IdealBridge:
 
         def accepted():
             txn.presented = True
-            self.send_die("dat_out", Msg(WRITE_DATA, txnid=txnid, state=M, dirty=1, data=data))
+            self.send_die("dat_out", Msg(WRITE_DATA, txnid=txnid, dirty=1, data=data))
             self.retry_local_snoops(line)
         txnid = txn.entry if line == txn.line else DEFS["PROXY_ENTRIES"] + txn.entry
         self.proxy[txnid] = txn

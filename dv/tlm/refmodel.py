@@ -231,16 +231,16 @@ class RefModel:
         if request is None or request.kind != WRITE_BACK or request.data_seen:
             self._fail("protocol", f"socket {socket} WriteData txnid {msg.txnid} matches no WriteBack")
         request.data_seen = True
-        # Mesh rule 6: the beat says whether a snoop answer carried its data first
+        # Mesh rule 6: dirty is clear exactly when a snoop answer carried the data first
         given = (socket, request.line) in self.answered_data
         self.answered_data.discard((socket, request.line))
-        if msg.state != (I if given else M):
-            self._fail("mesh", f"socket {socket} WriteData for line {request.line:#x} has state "
-                               f"{self._name(msg.state)}, expected {'I' if given else 'M'}")
-        # A beat marked I carries no data for the home
+        if msg.dirty != (0 if given else 1):
+            self._fail("mesh", f"socket {socket} WriteData for line {request.line:#x} has dirty "
+                               f"{msg.dirty}, expected {0 if given else 1}")
+        # A beat with dirty clear carries no data for the home
         if given:
             return
-        if request.wb_value is not None and (msg.data != request.wb_value or not msg.dirty):
+        if request.wb_value is not None and msg.data != request.wb_value:
             self._fail("data", f"socket {socket} WriteData for line {request.line:#x} is not the modified line")
 
     def _comp_data(self, socket, msg):

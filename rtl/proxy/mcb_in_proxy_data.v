@@ -298,8 +298,7 @@ module mcb_in_proxy_data #(
 
   assign prx_dat_out_opcode = MCB_DDAT_WRITE_DATA;
   assign prx_dat_out_dbid = 10'd0;
-  // State I on a WriteData beat means its data was given away, so CA-B always sends M
-  assign prx_dat_out_state = MCB_STATE_M;
+  assign prx_dat_out_state = MCB_STATE_I;
   assign prx_dat_out_dirty = 1'b1;
   assign prx_dat_out_err = 1'b0;
 

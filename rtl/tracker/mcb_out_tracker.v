@@ -287,9 +287,9 @@ module mcb_out_tracker #(
   // WriteData always goes in at once, so the die DAT channel never waits on REQ credits
   wire wd_fire = trk_dat_in_valid && in_wd && wd_hit;
 
-  // A beat with state I says the die has already answered a snoop with this data. Its WriteBack
-  // is completed here and never sent, because the home already has the data.
-  wire wd_given = wd_fire && (trk_dat_in_state == MCB_STATE_I);
+  // A beat with dirty clear says the die has already answered a snoop with this data. Its
+  // WriteBack is completed here and never sent, because the home already has the data.
+  wire wd_given = wd_fire && !trk_dat_in_dirty;
   wire wd_bad = trk_dat_in_valid && in_wd && !wd_hit;
   wire dat_other_bad = trk_dat_in_valid && !in_wd && !in_srd;
   wire rsnp_dat_ready;
@@ -450,6 +450,7 @@ module mcb_out_tracker #(
       .ent_ack           (ent_ack_q),
       .ent_hold          (ent_hold_q),
       .down_need         (down_need),
+      .ent_down          (ent_down),
       .local_comp_valid  (wd_given),
       .local_comp_idx    (wd_idx),
       .ent_txnid         (ent_txnid_q),

@@ -22,6 +22,7 @@ module mcb_out_tracker_comp #(
     input wire [ENTRIES-1:0] ent_ack,
     input wire [ENTRIES-1:0] ent_hold,
     input wire [ENTRIES-1:0] down_need,
+    input wire [ENTRIES-1:0] ent_down,
 
     // WriteBacks completed here, whose data the die has given away
     input wire                  local_comp_valid,
@@ -463,6 +464,7 @@ module mcb_out_tracker_comp #(
   // Keep each home Comp for a WriteBack or Evict in its entry while the die output is busy. A
   // local Comp always waits here, so it never competes with the home's Comp for the direct path.
   reg  [ENTRIES-1:0] owe_comp_q;
+  reg  [ENTRIES-1:0] owe_local_q;
   reg  [ENTRIES-1:0] owe_err_q;
   wire               owe_comp_valid;
   wire [     EW-1:0] owe_comp_idx;
@@ -502,13 +504,16 @@ module mcb_out_tracker_comp #(
   always @(posedge clk or negedge rst_n) begin : owe_flags
     integer e;
     if (!rst_n) begin
-      owe_comp_q <= {ENTRIES{1'b0}};
+      owe_comp_q  <= {ENTRIES{1'b0}};
+      owe_local_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         if ((comp_keep && lrsp_sel[e]) || (local_comp_valid && local_sel[e])) begin
-          owe_comp_q[e] <= 1'b1;
+          owe_comp_q[e]  <= 1'b1;
+          owe_local_q[e] <= local_comp_valid && local_sel[e];
         end else if (owe_comp_take && owe_comp_sel[e]) begin
-          owe_comp_q[e] <= 1'b0;
+          owe_comp_q[e]  <= 1'b0;
+          owe_local_q[e] <= 1'b0;
         end
       end
     end
@@ -525,12 +530,16 @@ module mcb_out_tracker_comp #(
     end
   end
 
+  // A local Comp takes err from its link at the take, because the die answer that carried the
+  // data may have been lost with a link that has gone DOWN since. DOWN lasts until reset.
+  wire [ENTRIES-1:0] owe_err = owe_err_q | (owe_local_q & ent_down);
+
   // One txnid select serves each die output, because its sources never share a cycle
   wire [EW-1:0] cdat_idx = ldat_fire ? ldat_idx : down_idx;
   wire [EW-1:0] cmp_idx = owe_comp_take ? owe_comp_idx : comp_direct ? lrsp_idx : down_idx;
   wire [ENTRIES-1:0] cdat_sel = ldat_fire ? ldat_sel : down_sel;
   wire [ENTRIES-1:0] cmp_sel = owe_comp_take ? owe_comp_sel : comp_direct ? lrsp_sel : down_sel;
-  wire cmp_err = owe_comp_take ? (|(owe_err_q & owe_comp_sel)) : comp_direct ? lrsp_err : 1'b1;
+  wire cmp_err = owe_comp_take ? (|(owe_err & owe_comp_sel)) : comp_direct ? lrsp_err : 1'b1;
   wire [TXNID_W-1:0] cdat_txnid;
   wire [TXNID_W-1:0] cmp_txnid;
 
