@@ -674,16 +674,16 @@ answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
 A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
-home's Comp, by a WriteData beat with ``dirty`` = 0 (``wd_given``) and by a die
-SnpRespData for the line. The die answer's line is registered with the answer
+home's Comp, by a WriteData beat with ``dirty`` = 0 (``wd_given``) and by a
+die SnpRespData for the line. The die answer's line is registered with the answer
 and compared with every live WriteBack in the next cycle, and the registered
 hits (``ent_given``) set the flag one cycle later. In that compare cycle the
 line is also compared with a WriteBack being taken, and the fabric port
 compares it with the WriteBacks in its REQ skid. A WriteBack taken with a hit
 or with ``trk_req_given`` starts with the flag set. ``s2`` also reads the
 hits, the home's Comp and a given beat of its own cycle, and a snoop waiting
-for the beat moves to the I answer when the beat is given. The
-compare has its own register stage, so it stays off the WriteData match path.
+for the beat moves to the I answer when the beat is given. The compare has
+its own register stage, so it stays off the WriteData match path.
 
 A given beat also ends its WriteBack at the bridge. The beat is written to
 the line buffer as usual, but it is not cut through to the send queue, and
@@ -693,10 +693,10 @@ flag of ``mcb_out_tracker_comp`` and leaves through the rotating pick like a
 home Comp that had to wait. A local flag beside the waiting-Comp flag makes
 the pick read the entry's ``ent_down`` as the Comp's ``err`` instead of the
 kept error bit. DOWN lasts until reset, so a link lost at the beat or while
-the Comp waits gives ``err`` = 1. The entry retires when the die
-takes that Comp. A WriteBack goes on the link only with its data, so a given
-beat always finds its WriteBack unsent. The state field of WriteData is not
-read, and the proxy drives it as 0 on its WriteData to the local home.
+the Comp waits gives ``err`` = 1. The entry retires when the die takes that
+Comp. A WriteBack goes on the link only with its data, so a given beat always
+finds its WriteBack unsent. The state field of WriteData is not read, and the
+proxy drives it as 0 on its WriteData to the local home.
 
 Inbound proxy
 =============

@@ -393,9 +393,8 @@ caching agents and home node must obey them too.
    not wait for the WriteBack's REQ transfer or its ``die_req_in_valid``. When
    the answer was transferred on ``die_dat_in`` before the WriteData beat, the
    beat carries ``dirty`` = 0 (data given). Otherwise it carries ``dirty`` = 1.
-   The agent
-   gives the data once, so it answers any further snoop of the line SnpResp I
-   until the WriteBack completes. From the WriteBack's issue until its REQ
+   The agent gives the data once, so it answers any further snoop of the line
+   SnpResp I until the WriteBack completes. From the WriteBack's issue until its REQ
    transfer the agent issues no other request for the line.
 #. An agent that receives CompData installs the line in the granted state,
    and then sends CompAck. A ReadShared may be granted S, E or M (E and M occur
@@ -985,9 +984,10 @@ CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
 Evict gets Comp (state I). A WriteBack whose beat carries ``dirty`` = 0
 also gets Comp with ``err`` = 1 when its link is DOWN by the time the bridge
-sends that Comp (see `Remote snoops at the requesting bridge`_). In 4S a read that has the home's Comp but not its
-forwarded data needs only the forwarder's link, and it completes the same way
-when that link goes DOWN (see three-hop forwarding).
+sends that Comp (see `Remote snoops at the requesting bridge`_). In 4S a read
+that has the home's Comp but not its forwarded data needs only the
+forwarder's link, and it completes the same way when that link goes DOWN (see
+three-hop forwarding).
 
 Every snoop from the local home for a line that the lost socket may hold is
 answered with ``err`` = 1. The lost socket counts as having answered I, and
@@ -1321,11 +1321,10 @@ The tracker sends the die its Comp and never sends the WriteBack on the link,
 because the home already has the data from the die's answer. The Comp carries
 ``err`` = 1 when the WriteBack's link has gone DOWN by the cycle the tracker
 sends it towards ``die_rsp_out``, because the answer may then have been lost
-with the link, and ``err`` = 0 otherwise. The
-tracker sends a WriteBack on the link only with its data, so it has never
-been sent when such a beat arrives. A WriteBack given away in any other way
-is still sent with its data, and the home completes it as stale when the
-socket is no longer present.
+with the link, and ``err`` = 0 otherwise. The tracker sends a WriteBack on
+the link only with its data, so it has never been sent when such a beat
+arrives. A WriteBack given away in any other way is still sent with its data,
+and the home completes it as stale when the socket is no longer present.
 
 The tracker takes every Comp from the link in the cycle the receive routing
 offers it, whatever the state of ``die_rsp_out``, and records it in its
@@ -1650,8 +1649,8 @@ Meetings on one line or one resource
    * - Remote snoop answered by the die with SnpRespData after it issued its
        WriteBack of the line, before the WriteData beat
      - The answer goes to the home at once, wherever the WriteBack is. The beat
-       arrives with ``dirty`` = 0, and the WriteBack gets Comp from the bridge and
-       is not sent on the link. A later snoop of the line is answered SnpResp
+       arrives with ``dirty`` = 0, and the WriteBack gets Comp from the bridge
+       and is not sent on the link. A later snoop of the line is answered SnpResp
        I, by the die while the tracker does not hold the WriteBack and by the
        tracker until the die takes the Comp.
    * - Remote snoop answered by the die with SnpRespData after the WriteData

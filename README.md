@@ -230,6 +230,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 
 Failing tests:
 
+- `test_bridge_2s_wb_once.py`, all nine cases: each stops in its setup with "setup could not hold the WriteBack on die_req_in". The setup holds `die_req_in` with a second requester's ReadShared of a line whose Evict keeps its tracker entry, but the same-line store now takes that ReadShared, so the REQ input does not stall and the WriteBack transfers at once. The cases check nothing of the beat until the setup stalls the REQ input another way, for example with a full tracker as `test_bridge_2s_wb_beat.py` does. `test_bridge_4s_wb_once.py` uses the same setup and was not run.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
@@ -256,7 +257,7 @@ Targets and checks not met or not measured:
 - `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s. The tracker proof's base case at depth 10 does not reach a same-line request stored in the cycle its line's stored request takes an entry: a planted fault that drops that case (the new slot then follows no entry) leaves the proof undecided, with a failing induction step, rather than failing in the base case, so it is not a row of `dv/formal/faults.tsv`.
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
-- The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp` and `a_wb_given_comp_err`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
+- The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
 - CI time on a 2-core machine is not measured for this version. On this 8-core machine, `.ci/run` on a clone of this version's RTL took 56 s for `make lint` and 2,354 s for `make test` with every testbench built from scratch (328 passed, 8 expected failures, and the two 4S stress seeds, whose known-failure entries were then matched again on that run's logs), and `make elab` took 107 s. `make formal` passed and `make formal-faults` caught 15 of 15 in the integration worktree. `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 38 minutes, most of it the 4S row M32 (2,140 s with its own 4S build). Row M32 is the table's first 4S row and builds a 4S copy of its own, which lengthens the mutant run by a 4S build. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
 
 Mutants and other weaknesses:
