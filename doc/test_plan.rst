@@ -352,9 +352,10 @@ named state of the outbound tracker entry.
        snoop's offset after the Comp are swept.
      - (none)
    * - ``test_bridge_2s_wb_once.py`` (nine cases)
-     - The die's WriteBack waits behind a second request for a line whose
-       Evict holds its tracker entry, either offered on ``die_req_in`` or
-       still queued in the die. The die answers the home's SnpUnique with
+     - The die's WriteBack waits behind requests of eight other requesters
+       that fill the same-line store and one more that holds the REQ input,
+       all for a line whose Evict holds its tracker entry. The WriteBack is
+       either offered on ``die_req_in`` or still queued in the die. The die answers the home's SnpUnique with
        the WriteBack's data ahead of the beat (``dirty`` = 0) or after it (``dirty`` = 1),
        and a SnpShared of the line added at the PHY follows while the
        home's Comp (when the WriteBack went on the link) is held at the

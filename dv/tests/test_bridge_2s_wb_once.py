@@ -23,6 +23,8 @@ HOME = 1
 HALF_DELAY = 16
 # Die answer delay that puts the answer after the WriteBack's beat
 LATE_ANSWER = 150
+# Same-line store slots, filled by other requesters so that one more same-line request holds the REQ input
+STORE_SLOTS = 8
 # Edges to wait for a home Comp that a WriteBack completed at the requesting bridge never gets
 COMP_WINDOW = 400
 
@@ -33,12 +35,13 @@ def die_events(bench, socket, channel, predicate=lambda msg: True, after=0):
 
 
 class Blocker:
-    """Holds the die REQ input of the requester behind a second request for a line whose Evict is not yet completed.
+    """Holds the die REQ input of the requester behind requests for a line whose Evict is not yet completed.
 
-    The Evict's Comp is held on die_rsp_out, so its tracker entry stays, and the second requester's ReadShared of
-    the line waits in the two-entry REQ input skid. A ReadShared of a spare line takes the other skid entry, so
-    the next request stays offered on die_req_in. A second spare ReadShared is then the one offered, and the next
-    request stays queued in the die with its valid low.
+    The Evict's Comp is held on die_rsp_out, so its tracker entry stays. The other requesters' ReadShared of the
+    line fill the tracker's same-line store, and the one past its slots waits at the head of the two-entry REQ
+    input skid. A ReadShared of a spare line takes the other skid entry, so the next request stays offered on
+    die_req_in. A second spare ReadShared is then the one offered, and the next request stays queued in the die
+    with its valid low.
     """
 
     def __init__(self, bench, line, spares):
@@ -47,7 +50,7 @@ class Blocker:
         self.spares = spares
         dies = bench.world.dies[REQUESTER]
         self.owner = dies.owner(line)
-        self.second = next(agent for agent in dies.agents if agent is not self.owner)
+        self.others = [agent for agent in dies.agents if agent is not self.owner]
         self.responses = bench.world.env.monitors[(REQUESTER, "rsp_out")]
         self.restall = False
         bench.listeners.append(self.observe)
@@ -62,13 +65,16 @@ class Blocker:
         bench = self.bench
         await bench.operate(REQUESTER, "read_unique", self.line)
         self.responses.stall = 1.0
-        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then a second ReadShared of it")
+        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then the other requesters' "
+                   f"ReadShared of it")
         self.owner.operate("evict", self.line)
         await bench.wait_until(lambda: rx_edge(bench, REQUESTER, fl.OP_COMP) is not None, 2000,
                                f"{label}: the home's Comp for the Evict")
-        self.second.request(READ_SHARED, self.line)
-        await bench.wait_until(lambda: die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == READ_SHARED
-                                                  and msg.line == self.line), 500, f"{label}: the second ReadShared")
+        for agent in self.others:
+            agent.request(READ_SHARED, self.line)
+        await bench.wait_until(lambda: len(die_events(bench, REQUESTER, "req_in", lambda msg: msg.op == READ_SHARED
+                                                      and msg.line == self.line)) == len(self.others), 500,
+                               f"{label}: the other requesters' ReadShared")
         for spare in self.spares:
             bench.world.agent(REQUESTER, spare).operate("read_shared", spare)
         await bench.cycles(8)
@@ -79,7 +85,7 @@ class Blocker:
 
     def done(self):
         world = self.bench.world
-        return (not self.owner.busy(self.line) and not self.second.busy(self.line)
+        return (not self.owner.busy(self.line) and not any(agent.busy(self.line) for agent in self.others)
                 and not any(world.agent(REQUESTER, spare).busy(spare) for spare in self.spares))
 
 
@@ -92,7 +98,8 @@ async def writeback_given_once(dut, given, second, queued=False):
     "stalled" after the home's Comp with die_rsp_out stalled. The home core writes X in between, so the later
     snoop must be answered SnpResp I, and the WriteBack's data must reach the home once.
     """
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines(), agents_per_socket=2)
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines(),
+                            agents_per_socket=STORE_SLOTS + 2)
     world = bench.world
     bench.probing = True
     world.model.several_requesters = True

@@ -26,6 +26,8 @@ HALF_DELAY = 16
 EXTRA_TXNID = 50
 KICK_LINES = 120
 LATE_ANSWER = 150
+# Same-line store slots, filled by other requesters so that one more same-line request holds the REQ input
+STORE_SLOTS = 8
 COMP_WINDOW = 400
 
 
@@ -125,11 +127,12 @@ class ExtraSnoop:
 
 
 class Blocker:
-    """Holds the owner's die REQ input behind a second request for a line whose Evict is not yet completed.
+    """Holds the owner's die REQ input behind requests for a line whose Evict is not yet completed.
 
-    The Evict's Comp is held on die_rsp_out, so its tracker entry stays, and the second requester's ReadShared of
-    the line waits in the two-entry REQ input skid. One spare ReadShared takes the other skid entry, and a second
-    one is then the request offered on die_req_in.
+    The Evict's Comp is held on die_rsp_out, so its tracker entry stays. The other requesters' ReadShared of the
+    line fill the tracker's same-line store, and the one past its slots waits at the head of the two-entry REQ
+    input skid. One spare ReadShared takes the other skid entry, and a second one is then the request offered on
+    die_req_in.
     """
 
     def __init__(self, bench, line, spares):
@@ -138,7 +141,7 @@ class Blocker:
         self.spares = spares
         dies = bench.world.dies[OWNER]
         self.owner = dies.owner(line)
-        self.second = next(agent for agent in dies.agents if agent is not self.owner)
+        self.others = [agent for agent in dies.agents if agent is not self.owner]
         self.responses = bench.world.env.monitors[(OWNER, "rsp_out")]
         self.restall = False
         bench.listeners.append(self.observe)
@@ -153,13 +156,16 @@ class Blocker:
         bench = self.bench
         await bench.operate(OWNER, "read_unique", self.line)
         self.responses.stall = 1.0
-        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then a second ReadShared of it")
+        bench.info(f"{label}: Evict of line {self.line:#x} with die_rsp_out stalled, then the other requesters' "
+                   f"ReadShared of it")
         self.owner.operate("evict", self.line)
         await bench.wait_until(lambda: arrived(bench, HOME, OWNER, (fl.OP_COMP,)), 2000,
                                f"{label}: the home's Comp for the Evict")
-        self.second.request(READ_SHARED, self.line)
-        await bench.wait_until(lambda: die_events(bench, OWNER, "req_in", lambda msg: msg.op == READ_SHARED
-                                                  and msg.line == self.line), 500, f"{label}: the second ReadShared")
+        for agent in self.others:
+            agent.request(READ_SHARED, self.line)
+        await bench.wait_until(lambda: len(die_events(bench, OWNER, "req_in", lambda msg: msg.op == READ_SHARED
+                                                      and msg.line == self.line)) == len(self.others), 500,
+                               f"{label}: the other requesters' ReadShared")
         for spare in self.spares:
             bench.world.agent(OWNER, spare).operate("read_shared", spare)
         await bench.cycles(8)
@@ -170,7 +176,7 @@ class Blocker:
 
     def done(self):
         world = self.bench.world
-        return (not self.owner.busy(self.line) and not self.second.busy(self.line)
+        return (not self.owner.busy(self.line) and not any(agent.busy(self.line) for agent in self.others)
                 and not any(world.agent(OWNER, spare).busy(spare) for spare in self.spares))
 
 
@@ -192,7 +198,8 @@ async def writeback_given_once(dut, given, second, queued=False, forward=False):
     """
     lines = {HOME: [home_line(HOME, 0x300 + k) for k in range(8)],
              OWNER: [home_line(OWNER, 0x200 + k) for k in range(KICK_LINES)]}
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines, agents_per_socket=2)
+    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines,
+                            agents_per_socket=STORE_SLOTS + 2)
     world = bench.world
     world.model.several_requesters = True
     kicker = Kicker(bench)

@@ -230,7 +230,6 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 
 Failing tests:
 
-- `test_bridge_2s_wb_once.py`, all nine cases: each stops in its setup with "setup could not hold the WriteBack on die_req_in". The setup holds `die_req_in` with a second requester's ReadShared of a line whose Evict keeps its tracker entry, but the same-line store now takes that ReadShared, so the REQ input does not stall and the WriteBack transfers at once. The cases check nothing of the beat until the setup stalls the REQ input another way, for example with a full tracker as `test_bridge_2s_wb_beat.py` does. `test_bridge_4s_wb_once.py` uses the same setup and was not run.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`: after a malformed flit whose REQ and RSP were dropped, socket 0 holds 127 of its 128 REQ credits once the traffic drains, so one REQ credit is lost. The case passed before this version's unit-boundary changes, and a run at the commit that added the filter's input slots alone fails the same way. The cause is not yet found, and a lost credit per such event would in time stall the link's REQ class.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
