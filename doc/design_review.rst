@@ -683,12 +683,14 @@ the merged text. The changes were then reworked as the table says.
        requests.
      - critical
      - The answer no longer waits for the WriteBack's valid. The die sends
-       the WriteData beat with state I when its answer went first, and gives
-       the data to one snoop only. The tracker completes a WriteBack whose
-       beat has state I without sending it. The fabric port's mark of a
-       WriteBack offered on ``die_req_in`` and the snoop table's compare
-       against the fabric port's marks are removed.
-     - ``test_bridge_2s_wb_beat.py``
+       the WriteData beat with ``dirty`` = 0 when its answer went first, and
+       gives the data to one snoop only. The tracker completes a WriteBack
+       whose beat has ``dirty`` = 0 without sending it, with ``err`` = 1 when
+       its link is DOWN. The state field of WriteData stays unused, because a
+       die that drives it 0 would otherwise lose its data. The fabric port's
+       mark of a WriteBack offered on ``die_req_in`` and the snoop table's
+       compare against the fabric port's marks are removed.
+     - ``test_bridge_2s_wb_beat.py``, ``test_bridge_2s_wb_down.py``
    * - F3
      - The link-wait text said requests for a link that is not UP take at
        most 32 entries and that a further one holds every request behind it,

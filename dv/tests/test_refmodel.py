@@ -71,7 +71,7 @@ FAULTS = [
 ]
 # Faults that their seed no longer provokes, with the reason
 MISSED = {
-    ("present_stale", 2): "a WriteBack whose beat has state I no longer reaches the home, and on seed 1 no stale "
+    ("present_stale", 2): "a WriteBack whose beat has dirty = 0 no longer reaches the home, and on seed 1 no stale "
                           "WriteBack with old data is left",
 }
 
