@@ -764,3 +764,79 @@ the merged text. The changes were then reworked as the table says.
      - The bound covers at most REPLAY_LIMIT corrupted copies of one flit, and
        one more takes the link DOWN.
      - none
+
+Review of the WriteData beat mark, snoop order, filter answer and same-line store changes
+-----------------------------------------------------------------------------------------
+
+Four later changes were reviewed together by a reviewer who had no part in
+them and who read only the requirements, the specification before the
+changes and the changes to the specification and the architecture: the
+WriteData beat that marks a WriteBack's data as given by the die's snoop
+answer, the receiver's rule that a snoop follows every earlier RSP message of
+its link, the filter's answers that show a waiting snoop-engine update, and
+the same-line store beside the outbound tracker. The transmitter's snoop order
+was added after this review and was not part of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - H1
+     - 2S: the die answers a remote SnpUnique with its WriteBack's data while
+       the WriteBack waits behind a full REQ input. The flit with the answer
+       is lost and the link goes DOWN at the replay limit. The WriteBack then
+       arrives with a given beat and is completed at the bridge with
+       ``err`` = 0, although the only copy of the dirty line was lost.
+     - major
+     - A WriteBack completed at the bridge from a given beat gets its Comp
+       with ``err`` = 1 when its link is DOWN as the tracker sends that
+       Comp. A Comp already in the die output register when the link goes
+       DOWN still carries ``err`` = 0, which the README lists.
+     - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``; the
+       tracker checker's ``a_wb_given_comp_err``
+   * - H2
+     - Given was encoded as WriteData state I, which is 0, the value every die
+       that follows the earlier rule drives on the unused field. Such a die's
+       WriteBack would be completed at the bridge and its data lost with no
+       error logged.
+     - major
+     - Given is now marked by ``dirty`` = 0 on WriteData, which a die that
+       follows the earlier rule never drives, because a WriteBack's
+       WriteData carries ``dirty`` = 1. The ``state`` of WriteData is
+       unused again.
+     - ``test_refmodel.py::test_beat_state_ignored``;
+       ``test_bridge_2s_wb_beat.py``, ``test_bridge_2s_wb_once.py``
+   * - H3
+     - 4S: the three peers each send one CompAck a flit, so about 100
+       CompAcks build up in link 0's RSP buffer. A snoop from link 0's home
+       then waits behind all of them (up to 5R + 3 cycles) although only a
+       Comp can change its decision, and the die request bound under load
+       does not include that wait.
+     - minor
+     - Not fixed. Gating a snoop on earlier Comps only needs Comps in a
+       receive queue of their own. The wait is stated in the specification,
+       and the load bound does not yet include it.
+     - none
+   * - H4
+     - 4S: a read's entry completed with the error flag at link-down is held
+       out of the free pool until its forwarded data arrives. If the held
+       entry still matched the same-line compare, a stored request of its
+       line and every request behind a full store would wait until reset.
+     - minor
+     - No change to the design. A held entry is no longer valid, so it
+       leaves the same-line compare when it completes, and the stored request
+       enters then and completes with the error flag. The meetings table now
+       says that a held entry no longer counts as the line's entry.
+     - none
+   * - H5
+     - The formal harness of the same-line store and its simulation checker
+       use different property names and sets, so which simulation assertion
+       catches a planted fault that the proof catches is not stated.
+     - minor
+     - Not fixed. The two sets are listed in the README as not yet aligned.
+     - ``make formal-faults`` for the proof only

@@ -201,6 +201,8 @@ class LocalHome:
         self.model = model
         self.rng = rng
         self.latency = latency
+        # Answer times of single lines that differ from latency
+        self.line_latency = {}
         self.pass_dirty = pass_dirty
         self.dirty_shared = None
         self.memory = dict(memory or {})
@@ -282,7 +284,7 @@ class LocalHome:
             return
         self.active.add(line)
         work = self.queue[line].popleft()
-        self.env.after(self.latency, lambda: self._serve(line, *work))
+        self.env.after(self.line_latency.get(line, self.latency), lambda: self._serve(line, *work))
 
     def _release(self, line):
         self.active.discard(line)

@@ -114,7 +114,7 @@ Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
 - Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request other than a WriteBack whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp, by a WriteData beat with `dirty` = 0 or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, held behind a partly answered request, or sent to the die). A WriteBack whose beat arrives with `dirty` = 0, because the die's snoop answer carried its data first, gets its Comp from the bridge and is not sent on the link, so no die answer waits for REQ progress. That Comp carries `err` = 1 when the WriteBack's link has gone DOWN by the time the Comp leaves the tracker. The `state` field of WriteData is unused, so a die that sends every beat with `dirty` = 1 and `state` = 0 is served as before. Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
@@ -271,12 +271,15 @@ Mutants and other weaknesses:
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
+- The formal harness of the tracker's same-line store proves `a_head_line_seen`, `a_store_order`, `a_store_follows_entry`, `a_store_entry_line` and `a_store_release`, while its simulation checker (`mcb_out_tracker_wait_sva`) asserts a different set (`a_tracked_line_stored`, `a_release_untracked`, `a_release_in_order`, `a_live_entry_line`, `a_slot_order` and others). The two sets are not aligned, so which simulation assertion would catch a fault that the proof catches is not stated (design review row H5).
+- A snoop at a link receiver waits behind every RSP message that arrived before it on its link, CompAcks and SnpResps included, although only a Comp can change its decision, so a snoop behind a full RSP buffer can wait up to 5R + 3 cycles in 4S. The die request bound under load does not yet include this wait (design review row H3).
+- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds).
+- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, `test_crowded_set_steady_reads` still failed, and the 2S stress seed 14 stopped at the proxy checker's `a_free_after_grant`, whose cause was not found, so it is not merged.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
