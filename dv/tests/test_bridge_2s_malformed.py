@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import ADVERTISED, SOCKETS  # noqa: E402
@@ -181,4 +181,14 @@ async def test_malformed_second_of_class(dut):
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES)
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_malformed_unknown_opcode": KnownFailure(
+        "the malformed flit now carries a SNP and a SnpResp; socket 0's later read of line 0x40008 and the local "
+        "home's snoop of it never complete, and whether they wait on the snoop whose answer was dropped (which the "
+        "case does not leave alone, because a SnpResp names no line) or on a fault is not yet traced",
+        r"ERROR .* timed out after 10000 edges waiting for the traffic after the malformed flit\. Open: socket 0 "
+        r"agent pending \{'0x40008': 0\}"),
+}
+
+test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)

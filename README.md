@@ -230,6 +230,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 
 Failing tests:
 
+- `test_bridge_2s_malformed.py::test_malformed_unknown_opcode`: with the transmitter's snoop order, the malformed flit from socket 1 carries a SNP and a SnpResp, and after it socket 0's read of line 0x40008 and the local home's snoop of that line never complete. The case leaves alone the lines that were busy at the drop and the lines that dropped requests and snoops name, but a SnpResp names no line. Whether the read waits on the snoop whose answer was dropped, which the specification lets hang until reset, or on a fault is not yet traced. The case passed before the transmitter change, with another pair of dropped messages.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
