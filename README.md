@@ -169,17 +169,18 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_snoop_engine`, previous version | 102,117 | 19 x fakeram7_64x28 | +146.6 ps |
 | `mcb_csr` | 10,517 | 0 | +896.1 ps (hold +35.3 ps, recovery -3,304.8 ps and removal +2,731.2 ps before placement, with its 1,750 flops on one unbuffered reset net) |
 | `mcb_fabric_port` | 29,167 | 0 | +520.8 ps (hold +55.4 ps) |
-| `mcb_link_tx` | 57,395 | 9 x fakeram7_128x64 | +1118.2 ps |
-| `mcb_link_rx`, with REQ and SNP buffers for every credit | 79,129 (60,788 with four-entry REQ and SNP queues) | 84 x fakeram7_64x28 | +586.4 ps (hold +54.8 ps, recovery +1,236.6 ps and removal +408.9 ps before placement) |
+| `mcb_link_tx`, with snoops held behind earlier RSP messages | 49,836 (57,395 on an earlier version) | 9 x fakeram7_128x64 | +1034.1 ps (hold +67.7 ps) |
+| `mcb_link_rx`, with snoops held behind earlier RSP messages | 83,824 (79,129 before that order, 60,788 with four-entry REQ and SNP queues) | 84 x fakeram7_64x28 | +586.4 ps (hold +52.4 ps, recovery +1,144.3 ps and removal +455.7 ps before placement) |
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
 | `mcb_filter_top` (filter with its input slots), 256 sets, before the victim-presence mask | 80,088 | 88 x fakeram7_64x28 | +956.6 ps (hold +47.7 ps) |
 | `mcb_filter_top`, 256 sets, with the waiting update applied to every proxy answer in the compare stage | 77,934 | 88 x fakeram7_64x28 | +961.9 ps (hold +47.7 ps) |
+| `mcb_out_tracker_wait`, the same-line store with the 128-entry line compare | 15,741 | 0 | +1110.8 ps (hold +35.3 ps) |
 | `mcb_snoop_engine_table`, with the clears of leaving snoops applied to back-invalidations | 58,336 (58,392 before) | 0 | +1098.7 ps (+1079.6 ps before) |
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The rows for `mcb_link_tx` and the filter were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (27 stages). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The `mcb_filter` rows were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
 A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
 
