@@ -435,6 +435,19 @@ quickly on the full-size filter.
        after the home has answered its Evict of the victim, and
        ``a_back_inv_presence`` holds.
      - (none)
+   * - ``test_bridge_2s_crowded_wait.py::test_crowded_clean_unique``
+     - After the filter has cleared after reset, with L = 2 and a local home
+       that answers 20 cycles after each request, socket 1 streams
+       ReadShared, ReadUnique, CleanUnique, Evict and WriteBack over 63
+       lines of one filter set, one request about every second cycle. It
+       holds the 64th line X shared, and four times sends a CleanUnique of
+       X as the home bridge sends X's SnpBackInv, so the CleanUnique needs a
+       victim of its own. The local home grants it 50 cycles after its
+       request. Every request of X must be answered within
+       5 (L + 50 + 48) + 640 cycles while the stream goes on, and every
+       CompData of X carries the data that the reference model expects. A
+       known failure today.
+     - (none)
    * - ``test_bridge_4s_victim_active.py::test_read_of_dirty_victim``
      - Socket 1 holds V in M, the oldest line of a full set. Socket 3 reads
        V unique while socket 2 reads a 17th line of the set, from 10 cycles
