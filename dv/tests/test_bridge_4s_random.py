@@ -75,16 +75,16 @@ SEEDS = {"test_random_three_hop": (5, 21)}
 # Seeds that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_random_three_hop": {
-        5: KnownFailure("the transaction watchdog fires at edge 4,893: socket 0's ReadUnique of line 0x15c00a, open "
-                        "since edge 243, is in a crowded set whose filter allocations can be answered RETRY at every "
+        5: KnownFailure("the transaction watchdog fires at edge 4,925: socket 2's ReadShared of line 0x1ca009, open "
+                        "since edge 279, is in a crowded set whose filter allocations can be answered RETRY at every "
                         "try (the victim veto), which is the likely cause, not yet confirmed",
-                        r"^\s*12233\.25ns ERROR .* die request of socket 0 \(txnid 11, line 0x15c00a, op 1\) open "
-                        r"since edge 243, longer than the 4640-edge transaction watchdog$"),
-        21: KnownFailure("the transaction watchdog fires at edge 4,989: socket 2's ReadUnique of line 0x1cb009, open "
-                         "since edge 337, is in the crowded set whose filter allocations can be answered RETRY at "
+                        r"^\s*12313\.25ns ERROR .* die request of socket 2 \(txnid 532, line 0x1ca009, op 0\) open "
+                        r"since edge 279, longer than the 4640-edge transaction watchdog$"),
+        21: KnownFailure("the transaction watchdog fires at edge 4,973: socket 0's ReadShared of line 0x14300a, open "
+                         "since edge 323, is in a crowded set whose filter allocations can be answered RETRY at "
                          "every try (the victim veto), which is the likely cause, not yet confirmed",
-                         r"^\s*12473\.25ns ERROR .* die request of socket 2 \(txnid 542, line 0x1cb009, op 1\) open "
-                         r"since edge 337, longer than the 4640-edge transaction watchdog$"),
+                         r"^\s*12433\.25ns ERROR .* die request of socket 0 \(txnid 25, line 0x14300a, op 0\) open "
+                         r"since edge 323, longer than the 4640-edge transaction watchdog$"),
     },
 }
 

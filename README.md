@@ -238,7 +238,7 @@ Failing tests:
 - `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadUnique in a crowded set, seed 5 at edge 4,893 (socket 0's ReadUnique of line 0x15c00a, open since edge 243) and seed 21 at edge 4,989 (socket 2's ReadUnique of line 0x1cb009, open since edge 337). In both runs the first CA-B read of the line comes hundreds to thousands of cycles after the first remote read of it reached the home, and only 1 (seed 5) and 5 (seed 21) SnpBackInv are sent in the first 2,500 cycles, although each crowded set holds twice as many lines as ways. This fits allocations answered RETRY at every try (see the victim-veto line below), but the filter's answers are not seen at the ports, so the cause is not confirmed.
+- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
