@@ -227,7 +227,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one malformed-flit case ends with a read that never completes (not yet traced), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
@@ -259,7 +259,7 @@ Targets and checks not met or not measured:
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. On this 8-core machine, `.ci/run` on a clone of this version's RTL took 56 s for `make lint` and 2,354 s for `make test` with every testbench built from scratch (328 passed, 8 expected failures, and the two 4S stress seeds, whose known-failure entries were then matched again on that run's logs), and `make elab` took 107 s. `make formal` passed and `make formal-faults` caught 15 of 15 in the integration worktree. `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 38 minutes, most of it the 4S row M32 (2,140 s with its own 4S build). Row M32 is the table's first 4S row and builds a 4S copy of its own, which lengthens the mutant run by a 4S build. The 4S testbench build is the largest single cost (about 55 CPU-minutes, half of it one file of the snoop-engine table). Building it with VPI access to the top's ports only made its C++ larger, so it keeps access to every signal.
+- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in clones of this version with an empty home directory and with C++ objects taken from a compiler cache that earlier builds had filled, so that the testbench builds were shorter than a clean CI run's, `make test` took 1,729 s (376 passed, 8 expected failures, and 3 cases whose known-failure entries were then written for how they end now and matched against that run's logs: the two 4S stress seeds and `test_malformed_unknown_opcode`). `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 24 minutes. The crowded-set case `test_bridge_2s_crowded_wait.py` was added after that run and was run on its own. `make formal-faults` was run on the tracker rows only (8 of 8 caught), and `.ci/run` itself was not run as one piece on this version.
 
 Mutants and other weaknesses:
 
