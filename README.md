@@ -168,7 +168,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_out_tracker`, before the new picker | 130,398 | 8 x fakeram7_128x64 | +398.9 ps |
 | `mcb_snoop_engine`, previous version | 102,117 | 19 x fakeram7_64x28 | +146.6 ps |
 | `mcb_csr` | 10,517 | 0 | +896.1 ps (hold +35.3 ps, recovery -3,304.8 ps and removal +2,731.2 ps before placement, with its 1,750 flops on one unbuffered reset net) |
-| `mcb_fabric_port` | 29,167 | 0 | +520.8 ps (hold +55.4 ps) |
+| `mcb_fabric_port`, without the given-WriteBack register and with the next request's WriteBack flag | 24,652 (29,167 before) | 0 | +526.3 ps (hold +55.4 ps) |
 | `mcb_link_tx`, with snoops held behind earlier RSP messages | 49,836 (57,395 on an earlier version) | 9 x fakeram7_128x64 | +1034.1 ps (hold +67.7 ps) |
 | `mcb_link_rx`, with snoops held behind earlier RSP messages | 83,824 (79,129 before that order, 60,788 with four-entry REQ and SNP queues) | 84 x fakeram7_64x28 | +586.4 ps (hold +52.4 ps, recovery +1,144.3 ps and removal +455.7 ps before placement) |
 | `mcb_filter`, 4,096 sets | 90,792 | 256 x fakeram7_256x34 | +867.5 ps |
@@ -246,7 +246,7 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- Of this version's changes only the fabric port was synthesized (`mcb_fabric_port` in the unit table). The link's replay-loop count and re-request rule, the tracker's kept-Comp and owed-CompAck picks, per-link WriteBack send queues and entry counts, the fabric port's given-WriteBack marks, the tracker's completion of a WriteBack whose beat has `dirty` = 0, the tracker's same-line store (8 more line compares in the CAM), the proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop) and the snoop engine's per-socket presence spare have neither cell counts nor slack, nor have the earlier unsynthesized changes: the tracker's die-answer compare and per-link issue queues, the proxy's victim veto and the RELEASE flag in the proxy's snoop lookup CAM.
+- Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store were synthesized as units (see the unit table). The tracker as a whole, with its completion of a WriteBack whose beat has `dirty` = 0, its kept-Comp and owed-CompAck picks, per-link WriteBack send queues and issue queues and its die-answer compare, the proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrives 574.5 ps after the clock in the `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+398.9 ps), was timed. The path across the two units is not timed.
