@@ -223,7 +223,7 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 | Outbound tracker: never two entries for one line | 4 entries, 2 same-line store slots, 3 links, 4 remote-snoop entries per link, 42-bit lines | k-induction, bitwuzla | proved, unbounded | 12 s |
 | Link layer: nothing lost, duplicated or reordered | 3-bit sequence numbers, 4-flit replay buffer, 3 credits per class | bounded, yices | passes to depth 23 (steps 0 to 22) | 70 s |
 
-The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` has 16 planted faults (8 link, 8 tracker, among them the tracker's limit of entries for a link that is not UP and a store release of a line that is still live). The 8 tracker rows were run on this version and all are caught. The 8 link rows, whose RTL did not change, were not run again.
+The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` has 16 planted faults (8 link, 8 tracker, among them the tracker's limit of entries for a link that is not UP and a store release of a line that is still live). All 16 are caught on this version.
 
 ## Known issues
 
@@ -259,7 +259,7 @@ Targets and checks not met or not measured:
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in clones of this version with an empty home directory and with C++ objects taken from a compiler cache that earlier builds had filled, so that the testbench builds were shorter than a clean CI run's, `make test` took 1,729 s (376 passed, 8 expected failures, and 3 cases whose known-failure entries were then written for how they end now and matched against that run's logs: the two 4S stress seeds and `test_malformed_unknown_opcode`). `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 24 minutes. The crowded-set case `test_bridge_2s_crowded_wait.py` was added after that run and was run on its own. `make formal-faults` was run on the tracker rows only (8 of 8 caught), and `.ci/run` itself was not run as one piece on this version.
+- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in clones of this version with an empty home directory and with C++ objects taken from a compiler cache that earlier builds had filled, so that the testbench builds were shorter than a clean CI run's, `make test` took 1,729 s (376 passed, 8 expected failures, and 3 cases whose known-failure entries were then written for how they end now and matched against that run's logs: the two 4S stress seeds and `test_malformed_unknown_opcode`). `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 24 minutes. The crowded-set case `test_bridge_2s_crowded_wait.py` was added after that run and was run on its own. `make formal-faults` caught 16 of 16 planted faults, and `.ci/run` itself was not run as one piece on this version.
 
 Mutants and other weaknesses:
 
