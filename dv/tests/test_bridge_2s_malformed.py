@@ -12,12 +12,14 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import ADVERTISED, SOCKETS  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, REQ_NAMES, SNP_RESP, SNP_RESP_DATA  # noqa: E402
+
+READS = (fl.OP_READ_SHARED, fl.OP_READ_UNIQUE, fl.OP_CLEAN_UNIQUE)
 
 
 # Offsets and kinds from the APB registers and Errors sections of the interface specification
@@ -58,6 +60,37 @@ class Transactions:
         return {line for stamp, line in self.recent if stamp >= edge}
 
 
+def last_header(headers, before, predicate):
+    for stamp, header in reversed(headers):
+        if stamp < before and predicate(header):
+            return stamp, header
+    return None
+
+
+def held_line(bench, sender, stamp, message):
+    """Line that a dropped message leaves open, or None. An RSP message names its line through the IDs of
+    the messages it answers, which are looked up in the link headers of both directions."""
+    header = fl.Header.decode(message.hdr)
+    forward = bench.watches[sender].tx_headers
+    backward = bench.watches[peer(sender)].tx_headers
+    if message.cls in (fl.REQ, fl.SNP):
+        return header.addr >> LINE_SHIFT
+    found = None
+    if header.opcode in (fl.OP_COMP, fl.OP_COMP_DATA):
+        found = last_header(backward, stamp, lambda h: h.cls == fl.REQ and h.txnid == header.txnid)
+    elif header.opcode in (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA):
+        found = last_header(backward, stamp, lambda h: h.cls == fl.SNP and h.txnid == header.txnid)
+    elif header.opcode == fl.OP_COMP_ACK:
+        # A CompAck names the grant-table entry, which the dbid of the acknowledged Comp or CompData carries
+        for sent, answer in reversed(backward):
+            if sent >= stamp or answer.opcode not in (fl.OP_COMP, fl.OP_COMP_DATA) or answer.dbid != header.txnid:
+                continue
+            found = last_header(forward, sent, lambda h: h.opcode in READS and h.txnid == answer.txnid)
+            if found is not None:
+                break
+    return None if found is None else found[1].addr >> LINE_SHIFT
+
+
 def busy_lines(world):
     lines = set()
     for socket in SOCKETS:
@@ -85,6 +118,7 @@ async def traffic(bench, agents, rng, cycles, avoid=frozenset()):
 async def malformed_mid_traffic(dut, variant, sender, seed):
     rng = random.Random(seed)
     bench = await new_bench(dut, half_delay=4, seed=seed, agents_per_socket=2, lines_per_home=128)
+    bench.probing = True
     world = bench.world
     tracked = Transactions(bench)
     receiver = peer(sender)
@@ -106,17 +140,29 @@ async def malformed_mid_traffic(dut, variant, sender, seed):
         await traffic(bench, agents, rng, 1)
     injected_at = bench.edge_now()
     await bench.cycles(2 * bench.half_delay + 8)
-    avoid = frozenset(busy_lines(world) | tracked.lines_since(injected_at - 30))
-    in_flight = set(tracked.open)
     dropped = list(watch.dropped)
+    held = set()
+    for stamp, message in dropped:
+        line = held_line(bench, sender, stamp, message)
+        if line is None:
+            bench.fail(f"dropped {message.describe()} names no message sent before it")
+        else:
+            held.add(line)
+    bench.check("finding the lines of the dropped messages")
+    avoid = frozenset(busy_lines(world) | tracked.lines_since(injected_at - 30) | held)
+    in_flight = set(tracked.open)
     bench.info(f"malformed flit sent at edge {injected_at}; reference receiver dropped "
-               f"{[message.describe() for _, message in dropped]}; {len(avoid)} lines busy or just completed are left "
-               f"alone from now on")
+               f"{[message.describe() for _, message in dropped]}, which hold lines {[hex(line) for line in held]}; "
+               f"{len(avoid)} lines busy, held or just completed are left alone from now on")
+
+    # Let transactions of held lines stay open, as a dropped message leaves them waiting until reset
+    def new_open():
+        return [key for key, value in tracked.open.items() if key not in in_flight and value[2] not in held]
 
     done_before = tracked.done
     await traffic(bench, agents, rng, 3000, avoid)
     bench.watchdog = 10 ** 9
-    await bench.wait_until(lambda: not (set(tracked.open) - in_flight), 10000, "the traffic after the malformed flit")
+    await bench.wait_until(lambda: not new_open(), 10000, "the traffic after the malformed flit")
     await bench.cycles(4 * bench.half_delay + 200)
     after = tracked.done - done_before
     stuck = dict(tracked.open)
@@ -127,12 +173,9 @@ async def malformed_mid_traffic(dut, variant, sender, seed):
     dropped_lines = {fl.Header.decode(message.hdr).addr >> LINE_SHIFT for _, message in dropped
                      if message.cls in (fl.REQ, fl.SNP)}
     stuck_lines = {value[2] for value in stuck.values()}
-    if len(stuck_lines) > len(dropped):
-        bench.fail(f"{len(stuck_lines)} lines have die transactions that never completed, more than the {len(dropped)} "
-                   f"dropped messages can hold: {[hex(line) for line in stuck_lines]}")
-    if not stuck_lines <= avoid:
-        bench.fail(f"die transactions that started after the malformed flit never completed: "
-                   f"{[hex(line) for line in stuck_lines - avoid]}")
+    if not stuck_lines <= held:
+        bench.fail(f"die transactions of lines that no dropped message holds never completed: "
+                   f"{[hex(line) for line in stuck_lines - held]}")
     bench.info(f"lines named by dropped requests and snoops {[hex(line) for line in dropped_lines]}")
     if not dropped_lines <= stuck_lines:
         bench.fail(f"transactions of dropped requests or snoops completed: lines {[hex(line) for line in dropped_lines - stuck_lines]}")
@@ -181,14 +224,4 @@ async def test_malformed_second_of_class(dut):
 TEST_NAMES = ["test_malformed_unknown_opcode", "test_malformed_second_of_class"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_malformed_unknown_opcode": KnownFailure(
-        "the malformed flit now carries a SNP and a SnpResp; socket 0's later read of line 0x40008 and the local "
-        "home's snoop of it never complete, and whether they wait on the snoop whose answer was dropped (which the "
-        "case does not leave alone, because a SnpResp names no line) or on a fault is not yet traced",
-        r"ERROR .* timed out after 10000 edges waiting for the traffic after the malformed flit\. Open: socket 0 "
-        r"agent pending \{'0x40008': 0\}"),
-}
-
-test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_malformed = bridge_2s_cases(__name__, TEST_NAMES)

@@ -227,11 +227,10 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one malformed-flit case ends with a read that never completes (not yet traced), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_bridge_2s_malformed.py::test_malformed_unknown_opcode`: with the transmitter's snoop order, the malformed flit from socket 1 carries a SNP and a SnpResp, and after it socket 0's read of line 0x40008 and the local home's snoop of that line never complete. The case leaves alone the lines that were busy at the drop and the lines that dropped requests and snoops name, but a SnpResp names no line. Whether the read waits on the snoop whose answer was dropped, which the specification lets hang until reset, or on a fault is not yet traced. The case passed before the transmitter change, with another pair of dropped messages.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
@@ -288,6 +287,7 @@ Mutants and other weaknesses:
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
+- A message dropped from a malformed flit leaves its transaction or snoop open until reset. A dropped CompAck also keeps its grant in the home bridge's grant table, so later snoops of that line to the sender and the sender's later requests of the line wait until reset as well. `test_bridge_2s_malformed.py` finds the line of a dropped RSP message through the IDs of the messages it answers, and lets only the transactions of those lines stay open (in `test_malformed_unknown_opcode` a dropped CompAck for grant-table entry 4 holds line 0x40008, and the local home's snoop of it, taken 32 edges after the drop, waits for that CompAck).
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
 - The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`), and `test_bridge_4s_wb_once.py` repeats the setup of `test_bridge_2s_wb_once.py` (its `Blocker` and snoop steps) with the 4S socket numbers. The extra snoop added at the PHY (`ExtraSnoop`) has a copy in `test_bridge_2s_wb_given.py`, `test_bridge_4s_wb_once.py` and `test_bridge_4s_comp_order.py` that differ only in their sockets and link editors, and the steps that drain the extra snoop and collect the events at the end of `test_bridge_2s_wb_beat.py` repeat those of `test_bridge_2s_wb_paths.py`.
