@@ -11,13 +11,14 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import bridge_2s_cases  # noqa: E402
-from test_bridge_2s import finish, first, home_snoop_answer, link_headers, modify, new_bench, start_probe  # noqa: E402
-from test_bridge_2s_wb_given import ExtraSnoop, check_error_log, die_snoops, restore, set_aside  # noqa: E402
-from test_bridge_2s_wb_paths import (TRACKER_ENTRIES, answer_problem, fill_lines, handshakes_of,  # noqa: E402
-                                     new_kicker, world_lines, write_home_line_back)
+from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, restore, set_aside  # noqa: E402
+from test_bridge_2s_wb_paths import (AT_HOME, KICK_LINES, TRACKER_ENTRIES, close_and_collect,  # noqa: E402
+                                     fill_lines, handshakes_of, world_lines)
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import home_line  # noqa: E402
-from tlm.refmodel import COMP, COMP_DATA, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA  # noqa: E402
+from tlm.bench2s import SOCKETS, home_line  # noqa: E402
+from tlm.refmodel import COMP, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA  # noqa: E402
+from tlm.writeback import check_error_log  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -67,7 +68,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
     responses = world.env.monitors[(REQUESTER, "rsp_out")]
     extra = None
     if where == "queued":
-        extra = ExtraSnoop(bench, line)
+        extra = extra_snoop(bench, line)
         arrived = await extra.exchange(kicker, label)
     responses.stall = 1.0
     grants.gap = 0.0
@@ -76,25 +77,14 @@ async def beat_after_answer(bench, kicker, point, line, where):
     beat = beat_seen()
     if where == "after_beat":
         await bench.cycles(8)
-        extra = ExtraSnoop(bench, line)
+        extra = extra_snoop(bench, line)
         arrived = await extra.exchange(kicker, label)
     released = bench.edge_now()
     responses.stall = 0.0
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line)
-                           and not any(agent.busy(fill) for fill in fills), 4000,
-                           f"{label}: answer to the extra snoop and every completion")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
 
-    # Write the home core's line back, then check the answers, the beat and the WriteBack's end
-    await write_home_line_back(bench, line, newer, label)
-    request = first(handshakes_of(bench, REQUESTER, "req_in", WRITE_BACK, (line,)), lambda e: True)
-    given = first(handshakes_of(bench, REQUESTER, "dat_in", SNP_RESP_DATA), lambda e: True)
-    fill_ids = {event[3].txnid for event in handshakes_of(bench, REQUESTER, "req_in", READ_SHARED, fills)}
-    filled = [event for event in handshakes_of(bench, REQUESTER, "dat_out", COMP_DATA) if event[3].txnid in fill_ids]
-    first_fill = min((event[0] for event in filled), default=None)
-    _, home_answer = home_snoop_answer(bench, HOME, line)
+    # Drain and write the home core's line back, then check the answers, the beat and the WriteBack's end
+    request, given, _, first_fill, home_answer = await close_and_collect(bench, kicker, extra, agent, line, fills,
+                                                                         newer, label, 4000)
     answer = extra.answer()
     comp = first(handshakes_of(bench, REQUESTER, "rsp_out", COMP), lambda e: True)
     sent = link_headers(bench, REQUESTER, (fl.OP_WRITE_BACK,), address)
@@ -130,9 +120,7 @@ async def beat_after_answer(bench, kicker, point, line, where):
         bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
 
     # Check the extra snoop's answer, and that the die was not snooped after the beat
-    problem = answer_problem(answer)
-    if problem:
-        bench.fail(f"{label}: {problem}")
+    extra.check_answer(label, AT_HOME)
     for event in die_snoops(bench, line)[1:]:
         if where == "after_beat" and comp is not None and beat[0] <= event[0] <= comp[0]:
             bench.fail(f"{label}: the die was snooped at edge {event[0]}, after its beat said the data was given "
@@ -151,7 +139,7 @@ async def test_beat_given_after_answer(dut):
     lines = world_lines(len(POINTS), TRACKER_ENTRIES + BLOCKERS)
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
-    kicker = new_kicker(bench)
+    kicker = new_kicker(bench, KICK_LINES)
     failures = []
     for point, where in enumerate(POINTS):
         try:
@@ -163,7 +151,7 @@ async def test_beat_given_after_answer(dut):
         bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
     restore(bench, failures, "extra snoop points")
     await finish(bench, "test_beat_given_after_answer", error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check("test_beat_given_after_answer")
 
 

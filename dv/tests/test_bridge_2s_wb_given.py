@@ -11,108 +11,28 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import bridge_2s_cases  # noqa: E402
-from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s import finish, first, modify, new_bench, start_probe  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import CSR, SOCKETS, home_line  # noqa: E402
+from tlm.bench2s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
-from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA, I, Msg  # noqa: E402
+from tlm.refmodel import COMP, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA, I, Msg  # noqa: E402
+from tlm.writeback import ExtraSnoop, Kicker, check_error_log  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
 HALF_DELAY = 16
-# Snoop-table entry named by the extra snoop, which no snoop of the home bridge holds at that time
-EXTRA_TXNID = 50
 # Die answer delays swept in case 1, around the 40 cycles of the report
 ANSWER_DELAYS = (10, 40, 70)
 KICK_LINES = 120
 
 
-class ExtraSnoop:
-    """A SnpShared from the home that the home bridge's filter no longer justifies, as a superset presence allows.
-
-    It is added to the home's link stream at the PHY. The requesting bridge's SnpResp to it is taken out
-    again before the home bridge, with the RSP credit it cost handed back, so the home bridge sees neither.
-    A SnpRespData cannot be taken out and reaches the home bridge as a response for a free entry.
-    """
-
-    def __init__(self, bench, line):
-        self.bench = bench
-        self.line = line
-        self.towards = FlitEditor(bench, HOME)
-        self.back = FlitEditor(bench, REQUESTER)
-        self.armed = True
-        self.sent_edge = None
-        self.removed_before = 0
-        self.remove_rule = None
-
-    def matches(self, header):
-        return self.armed and header.opcode == fl.OP_SNP_RESP and header.txnid == EXTRA_TXNID
-
-    def send(self):
-        header = fl.Header(opcode=fl.OP_SNP_SHARED, src=HOME, txnid=EXTRA_TXNID, addr=self.line << LINE_SHIFT)
-        now = self.bench.edge_now()
-        self.sent_edge = now
-        self.towards.inject(header.encode(), after=now)
-        self.removed_before = len(self.back.watch.removed)
-        self.remove_rule = self.back.remove(self.matches, after=now)
-        # The requesting bridge returns a SNP credit that the home bridge never spent
-        self.back.credit(fl.SNP, -1, after=now)
-
-    def answer(self):
-        """(edge, header) of the requesting bridge's answer to the extra snoop, as sent on its link."""
-        if self.sent_edge is None:
-            return None
-        answers = link_headers(self.bench, REQUESTER, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), after=self.sent_edge)
-        return first(answers, lambda item: item[1].txnid == EXTRA_TXNID)
-
-    async def exchange(self, kicker, label):
-        """Send the snoop, wait for it at the requesting bridge and for its answer or 200 edges, and return its
-        arrival edge."""
-        bench = self.bench
-        self.send()
-        await kicker.until_done(self.towards, f"{label}: extra snoop")
-        await bench.wait_until(lambda: self.arrival() is not None, 1000,
-                               f"{label}: the extra snoop at socket {REQUESTER}")
-        arrived = self.arrival()
-        await bench.wait_until(lambda: self.answer() is not None or bench.edge_now() > arrived + 200, 1000,
-                               f"{label}: answer or 200 edges")
-        return arrived
-
-    def settle(self):
-        """Stop matching once answered, and hand back the RSP credit of an answer taken out."""
-        self.armed = False
-        channel = self.back.channel
-        channel.rules = [rule for rule in channel.rules if rule[0] is not self.remove_rule]
-        if len(self.back.watch.removed) > self.removed_before:
-            self.towards.credit(fl.RSP, 1, after=self.bench.edge_now())
-
-    def arrival(self):
-        """Edge at which the extra snoop reached the requesting bridge's PHY input."""
-        address = self.line << LINE_SHIFT
-        found = first(self.bench.watches[HOME].rx_headers, lambda item: item[1].opcode == fl.OP_SNP_SHARED
-                      and item[1].txnid == EXTRA_TXNID and item[1].addr == address and item[0] >= self.sent_edge)
-        return found[0] if found else None
+def new_kicker(bench, count=KICK_LINES):
+    """ReadShared by the home of spare lines homed on the requester, so that the home bridge sends sequenced flits."""
+    return Kicker(bench, HOME, bench.world.lines[REQUESTER][:count], 2 * bench.half_delay)
 
 
-class Kicker:
-    """ReadShared of spare lines homed on the requester, so that the home bridge sends sequenced flits."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.lines = iter(bench.world.lines[REQUESTER][:KICK_LINES])
-
-    def kick(self):
-        line = next(self.lines)
-        self.bench.world.agent(HOME, line).operate("read_shared", line)
-
-    async def until_done(self, editor, what, limit=3000):
-        start = self.bench.edge_now()
-        while editor.pending():
-            if self.bench.edge_now() - start > limit:
-                self.bench.fail(f"{what}: PHY edit not applied after {limit} edges")
-                self.bench.check(what)
-            self.kick()
-            await self.bench.cycles(2 * self.bench.half_delay)
+def extra_snoop(bench, line):
+    return ExtraSnoop(bench, line, FlitEditor(bench, HOME), FlitEditor(bench, REQUESTER))
 
 
 def world_lines():
@@ -140,15 +60,6 @@ def set_aside(bench, failures, what):
 def restore(bench, failures, what):
     bench.errors[:0] = failures
     bench.check(what)
-
-
-async def check_error_log(bench):
-    """Neither bridge logs an error, because the extra snoop's answer is taken out before the home bridge."""
-    for socket in SOCKETS:
-        status = await bench.error_status(socket)
-        if status:
-            kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
-            bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x})")
 
 
 # Case 1: the die has already answered with the WriteBack's data
@@ -206,7 +117,7 @@ async def answered_then_snooped(bench, kicker, line, delay):
     # Send the extra SnpShared ahead of the Comp
     bench.info(f"{label}: die answered with its WriteBack's data and the home core wrote the line, so an "
                f"extra SnpShared goes out")
-    extra = ExtraSnoop(bench, line)
+    extra = extra_snoop(bench, line)
     arrived = await extra.exchange(kicker, label)
 
     # Let the held Comp go on
@@ -214,11 +125,7 @@ async def answered_then_snooped(bench, kicker, line, delay):
     comp_hold.inject(held, after=released)
     await kicker.until_done(comp_hold, f"{label}: held Comp")
     agent = world.agent(REQUESTER, line)
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line), 2000,
-                           f"{label}: answer to the extra snoop and the die's Comp")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+    await extra.close(kicker, label, lambda: not agent.busy(line), 2000, "the die's Comp")
 
     # Check the answer and the setup
     beat = first(bench.events, lambda e: e[1] == REQUESTER and e[2] == "dat_in" and e[3].op == WRITE_DATA)
@@ -230,12 +137,7 @@ async def answered_then_snooped(bench, kicker, line, delay):
                f"{answer and answer[0]}")
     if beat is None or given is None or given[3].data != log.get("value") or not given[3].dirty:
         bench.fail(f"{label}: setup did not have the die give its WriteBack's data (WriteData {beat}, answer {given})")
-    if answer is None:
-        bench.fail(f"{label}: the extra SnpShared got no answer")
-    elif answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
-        bench.fail(f"{label}: the extra SnpShared was answered opcode {answer[1].opcode} state {answer[1].state} "
-                   f"dirty {answer[1].dirty}; expected SnpResp I without data, because the die has already given "
-                   f"that data to the home")
+    extra.check_answer(label, "the die has already given that data to the home")
     comp = first(bench.events, lambda e: e[1] == REQUESTER and e[2] == "rsp_out" and e[3].op == COMP)
     if comp is None or comp[3].err:
         bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
@@ -259,7 +161,7 @@ async def test_snoop_after_die_gave_data(dut):
     """
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
     bench.probing = True
-    kicker = Kicker(bench)
+    kicker = new_kicker(bench)
     failures = []
     for index, delay in enumerate(ANSWER_DELAYS):
         try:
@@ -269,7 +171,7 @@ async def test_snoop_after_die_gave_data(dut):
         set_aside(bench, failures, f"die answer delay {delay}")
     restore(bench, failures, "die answer delays")
     await finish(bench, "test_snoop_after_die_gave_data", error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check("test_snoop_after_die_gave_data")
 
 
@@ -291,21 +193,12 @@ async def snooped_before_die_comp(bench, kicker, line, offset):
     # Let the home core write the line, then send the extra SnpShared
     await bench.operate(HOME, "read_unique", line)
     await bench.operate(HOME, "store", line)
-    extra = ExtraSnoop(bench, line)
-    extra.send()
-    await kicker.until_done(extra.towards, f"{label}: extra snoop")
-    await bench.wait_until(lambda: extra.arrival() is not None, 1000, f"{label}: the extra snoop at socket {REQUESTER}")
-    arrived = extra.arrival()
+    extra = extra_snoop(bench, line)
+    arrived = await extra.exchange(kicker, label)
     bench.info(f"{label}: home Comp at socket {REQUESTER} edge {comp_edge}, extra snoop there at edge {arrived}")
-    await bench.wait_until(lambda: extra.answer() is not None or bench.edge_now() > arrived + 200, 1000,
-                           f"{label}: answer or 200 edges")
     released = bench.edge_now()
     responses.stall = 0.0
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line), 2000,
-                           f"{label}: answer to the extra snoop and the die's Comp")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+    await extra.close(kicker, label, lambda: not agent.busy(line), 2000, "the die's Comp")
 
     # Check the answer against the die's Comp
     answer = extra.answer()
@@ -315,9 +208,7 @@ async def snooped_before_die_comp(bench, kicker, line, offset):
                f"snooped at {[e[0] for e in snoops]}, answer {answer[1]} at edge {answer[0]}")
     if comp is None or arrived is None or comp[0] <= arrived:
         bench.fail(f"{label}: setup did not put the snoop before the die's Comp (snoop edge {arrived}, Comp {comp})")
-    if answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
-        bench.fail(f"{label}: the extra SnpShared was answered opcode {answer[1].opcode} state {answer[1].state} "
-                   f"dirty {answer[1].dirty}; expected SnpResp I")
+    extra.check_answer(label, "the home's Comp gave the WriteBack's data to the home")
     for event in snoops:
         if comp is not None and event[0] <= comp[0]:
             bench.fail(f"{label}: the die was snooped at edge {event[0]}, before it took its WriteBack's Comp at "
@@ -334,7 +225,7 @@ async def test_snoop_before_die_comp(dut):
     """
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
     bench.probing = True
-    kicker = Kicker(bench)
+    kicker = new_kicker(bench)
     failures = []
     for index, offset in enumerate((0, 10, 40)):
         try:
@@ -346,7 +237,7 @@ async def test_snoop_before_die_comp(dut):
         world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
     restore(bench, failures, "extra snoop offsets")
     await finish(bench, "test_snoop_before_die_comp", error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check("test_snoop_before_die_comp")
 
 

@@ -13,14 +13,14 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (finish, first, home_snoop_answer, link_headers, modify, new_bench,  # noqa: E402
                             start_probe)
-from test_bridge_2s_wb_given import (ExtraSnoop, Kicker, check_error_log, die_snoops, restore,  # noqa: E402
-                                     set_aside)
+from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, restore, set_aside  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.agents import new_id  # noqa: E402
-from tlm.bench2s import home_line  # noqa: E402
+from tlm.bench2s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
                           WRITE_DATA, I, Msg)
+from tlm.writeback import check_error_log  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -49,26 +49,13 @@ def fill_lines(point, count):
     return [home_line(HOME, FILL_BASE + FILL_STRIDE * point + k) for k in range(count)]
 
 
-def new_kicker(bench):
-    kicker = Kicker(bench)
-    kicker.lines = iter(bench.world.lines[REQUESTER][:KICK_LINES])
-    return kicker
-
-
 def handshakes_of(bench, socket, channel, op, lines=None):
     return [event for event in bench.events if event[1] == socket and event[2] == channel and event[3].op == op
             and (lines is None or event[3].line in lines)]
 
 
-def answer_problem(answer):
-    """Why the requesting bridge's answer to the extra snoop breaks the rule, or None."""
-    if answer is None:
-        return "the extra SnpShared got no answer"
-    header = answer[1]
-    if header.opcode != fl.OP_SNP_RESP or header.state != I:
-        return (f"the extra SnpShared was answered opcode {header.opcode} state {header.state} dirty {header.dirty}; "
-                f"expected SnpResp I without data, because the WriteBack's data is already at the home")
-    return None
+# Why every extra snoop of these cases must get SnpResp I
+AT_HOME = "the WriteBack's data is already at the home"
 
 
 async def write_home_line_back(bench, line, newer, label):
@@ -79,6 +66,21 @@ async def write_home_line_back(bench, line, newer, label):
     if memory != newer or golden != newer:
         bench.fail(f"{label}: after the home core's WriteBack memory holds {memory:#x} and golden memory "
                    f"{golden:#x}, not the home core's newer value {newer:#x}")
+
+
+async def close_and_collect(bench, kicker, extra, agent, line, fills, newer, label, limit):
+    """Wait for the extra snoop's answer and every completion, write the home core's line back, and return the
+    WriteBack's REQ, the die's answer, the fill reads' CompData, the first of them and the home's snoop answer."""
+    await extra.close(kicker, label, lambda: not agent.busy(line) and not any(agent.busy(fill) for fill in fills),
+                      limit, "every completion")
+    await write_home_line_back(bench, line, newer, label)
+    request = first(handshakes_of(bench, REQUESTER, "req_in", WRITE_BACK, (line,)), lambda e: True)
+    given = first(handshakes_of(bench, REQUESTER, "dat_in", SNP_RESP_DATA), lambda e: True)
+    fill_ids = {event[3].txnid for event in handshakes_of(bench, REQUESTER, "req_in", READ_SHARED, fills)}
+    filled = [event for event in handshakes_of(bench, REQUESTER, "dat_out", COMP_DATA) if event[3].txnid in fill_ids]
+    first_fill = min((event[0] for event in filled), default=None)
+    _, home_answer = home_snoop_answer(bench, HOME, line)
+    return request, given, filled, first_fill, home_answer
 
 
 # Case A: the die answers while its WriteBack waits before the tracker
@@ -182,7 +184,7 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
     # Send the extra SnpShared ahead of the Comp
     bench.info(f"{label}: die gave its WriteBack's data and the home core wrote the line, so an extra SnpShared "
                f"goes out")
-    extra = ExtraSnoop(bench, line)
+    extra = extra_snoop(bench, line)
     arrived = await extra.exchange(kicker, label)
 
     # Let the held Comp and the other fill reads go on
@@ -190,21 +192,10 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
     bench.listeners.remove(one_grant)
     grants.gap = 0.0
     await kicker.until_done(comp_hold, f"{label}: held Comp")
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line)
-                           and not any(agent.busy(fill) for fill in fills), 3000,
-                           f"{label}: answer to the extra snoop and every completion")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
 
-    # Write the home core's line back, then check the setup and the answer
-    await write_home_line_back(bench, line, newer, label)
-    request = first(handshakes_of(bench, REQUESTER, "req_in", WRITE_BACK, (line,)), lambda e: True)
-    given = first(handshakes_of(bench, REQUESTER, "dat_in", SNP_RESP_DATA), lambda e: True)
-    fill_ids = {event[3].txnid for event in handshakes_of(bench, REQUESTER, "req_in", READ_SHARED, fills)}
-    filled = [event for event in handshakes_of(bench, REQUESTER, "dat_out", COMP_DATA) if event[3].txnid in fill_ids]
-    first_fill = min((event[0] for event in filled), default=None)
-    _, home_answer = home_snoop_answer(bench, HOME, line)
+    # Drain and write the home core's line back, then check the setup and the answer
+    request, given, filled, first_fill, home_answer = await close_and_collect(bench, kicker, extra, agent, line, fills,
+                                                                              newer, label, 3000)
     answer = extra.answer()
     bench.info(f"{label}: WriteBack REQ at edge {request and request[0]}, die answer at edge {given and given[0]}, "
                f"one fill read let through at edge {let_through}, first fill CompData at edge {first_fill}, extra "
@@ -221,9 +212,7 @@ async def answered_before_tracker(bench, kicker, point, line, delay):
         bench.fail(f"{label}: the die did not give its WriteBack's data ({given})")
     if home_answer is None or home_answer[3].op != SNP_RESP_DATA or home_answer[3].data != log.get("value"):
         bench.fail(f"{label}: the die's data did not reach the local home ({home_answer})")
-    problem = answer_problem(answer)
-    if problem:
-        bench.fail(f"{label}: {problem}")
+    extra.check_answer(label, AT_HOME)
     comp = first(handshakes_of(bench, REQUESTER, "rsp_out", COMP), lambda e: True)
     if comp is None or comp[3].err:
         bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
@@ -248,7 +237,7 @@ async def test_answer_before_tracker_take(dut):
     lines = world_lines(len(ANSWER_DELAYS), TRACKER_ENTRIES)
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
-    kicker = new_kicker(bench)
+    kicker = new_kicker(bench, KICK_LINES)
     failures = []
     for point, delay in enumerate(ANSWER_DELAYS):
         try:
@@ -259,7 +248,7 @@ async def test_answer_before_tracker_take(dut):
         bench.world.env.drivers[(HOME, "dat_in")].gap = 0.0
     restore(bench, failures, "die answer delays")
     await finish(bench, "test_answer_before_tracker_take", error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check("test_answer_before_tracker_take")
 
 
@@ -297,18 +286,14 @@ async def comp_held_before_tracker(bench, kicker, point, line, fillers, offset):
     await bench.operate(HOME, "read_unique", line)
     await bench.operate(HOME, "store", line)
     newer = world.agent(HOME, line).data[line]
-    extra = ExtraSnoop(bench, line)
+    extra = extra_snoop(bench, line)
     arrived = await extra.exchange(kicker, label)
 
     # Let the die take its Comps
     released = bench.edge_now()
     responses.stall = 0.0
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line)
-                           and not any(agent.busy(fill) for fill in fills), 3000,
-                           f"{label}: answer to the extra snoop and every Comp")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+    await extra.close(kicker, label, lambda: not agent.busy(line) and not any(agent.busy(fill) for fill in fills), 3000,
+                      "every Comp")
 
     # Write the home core's line back, then check the setup and the answer
     await write_home_line_back(bench, line, newer, label)
@@ -323,9 +308,7 @@ async def comp_held_before_tracker(bench, kicker, point, line, fillers, offset):
     if comp is None or arrived is None or comp_edge >= arrived or comp[0] <= arrived:
         bench.fail(f"{label}: setup did not put the snoop between the home's Comp at edge {comp_edge} and the die's "
                    f"Comp ({comp})")
-    problem = answer_problem(answer)
-    if problem:
-        bench.fail(f"{label}: {problem}")
+    extra.check_answer(label, AT_HOME)
     if comp is None or comp[3].err:
         bench.fail(f"{label}: the WriteBack expected Comp without err, saw {comp and comp[3]}")
     for event in die_snoops(bench, line):
@@ -354,7 +337,7 @@ async def test_comp_held_before_tracker(dut):
     lines = world_lines(len(points), max(FILLERS))
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
-    kicker = new_kicker(bench)
+    kicker = new_kicker(bench, KICK_LINES)
     failures = []
     for point, (fillers, offset) in enumerate(points):
         try:
@@ -365,7 +348,7 @@ async def test_comp_held_before_tracker(dut):
         bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
     restore(bench, failures, "Comps ahead and snoop offsets")
     await finish(bench, "test_comp_held_before_tracker", error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check("test_comp_held_before_tracker")
 
 

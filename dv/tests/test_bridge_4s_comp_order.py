@@ -14,10 +14,10 @@ from simbuild import bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish, first, start_probe  # noqa: E402
 from test_bridge_4s_protocol import name, protocol_bench, sent  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import CSR  # noqa: E402
 from tlm.bench4s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
-from tlm.refmodel import LINE_SHIFT, WRITE_DATA, I  # noqa: E402
+from tlm.refmodel import WRITE_DATA  # noqa: E402
+from tlm.writeback import EXTRA_TXNID, ExtraSnoop, Kicker, check_error_log  # noqa: E402
 
 REQUESTER = 1
 HOME = 0
@@ -25,43 +25,16 @@ HOMES = (0, 2, 3)
 # WriteBacks per home whose Comps are let go together, the last one to HOME being the snooped line
 BURST = 16
 KICK_LINES = 24
-# Remote-snoop entry named by the extra snoop, which no snoop of the home bridge holds at that time
-EXTRA_TXNID = 50
 
 
-def editor(bench, sender, receiver):
-    """A FlitEditor on one link direction of the 4S mesh."""
-    edit = FlitEditor(bench, 0)
-    edit.sender = sender
-    edit.watch = bench.watch[(sender, receiver)]
-    edit.channel = edit.watch.channel
-    return edit
+class CompFlit:
+    """Picks the flit for the extra snoop: the one that carries the WriteBack's Comp, or the first after it that has
+    room."""
 
-
-class ExtraSnoop:
-    """A SnpShared of the line from the home, added at the PHY to the flit that carries the WriteBack's Comp, or to
-    the first flit after it that has room.
-
-    The home bridge holds no snoop of the line, as a superset presence allows it to send one. The
-    requesting bridge's SnpResp is taken out before the home bridge, with the RSP credit it cost handed
-    back, so the home bridge sees neither. A SnpRespData cannot be taken out and reaches the home bridge.
-    """
-
-    def __init__(self, bench, line, comp_txnid, same_flit):
-        self.bench = bench
-        self.line = line
+    def __init__(self, comp_txnid, same_flit):
         self.comp_txnid = comp_txnid
         self.same_flit = same_flit
         self.comp_passed = False
-        self.towards = editor(bench, HOME, REQUESTER)
-        self.back = editor(bench, REQUESTER, HOME)
-        self.armed = True
-        self.sent_edge = None
-        self.removed_before = 0
-        self.remove_rule = None
-
-    def matches(self, header):
-        return self.armed and header.opcode == fl.OP_SNP_RESP and header.txnid == EXTRA_TXNID
 
     def carries_comp(self, headers):
         return any(header.opcode == fl.OP_COMP and header.txnid == self.comp_txnid for header in headers)
@@ -74,55 +47,6 @@ class ExtraSnoop:
         self.comp_passed = self.carries_comp(headers)
         return False
 
-    def arm(self):
-        header = fl.Header(opcode=fl.OP_SNP_SHARED, src=HOME, txnid=EXTRA_TXNID, addr=self.line << LINE_SHIFT)
-        now = self.bench.edge_now()
-        self.sent_edge = now
-        self.towards.inject(header.encode(), after=now, carrying=self.takes_snoop)
-        self.removed_before = len(self.back.watch.removed)
-        self.remove_rule = self.back.remove(self.matches, after=now)
-        # The requesting bridge returns a SNP credit that the home bridge never spent
-        self.back.credit(fl.SNP, -1, after=now)
-
-    def arrival(self):
-        """Edge at which the extra snoop reached the requesting bridge's PHY input."""
-        found = first(self.towards.watch.rx_headers, lambda item: item[1].opcode == fl.OP_SNP_SHARED
-                      and item[1].txnid == EXTRA_TXNID and item[0] >= self.sent_edge)
-        return found[0] if found else None
-
-    def answer(self):
-        """(edge, header) of the requesting bridge's answer, as sent on its link."""
-        if self.sent_edge is None:
-            return None
-        answers = sent(self.bench, REQUESTER, HOME, (fl.OP_SNP_RESP, fl.OP_SNP_RESP_DATA), after=self.sent_edge)
-        return first(answers, lambda item: item[1].txnid == EXTRA_TXNID)
-
-    def settle(self):
-        """Stop matching once answered, and hand back the RSP credit of an answer taken out."""
-        self.armed = False
-        channel = self.back.channel
-        channel.rules = [rule for rule in channel.rules if rule[0] is not self.remove_rule]
-        if len(self.back.watch.removed) > self.removed_before:
-            self.towards.credit(fl.RSP, 1, after=self.bench.edge_now())
-
-
-class Kicker:
-    """ReadShared of spare lines homed on the requester, so that the home bridge sends sequenced flits."""
-
-    def __init__(self, bench):
-        self.bench = bench
-        self.lines = iter(bench.world.lines[REQUESTER][:KICK_LINES])
-
-    async def until_done(self, edit, what, limit=3000):
-        start = self.bench.edge_now()
-        while edit.pending():
-            if self.bench.edge_now() - start > limit:
-                self.bench.fail(f"{what}: PHY edit not applied after {limit} edges")
-                self.bench.check(what)
-            line = next(self.lines)
-            self.bench.world.agent(HOME, line).operate("read_shared", line)
-            await self.bench.cycles(4 * self.bench.half_delay)
-
 
 def world_lines():
     lines = {home: [home_line(home, 0x500 + k) for k in range(BURST)] for home in HOMES}
@@ -133,15 +57,6 @@ def world_lines():
 def comps_queued(bench, home):
     driver = bench.world.env.drivers[(home, "rsp_in")]
     return len(driver.queue) + (driver.current is not None)
-
-
-async def check_error_log(bench):
-    """No bridge logs an error, because the extra snoop's answer is taken out before the home bridge."""
-    for socket in SOCKETS:
-        status = await bench.error_status(socket)
-        if status:
-            kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
-            bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x})")
 
 
 async def snoop_behind_comp(dut, same_flit, what):
@@ -187,8 +102,8 @@ async def snoop_behind_comp(dut, same_flit, what):
     bench.info(f"{label}: {BURST} Comps held at each home; WriteBack txnid {writeback[1].txnid}")
 
     # Put the snoop in the Comp's flit and let every home go at once
-    extra = ExtraSnoop(bench, line, writeback[1].txnid, same_flit)
-    extra.arm()
+    extra = ExtraSnoop(bench, line, FlitEditor(bench, HOME, REQUESTER), FlitEditor(bench, REQUESTER, HOME))
+    extra.send(carrying=CompFlit(writeback[1].txnid, same_flit).takes_snoop)
     released = bench.edge_now()
     for home in HOMES:
         world.env.drivers[(home, "rsp_in")].gap = 0.0
@@ -197,12 +112,8 @@ async def snoop_behind_comp(dut, same_flit, what):
     comp = first(extra.towards.watch.rx_headers, lambda item: item[1].opcode == fl.OP_COMP
                  and item[1].txnid == writeback[1].txnid)
     agent = world.agent(REQUESTER, line)
-    await bench.wait_until(lambda: extra.answer() is not None and not agent.busy(line), 2000,
-                           f"{label}: the answer to the extra snoop and the die's Comp")
-    await bench.cycles(2 * bench.half_delay)
-    extra.settle()
-    kicker = Kicker(bench)
-    await kicker.until_done(extra.towards, f"{label}: RSP credit")
+    kicker = Kicker(bench, HOME, world.lines[REQUESTER][:KICK_LINES], 4 * bench.half_delay)
+    await extra.close(kicker, label, lambda: not agent.busy(line), 2000, "the die's Comp")
     await kicker.until_done(extra.back, f"{label}: SNP credit")
 
     # Count the RSP traffic of the burst at the requester's PHY
@@ -222,12 +133,8 @@ async def snoop_behind_comp(dut, same_flit, what):
     if comp is None or arrived is None or (comp[0] != arrived if same_flit else comp[0] >= arrived):
         bench.fail(f"{label}: setup did not put the extra snoop {'in' if same_flit else 'after'} the Comp's flit "
                    f"(Comp {comp}, snoop edge {arrived})")
-    if answer is None:
-        bench.fail(f"{label}: the extra SnpShared got no answer")
-    elif answer[1].opcode != fl.OP_SNP_RESP or answer[1].state != I:
-        bench.fail(f"{label}: the extra SnpShared was answered opcode {answer[1].opcode} state {name(answer[1].state)} "
-                   f"dirty {answer[1].dirty}; expected SnpResp I without data, because the Comp that reached socket "
-                   f"{REQUESTER} no later than the snoop gave the WriteBack's data to the home")
+    extra.check_answer(label, f"the Comp that reached socket {REQUESTER} no later than the snoop gave the "
+                              f"WriteBack's data to the home")
     if len(data_sent) != 1:
         bench.fail(f"{label}: socket {REQUESTER} sent the line's data to home {HOME} {len(data_sent)} times, once "
                    f"expected")
@@ -235,7 +142,7 @@ async def snoop_behind_comp(dut, same_flit, what):
         bench.fail(f"{label}: home {HOME}'s die took the WriteBack's data {len(home_writes)} times, once expected")
     bench.check(label)
     await finish(bench, what, error_log_clean=False)
-    await check_error_log(bench)
+    await check_error_log(bench, SOCKETS)
     bench.check(what)
 
 

@@ -622,6 +622,7 @@ class Bench:
         self.watches = [LinkWatch(self, 0, 1, half_delay), LinkWatch(self, 1, 0, half_delay)]
         self.watches[0].opposite = self.watches[1]
         self.watches[1].opposite = self.watches[0]
+        self.watch = {(watch.sender, watch.receiver): watch for watch in self.watches}
         self.half_delay = half_delay
         self.in_reset = {socket: True for socket in SOCKETS}
         self.release_edge = {socket: None for socket in SOCKETS}

@@ -34,13 +34,14 @@ class FlitEditor:
 
     Each edit waits for the first new sequenced flit it fits, rewrites it with a
     good CRC and tells the reference receiver of the LinkWatch what changed, so
-    that its order and credit checks stay exact.
+    that its order and credit checks stay exact. A 2S link direction is named
+    by its sender alone, and a 4S one needs the receiver as well.
     """
 
-    def __init__(self, bench, sender):
+    def __init__(self, bench, sender, receiver=None):
         self.bench = bench
         self.sender = sender
-        self.watch = bench.watches[sender]
+        self.watch = bench.watches[sender] if receiver is None else bench.watch[(sender, receiver)]
         self.channel = self.watch.channel
         self.log = []
 
@@ -65,6 +66,14 @@ class FlitEditor:
 
     def pending(self):
         return len(self.channel.rules)
+
+    def waiting(self, rule):
+        """True while the edit that returned rule has not been applied."""
+        return any(item[0] is rule for item in self.channel.rules)
+
+    def cancel(self, rule):
+        """Drop the edit that returned rule if it has not been applied."""
+        self.channel.rules = [item for item in self.channel.rules if item[0] is not rule]
 
     # Injection
     def inject(self, header, after=0, carrying=None):

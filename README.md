@@ -290,5 +290,5 @@ Mutants and other weaknesses:
 - A cut link is seen only through the replay timer, which runs only while flits are unacknowledged, so a side with nothing unacknowledged does not see the cut, and its outstanding reads wait with no stated bound.
 - The malformed-flit tests at the top level edit flits at the PHY model, which the sender's replay buffer does not see, so they run without corruption.
 - The protocol models leave out link init, replay and link-down, and the pipeline model has no WriteBacks and no 4S remote phases (each model's header lists the rest).
-- The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`), and `test_bridge_4s_wb_once.py` repeats the setup of `test_bridge_2s_wb_once.py` (its `Blocker` and snoop steps) with the 4S socket numbers. The extra snoop added at the PHY (`ExtraSnoop`) has a copy in `test_bridge_2s_wb_given.py`, `test_bridge_4s_wb_once.py` and `test_bridge_4s_comp_order.py` that differ only in their sockets and link editors, and the steps that drain the extra snoop and collect the events at the end of `test_bridge_2s_wb_beat.py` repeat those of `test_bridge_2s_wb_paths.py`.
+- The 4S testbench repeats much of the 2S testbench (the SystemVerilog top and parts of `dv/tlm/bench4s.py`).
 - Files past about 600 lines of code (comments and blank lines left out, port lists and instance wiring counted): `mcb_snoop_engine.v` 809, `mcb_out_tracker.v` 663, `mcb_in_proxy_state.v` 636 and `mcb_out_tracker_rsnp.v` 616. `mcb_in_proxy.v` (995) and `mcb_bridge.v` (1,262) are mostly port lists and instance wiring.
