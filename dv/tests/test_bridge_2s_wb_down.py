@@ -11,11 +11,11 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import FILTER_SETS, bridge_2s_cases  # noqa: E402
-from tlm.agents import new_id  # noqa: E402
 from tlm.bench2s import CSR, Bench, home_line  # noqa: E402
 from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP_DATA, SNP_SHARED, WRITE_BACK, WRITE_DATA, I, Msg  # noqa: E402
 from tlm.stress import (DieLog, cut_link, expect_link_loss_errors, held_modified, home_snoop,  # noqa: E402
                         set_replay, settle, wait_down)
+from tlm.writeback import hold_write_back, take_next_snoop  # noqa: E402
 
 HOME, REQUESTER = 0, 1
 HALF_DELAY = 8
@@ -40,31 +40,18 @@ def give_and_hold_write_back(bench, line, held):
     held gets the WriteBack's txnid and data, so that the test can offer it later (mesh rule 6).
     """
     agent = bench.world.agent(REQUESTER, line)
-    plain = agent._remote_snoop
 
-    def snoop(msg):
-        if msg.line != line:
-            return plain(msg)
-        agent._remote_snoop = plain
-
-        # Issue the WriteBack as the agent does, without offering its REQ
-        value = agent.data[line]
-        txnid = new_id(agent.by_txnid, agent.next_txnid, *agent.txnids)
-        agent.next_txnid = txnid + 1
-        agent.pending[line] = WRITE_BACK
-        agent.by_txnid[txnid] = line
-        agent.state[line] = I
-        agent.writebacks[line] = value
-        agent.given.add(line)
+    def snoop(msg, plain):
+        # Issue the WriteBack without offering its REQ
+        txnid, value = hold_write_back(agent, line)
         agent.given_first.add(line)
-        agent.snooping.add(line)
         held.update(txnid=txnid, value=value)
 
         # Answer with the WriteBack's data
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
         agent.env.send(REQUESTER, "dat_in", answer, lambda: agent.snooping.discard(line))
 
-    agent._remote_snoop = snoop
+    take_next_snoop(agent, line, snoop)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

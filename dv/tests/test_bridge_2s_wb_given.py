@@ -16,7 +16,7 @@ from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import COMP, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA, I, Msg  # noqa: E402
-from tlm.writeback import ExtraSnoop, Kicker, check_error_log  # noqa: E402
+from tlm.writeback import ExtraSnoop, Kicker, check_error_log, take_next_snoop  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -69,12 +69,8 @@ def give_then_write_back(bench, line, delay, log):
     This is mesh rule 6 with the WriteBack issued after the snoop was taken.
     """
     agent = bench.world.agent(REQUESTER, line)
-    plain = agent._remote_snoop
 
-    def snoop(msg):
-        if msg.line != line:
-            return plain(msg)
-        agent._remote_snoop = plain
+    def snoop(msg, plain):
         if not agent.store(line) or not agent.request(WRITE_BACK, line):
             bench.fail(f"line {line:#x}: the die could not store and write back on the snoop")
             return plain(msg)
@@ -91,7 +87,7 @@ def give_then_write_back(bench, line, delay, log):
 
         agent.env.after(delay, send)
 
-    agent._remote_snoop = snoop
+    take_next_snoop(agent, line, snoop)
 
 
 async def answered_then_snooped(bench, kicker, line, delay):

@@ -15,12 +15,11 @@ from test_bridge_2s import (finish, first, home_snoop_answer, link_headers, modi
                             start_probe)
 from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, restore, set_aside  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.agents import new_id  # noqa: E402
 from tlm.bench2s import SOCKETS, home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
                           WRITE_DATA, I, Msg)
-from tlm.writeback import check_error_log  # noqa: E402
+from tlm.writeback import check_error_log, hold_write_back, take_next_snoop  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -110,27 +109,15 @@ def answer_behind_write_back(bench, line, delay, log):
     REQ input.
     """
     agent = bench.world.agent(REQUESTER, line)
-    plain = agent._remote_snoop
     env = agent.env
 
-    def snoop(msg):
-        if msg.line != line:
-            return plain(msg)
-        agent._remote_snoop = plain
+    def snoop(msg, plain):
         if agent.busy(line) or agent.state.get(line, I) == I:
             bench.fail(f"line {line:#x}: the die does not hold the line it should write back on the snoop")
             return plain(msg)
 
-        # Issue the WriteBack as the agent does, holding its beat back
-        value = agent.data[line]
-        txnid = new_id(agent.by_txnid, agent.next_txnid, *agent.txnids)
-        agent.next_txnid = txnid + 1
-        agent.pending[line] = WRITE_BACK
-        agent.by_txnid[txnid] = line
-        agent.state[line] = I
-        agent.writebacks[line] = value
-        agent.given.add(line)
-        agent.snooping.add(line)
+        # Issue the WriteBack, holding its beat back
+        txnid, value = hold_write_back(agent, line)
         log["value"] = value
         answer = Msg(SNP_RESP_DATA, txnid=msg.txnid, state=I, dirty=1, data=value)
         beat = Msg(WRITE_DATA, txnid=txnid, dirty=1, data=value)
@@ -142,7 +129,7 @@ def answer_behind_write_back(bench, line, delay, log):
         env.send(REQUESTER, "req_in", Msg(WRITE_BACK, addr=line << LINE_SHIFT, txnid=txnid),
                  lambda: env.after(delay, beat_then_answer))
 
-    agent._remote_snoop = snoop
+    take_next_snoop(agent, line, snoop)
 
 
 async def answered_before_tracker(bench, kicker, point, line, delay):

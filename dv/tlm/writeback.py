@@ -1,6 +1,7 @@
 # WriteBack cases at the PHY and the dies
 
 from . import flit as fl
+from .agents import new_id
 from .bench2s import CSR
 from .inject import FlitEditor
 from .refmodel import COMP, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, STATE_NAMES, WRITE_BACK, WRITE_DATA, I
@@ -30,6 +31,34 @@ async def check_error_log(bench, sockets):
         if status:
             kind = await bench.apb[socket].read(CSR["CSR_ERR_KIND"])
             bench.fail(f"socket {socket} ERR_STATUS {status:#x} (ERR_KIND {kind:#x})")
+
+
+def take_next_snoop(agent, line, handle):
+    """Answer the die's next snoop of line with handle(msg, plain), where plain is the agent's own handling."""
+    plain = agent._remote_snoop
+
+    def snoop(msg):
+        if msg.line != line:
+            return plain(msg)
+        agent._remote_snoop = plain
+        return handle(msg, plain)
+
+    agent._remote_snoop = snoop
+
+
+def hold_write_back(agent, line):
+    """Issue a WriteBack of line in the die as the agent does, without offering its REQ, for a die that gives its
+    data to a snoop. Returns the WriteBack's txnid and data."""
+    value = agent.data[line]
+    txnid = new_id(agent.by_txnid, agent.next_txnid, *agent.txnids)
+    agent.next_txnid = txnid + 1
+    agent.pending[line] = WRITE_BACK
+    agent.by_txnid[txnid] = line
+    agent.state[line] = I
+    agent.writebacks[line] = value
+    agent.given.add(line)
+    agent.snooping.add(line)
+    return txnid, value
 
 
 class Kicker:
