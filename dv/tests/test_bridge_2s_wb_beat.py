@@ -1,6 +1,7 @@
 # Two-socket WriteBack whose WriteData beat says the die gave its data first
 
 import sys
+from functools import partial
 from pathlib import Path
 
 import cocotb
@@ -11,14 +12,13 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import bridge_2s_cases  # noqa: E402
-from test_bridge_2s import finish, first, link_headers, modify, new_bench, start_probe  # noqa: E402
-from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, restore, set_aside  # noqa: E402
+from test_bridge_2s import first, link_headers, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, sweep  # noqa: E402
 from test_bridge_2s_wb_paths import (AT_HOME, KICK_LINES, TRACKER_ENTRIES, close_and_collect,  # noqa: E402
                                      fill_lines, handshakes_of, world_lines)
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import SOCKETS, home_line  # noqa: E402
+from tlm.bench2s import home_line  # noqa: E402
 from tlm.refmodel import COMP, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK, WRITE_DATA  # noqa: E402
-from tlm.writeback import check_error_log  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -140,19 +140,10 @@ async def test_beat_given_after_answer(dut):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
     kicker = new_kicker(bench, KICK_LINES)
-    failures = []
-    for point, where in enumerate(POINTS):
-        try:
-            await beat_after_answer(bench, kicker, point, home_line(HOME, VICTIM_BASE + point), where)
-        except AssertionError:
-            pass
-        set_aside(bench, failures, f"extra snoop {where}")
-        bench.world.env.drivers[(HOME, "dat_in")].gap = 0.0
-        bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
-    restore(bench, failures, "extra snoop points")
-    await finish(bench, "test_beat_given_after_answer", error_log_clean=False)
-    await check_error_log(bench, SOCKETS)
-    bench.check("test_beat_given_after_answer")
+    await sweep(bench, "test_beat_given_after_answer",
+                [(f"extra snoop {where}",
+                  partial(beat_after_answer, bench, kicker, point, home_line(HOME, VICTIM_BASE + point), where))
+                 for point, where in enumerate(POINTS)])
 
 
 TEST_NAMES = ["test_beat_given_after_answer"]

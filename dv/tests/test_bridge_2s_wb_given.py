@@ -1,6 +1,7 @@
 # Two-socket WriteBack whose data the die has already given to the home
 
 import sys
+from functools import partial
 from pathlib import Path
 
 import cocotb
@@ -60,6 +61,25 @@ def set_aside(bench, failures, what):
 def restore(bench, failures, what):
     bench.errors[:0] = failures
     bench.check(what)
+
+
+async def sweep(bench, name, steps):
+    """Run every (what, step) of steps, keeping each step's failures aside, then drain and check the error logs."""
+    failures = []
+    for what, step in steps:
+        try:
+            await step()
+        except AssertionError:
+            pass
+        set_aside(bench, failures, what)
+
+        # Release the holds that a failed step can leave
+        bench.world.env.drivers[(HOME, "dat_in")].gap = 0.0
+        bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
+    restore(bench, failures, name)
+    await finish(bench, name, error_log_clean=False)
+    await check_error_log(bench, SOCKETS)
+    bench.check(name)
 
 
 # Case 1: the die has already answered with the WriteBack's data
@@ -158,17 +178,10 @@ async def test_snoop_after_die_gave_data(dut):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
     bench.probing = True
     kicker = new_kicker(bench)
-    failures = []
-    for index, delay in enumerate(ANSWER_DELAYS):
-        try:
-            await answered_then_snooped(bench, kicker, bench.world.lines[HOME][index], delay)
-        except AssertionError:
-            pass
-        set_aside(bench, failures, f"die answer delay {delay}")
-    restore(bench, failures, "die answer delays")
-    await finish(bench, "test_snoop_after_die_gave_data", error_log_clean=False)
-    await check_error_log(bench, SOCKETS)
-    bench.check("test_snoop_after_die_gave_data")
+    lines = bench.world.lines[HOME]
+    await sweep(bench, "test_snoop_after_die_gave_data",
+                [(f"die answer delay {delay}", partial(answered_then_snooped, bench, kicker, lines[index], delay))
+                 for index, delay in enumerate(ANSWER_DELAYS)])
 
 
 # Case 2: a snoop between the home's Comp and the die's Comp
@@ -222,19 +235,11 @@ async def test_snoop_before_die_comp(dut):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=world_lines())
     bench.probing = True
     kicker = new_kicker(bench)
-    failures = []
-    for index, offset in enumerate((0, 10, 40)):
-        try:
-            await snooped_before_die_comp(bench, kicker, bench.world.lines[HOME][4 + index], offset)
-        except AssertionError:
-            pass
-        set_aside(bench, failures, f"extra snoop offset {offset}")
-        world = bench.world
-        world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
-    restore(bench, failures, "extra snoop offsets")
-    await finish(bench, "test_snoop_before_die_comp", error_log_clean=False)
-    await check_error_log(bench, SOCKETS)
-    bench.check("test_snoop_before_die_comp")
+    lines = bench.world.lines[HOME]
+    await sweep(bench, "test_snoop_before_die_comp",
+                [(f"extra snoop offset {offset}",
+                  partial(snooped_before_die_comp, bench, kicker, lines[4 + index], offset))
+                 for index, offset in enumerate((0, 10, 40))])
 
 
 TEST_NAMES = ["test_snoop_after_die_gave_data", "test_snoop_before_die_comp"]

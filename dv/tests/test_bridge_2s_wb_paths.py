@@ -1,6 +1,7 @@
 # Two-socket WriteBacks given to the home before the tracker sees it
 
 import sys
+from functools import partial
 from pathlib import Path
 
 import cocotb
@@ -11,15 +12,14 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
         sys.path.insert(0, _path)
 
 from simbuild import bridge_2s_cases  # noqa: E402
-from test_bridge_2s import (finish, first, home_snoop_answer, link_headers, modify, new_bench,  # noqa: E402
-                            start_probe)
-from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, restore, set_aside  # noqa: E402
+from test_bridge_2s import first, home_snoop_answer, link_headers, modify, new_bench, start_probe  # noqa: E402
+from test_bridge_2s_wb_given import die_snoops, extra_snoop, new_kicker, sweep  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import SOCKETS, home_line  # noqa: E402
+from tlm.bench2s import home_line  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import (COMP, COMP_DATA, DEFS, LINE_SHIFT, READ_SHARED, SNP_RESP_DATA, WRITE_BACK,  # noqa: E402
                           WRITE_DATA, I, Msg)
-from tlm.writeback import check_error_log, hold_write_back, take_next_snoop  # noqa: E402
+from tlm.writeback import hold_write_back, take_next_snoop  # noqa: E402
 
 REQUESTER = 0
 HOME = 1
@@ -225,18 +225,10 @@ async def test_answer_before_tracker_take(dut):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
     kicker = new_kicker(bench, KICK_LINES)
-    failures = []
-    for point, delay in enumerate(ANSWER_DELAYS):
-        try:
-            await answered_before_tracker(bench, kicker, point, home_line(HOME, VICTIM_BASE + point), delay)
-        except AssertionError:
-            pass
-        set_aside(bench, failures, f"die answer delay {delay}")
-        bench.world.env.drivers[(HOME, "dat_in")].gap = 0.0
-    restore(bench, failures, "die answer delays")
-    await finish(bench, "test_answer_before_tracker_take", error_log_clean=False)
-    await check_error_log(bench, SOCKETS)
-    bench.check("test_answer_before_tracker_take")
+    await sweep(bench, "test_answer_before_tracker_take",
+                [(f"die answer delay {delay}",
+                  partial(answered_before_tracker, bench, kicker, point, home_line(HOME, VICTIM_BASE + point), delay))
+                 for point, delay in enumerate(ANSWER_DELAYS)])
 
 
 # Case B: the home's Comp waits behind other completions before the tracker
@@ -325,18 +317,11 @@ async def test_comp_held_before_tracker(dut):
     bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, lines=lines)
     bench.probing = True
     kicker = new_kicker(bench, KICK_LINES)
-    failures = []
-    for point, (fillers, offset) in enumerate(points):
-        try:
-            await comp_held_before_tracker(bench, kicker, point, home_line(HOME, VICTIM_BASE + point), fillers, offset)
-        except AssertionError:
-            pass
-        set_aside(bench, failures, f"{fillers} Comps ahead, snoop offset {offset}")
-        bench.world.env.monitors[(REQUESTER, "rsp_out")].stall = 0.0
-    restore(bench, failures, "Comps ahead and snoop offsets")
-    await finish(bench, "test_comp_held_before_tracker", error_log_clean=False)
-    await check_error_log(bench, SOCKETS)
-    bench.check("test_comp_held_before_tracker")
+    await sweep(bench, "test_comp_held_before_tracker",
+                [(f"{fillers} Comps ahead, snoop offset {offset}",
+                  partial(comp_held_before_tracker, bench, kicker, point, home_line(HOME, VICTIM_BASE + point), fillers,
+                          offset))
+                 for point, (fillers, offset) in enumerate(points)])
 
 
 TEST_NAMES = ["test_answer_before_tracker_take", "test_comp_held_before_tracker"]
