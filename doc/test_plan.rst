@@ -261,6 +261,24 @@ Local snoops
      - 56 local snoops fill the unreserved entries. A 57th waits at
        ``die_snp_in``, and remote phases and back-invalidations still run.
      - snoop_table_full
+   * - ``test_bridge_2s_snoop_after_grant.py::test_snoop_unique_after_grant``
+     - With L = 4, socket 1 reads a line of socket 0 unique with its die
+       CompAck held, then stores and writes the line back. The home core's
+       read is queued behind the CA-B read, so the local home snoops CA-B 1
+       to 40 cycles after the CA-B CompAck. The sweep also holds the
+       WriteData beat until the snoop reaches socket 1, fills the line's
+       filter set so that the read ends with a RELEASE, sends 48 Evicts whose
+       filter operations meet that RELEASE, and holds
+       ``die_rsp_out_ready`` of socket 0 until socket 1's CompAck is at the
+       home. The value that socket 1 wrote back reaches the local home once.
+       After the writeback buffer has answered the snoop with it, no CA-B
+       WriteBack of the line follows, and memory ends with the home core's
+       newer value. At least one point must have the snoop answered from the
+       writeback buffer.
+     - (none)
+   * - ``test_bridge_2s_snoop_after_grant.py::test_snoop_shared_after_grant``
+     - As above with a SnpShared from a ReadShared of the home core.
+     - (none)
 
 Same-line conflicts
 ^^^^^^^^^^^^^^^^^^^

@@ -276,7 +276,7 @@ Mutants and other weaknesses:
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
 - The formal harness of the tracker's same-line store proves `a_head_line_seen`, `a_store_order`, `a_store_follows_entry`, `a_store_entry_line` and `a_store_release`, while its simulation checker (`mcb_out_tracker_wait_sva`) asserts a different set (`a_tracked_line_stored`, `a_release_untracked`, `a_release_in_order`, `a_live_entry_line`, `a_slot_order` and others). The two sets are not aligned, so which simulation assertion would catch a fault that the proof catches is not stated (design review row H5).
 - A snoop at a link receiver waits behind every RSP message that arrived before it on its link, CompAcks and SnpResps included, although only a Comp can change its decision, so a snoop behind a full RSP buffer can wait up to 5R + 3 cycles in 4S. The die request bound under load does not yet include this wait (design review row H3).
-- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`.
+- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`. `test_bridge_2s_snoop_after_grant.py` sends the local snoop after the grant across the requester's WriteBack and passes, but it passes on the version before this change as well, so none of its points reaches the window in which that version kept the socket present.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
