@@ -263,12 +263,12 @@ Local snoops
      - snoop_table_full
    * - ``test_bridge_2s_snoop_after_grant.py::test_snoop_unique_after_grant``
      - With L = 4, socket 1 reads a line of socket 0 unique with its die
-       CompAck held, then stores and writes the line back. The home core's
-       read is queued behind the CA-B read, so the local home snoops CA-B 1
-       to 40 cycles after the CA-B CompAck. The sweep also holds the
-       WriteData beat until the snoop reaches socket 1, fills the line's
-       filter set so that the read ends with a RELEASE, sends 48 Evicts whose
-       filter operations meet that RELEASE, and holds
+       CompAck held, then stores and writes the line back. The home core's read
+       is queued behind the CA-B read, so the local home snoops CA-B from the
+       cycle after the CA-B CompAck up to 40 cycles after it. The sweep also
+       holds the WriteData beat until the snoop reaches socket 1, fills the
+       line's filter set so that the read ends with a RELEASE, sends 48 Evicts
+       whose filter operations meet that RELEASE, and holds
        ``die_rsp_out_ready`` of socket 0 until socket 1's CompAck is at the
        home. The value that socket 1 wrote back reaches the local home once.
        After the writeback buffer has answered the snoop with it, no CA-B

@@ -27,7 +27,7 @@ SET_WAYS = 16
 BURST_BASE = 0x800
 BURST = 48
 
-# offset: cycles from the CA-B CompAck at the local home to its snoop of the line
+# offset: cycles from the CA-B CompAck at the local home to its snoop of the line, 0 for the next cycle
 # hold: cycles the requester's die holds its CompAck after its CompData
 # held: the WriteData beat waits at the die until the snoop has reached the requesting bridge
 # crowded: the line's filter set is full, so its allocation reserves a way and the read ends with a RELEASE
@@ -37,14 +37,14 @@ BURST = 48
 #   CA-B CompAck and the local snoop come after the grant has retired
 Point = namedtuple("Point", "offset hold held crowded burst trigger stalled")
 
-SNOOP_OFFSETS = (1, 4, 12, 40)
+SNOOP_OFFSETS = (0, 1, 4, 12, 40)
 ACK_HOLDS = (0, 60)
 BURST_TRIGGERS = (20, 26, 32)
 POINTS = ([Point(offset, hold, held, False, 0, None, False)
            for offset in SNOOP_OFFSETS for hold in ACK_HOLDS for held in (False, True)]
           + [Point(offset, hold, True, True, burst, None, False)
              for burst in (0, BURST) for offset in SNOOP_OFFSETS for hold in ACK_HOLDS]
-          + [Point(offset, 0, True, True, BURST, trigger, False) for trigger in BURST_TRIGGERS for offset in (1, 4)]
+          + [Point(offset, 0, True, True, BURST, trigger, False) for trigger in BURST_TRIGGERS for offset in (0, 1, 4)]
           + [Point(offset, hold, True, crowded, burst, None, True)
              for crowded, burst in ((False, 0), (True, 0), (True, BURST))
              for offset in SNOOP_OFFSETS for hold in ACK_HOLDS])
@@ -134,20 +134,29 @@ def store_on_grant(core, line, newer):
     core.core_grant = grant
 
 
-def queue_core_read(bench, line, offset, snoop, log):
+def queue_core_read(bench, line, offset, snoop):
     """Queue the home core's read behind the CA-B read of line, to be served offset cycles after the CA-B CompAck.
 
     The local home serializes requests per line, so the core's read starts when the CA-B CompAck
     releases the line and snoops CA-B once its latency has passed. The home's latency is offset from
-    then until the point ends.
+    then until the point ends. With offset 0 the local home sends the snoop in the cycle after the
+    CA-B CompAck, which its latency cannot give, and the core reads the line once the snoop is
+    answered.
     """
     world = bench.world
     local_home = world.homes[HOME]
     core = world.agent(HOME, line)
 
+    def snoop_now(edge):
+        local_home._snoop_cab(line, snoop, lambda: core.operate(CORE_READS[snoop], line))
+
+    if offset == 0:
+        on_first(bench, lambda socket, channel, msg: socket == HOME and channel == "rsp_out" and msg.op == COMP_ACK
+                 and local_home.grants.get(msg.txnid) == line, snoop_now)
+        return
+
     def queue():
         local_home.latency = offset
-        log["core_read"] = bench.edge_now()
         if not core.operate(CORE_READS[snoop], line):
             bench.fail(f"line {line:#x}: the home core could not issue its {CORE_READS[snoop]}")
 
@@ -207,7 +216,7 @@ async def snoop_after_grant(bench, index, snoop, point):
     store_on_grant(core, line, newer)
     if point.burst:
         evict_burst(bench, line, point, log)
-    queue_core_read(bench, line, point.offset, snoop, log)
+    queue_core_read(bench, line, point.offset, snoop)
     await bench.operate(REQUESTER, "read_unique", line)
     if agent.state.get(line, I) not in (E, M):
         bench.fail(f"{label}: socket {REQUESTER} was granted {'ISEM'[agent.state.get(line, I)]} for its ReadUnique")
