@@ -273,11 +273,13 @@ Same-line conflicts
      - Checks
      - Cover points
    * - ``test_bridge_2s_conflicts.py::test_same_line_requests``
-     - Two die requests for one line. The case still requires the second's
-       die handshake to wait until the first entry retires, which the
-       specification no longer asks for, because the tracker takes the second
-       into its same-line store. It is a known failure until it checks the
-       second request's send instead.
+     - A ReadShared whose die CompAck the testbench holds for 60 cycles,
+       then an Evict of the same line and a read of another line. The Evict
+       may be taken into the same-line store at once, and the read behind it
+       is taken while the CompAck is held. The Evict's REQ flit leaves at the
+       PHY only after the CompAck that retires the first entry. Both reads get
+       CompData with the reference model's data, and the Evict gets Comp
+       (state I).
      - req_same_line_wait
    * - ``test_bridge_2s_holds.py::test_remote_request_during_snoop``
      - A remote request for a line with a local snoop in the snoop table waits

@@ -13,11 +13,11 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, first, new_bench, peer  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import SOCKETS  # noqa: E402
-from tlm.refmodel import COMP_ACK, EVICT, READ_SHARED, S  # noqa: E402
+from tlm.refmodel import COMP, COMP_ACK, COMP_DATA, EVICT, LINE_SHIFT, READ_SHARED, I, S  # noqa: E402
 
 SEED = int(os.environ.get("MCB_SEED", "1"))
 
@@ -68,6 +68,7 @@ async def test_same_line_random(dut):
 async def test_same_line_requests(dut):
     bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0)
     world = bench.world
+    golden = world.model.golden
     bench.probing = True
     for requester in SOCKETS:
         home = peer(requester)
@@ -90,25 +91,50 @@ async def test_same_line_requests(dut):
         await bench.wait_until(lambda: not agent.busy(line) and not behind.busy(other), 1000, f"{label}: both to complete")
         await bench.cycles(8)
 
+        # Collect the handshakes and the link flits of both requests
+        opened = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == READ_SHARED
+                       and e[3].line == line)
         ack = first(bench.events, lambda e: e[1] == requester and e[2] == "rsp_in" and e[3].op == COMP_ACK)
         evict = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == EVICT)
         read = first(bench.events, lambda e: e[1] == requester and e[2] == "req_in" and e[3].op == READ_SHARED
                      and e[3].line == other)
-        sent = first(bench.watches[requester].tx_headers, lambda h: h[1].opcode == fl.OP_EVICT)
+        sent = first(bench.watches[requester].tx_headers,
+                     lambda h: h[1].opcode == fl.OP_EVICT and h[1].addr >> LINE_SHIFT == line)
         bench.info(f"{label}: CompAck released at edge {hold}, taken at edge {ack and ack[0]}, Evict taken at edge "
                    f"{evict and evict[0]} and sent on the link at edge {sent and sent[0]}, read of the other line taken "
                    f"at edge {read and read[0]}")
-        if ack is None or evict is None or read is None:
-            bench.fail(f"{label}: missing handshakes (CompAck {ack}, Evict {evict}, read {read})")
+        if opened is None or ack is None or evict is None or read is None:
+            bench.fail(f"{label}: missing handshakes (first read {opened}, CompAck {ack}, Evict {evict}, read {read})")
             continue
         if ack[0] < hold:
             bench.fail(f"{label}: CompAck taken at edge {ack[0]} while the testbench held it until edge {hold}")
-        if evict[0] <= ack[0]:
-            bench.fail(f"{label}: the second request for the line was taken at edge {evict[0]}, before the first "
-                       f"request's entry retired on its CompAck at edge {ack[0]}")
         if read[0] <= evict[0]:
             bench.fail(f"{label}: the request behind the waiting one was taken at edge {read[0]}, ahead of it "
                        f"(edge {evict[0]})")
+        if read[0] >= hold:
+            bench.fail(f"{label}: the read of {other:#x} behind the stored Evict was taken at edge {read[0]}, only "
+                       f"after the CompAck was released at edge {hold}, while the same-line store lets it go on")
+
+        # Check that the stored Evict leaves on the link only after the entry it waits for retired
+        if sent is None:
+            bench.fail(f"{label}: the Evict taken at edge {evict[0]} never left on the link")
+        elif sent[0] <= ack[0]:
+            bench.fail(f"{label}: the Evict left on the link at edge {sent[0]}, before the first request's entry "
+                       f"retired on its CompAck at edge {ack[0]}")
+
+        # Check both completions against the reference model
+        for target, request in ((line, opened), (other, read)):
+            data = first(bench.events, lambda e: e[1] == requester and e[2] == "dat_out" and e[3].op == COMP_DATA
+                         and e[3].txnid == request[3].txnid)
+            if data is None or data[3].err or data[3].data != golden[target]:
+                bench.fail(f"{label}: CompData for {target:#x} is {data and data[3]}, expected err 0 and the model's "
+                           f"value {golden[target]:#x}")
+        comp = first(bench.events, lambda e: e[1] == requester and e[2] == "rsp_out" and e[3].op == COMP
+                     and e[3].txnid == evict[3].txnid)
+        if comp is None or comp[3].err or comp[3].state != I or (sent is not None and comp[0] <= sent[0]):
+            bench.fail(f"{label}: the Evict's Comp is {comp}, expected state I and err 0 after its flit left at edge "
+                       f"{sent and sent[0]}")
+        bench.expect_state(requester, line, (I,))
         bench.expect_state(requester, other, (S,))
     bench.probing = False
     await finish(bench, "test_same_line_requests")
@@ -118,20 +144,9 @@ RANDOM_SEEDS = (5, 19, 42, 77)
 TESTS = ["test_same_line_random", "test_same_line_requests"]
 
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_same_line_requests": KnownFailure(
-        "the case requires the die handshake of the second same-line request to wait for the first entry's "
-        "retirement, while the specification lets the tracker take it into its same-line store at once; the "
-        "case is not yet changed to check that the second request leaves on the link only after that retirement",
-        r"ERROR .* socket 0, line 0xc0000: the second request for the line was taken at edge 1064, before the "
-        r"first request's entry retired on its CompAck at edge 1126$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
 test_bridge_2s_conflicts = bridge_2s_cases(
     __name__,
     TESTS,
     seeds={"test_same_line_random": RANDOM_SEEDS},
-    known_failures=KNOWN_FAILURES,
 )

@@ -233,7 +233,6 @@ Failing tests:
 
 - `test_bridge_2s_malformed.py::test_malformed_unknown_opcode`: with the transmitter's snoop order, the malformed flit from socket 1 carries a SNP and a SnpResp, and after it socket 0's read of line 0x40008 and the local home's snoop of that line never complete. The case leaves alone the lines that were busy at the drop and the lines that dropped requests and snoops name, but a SnpResp names no line. Whether the read waits on the snoop whose answer was dropped, which the specification lets hang until reset, or on a fault is not yet traced. The case passed before the transmitter change, with another pair of dropped messages.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
-- `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
