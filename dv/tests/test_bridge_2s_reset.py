@@ -12,7 +12,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from tlm.agents import FIELDS  # noqa: E402
 from tlm.bench2s import (COUNTER_PROTOCOL, CSR, SOCKETS, Bench, LossOutcome, World, home_line,  # noqa: E402
                          reset_and_probe)
@@ -218,7 +218,8 @@ async def reset_one_alone(dut, reset, home_snoops=True):
     outcome.held = {line for (holder, line), state in world.model.view.items() if holder == reset and state != I}
     lost = bench.reset_alone(reset)
     outcome.strict_from = bench.edge_now()
-    bench.info(f"socket {reset} reset at edge {outcome.strict_from}; its die loses {len(lost)} modified lines")
+    bench.info(f"socket {reset} reset at edge {outcome.strict_from}; its die loses {len(lost)} modified lines, "
+               f"and {len(world.model.orphan_reads)} of its reads may still reach home {survivor}")
 
     # Snoop the lines the reset socket held while the link still waits for it
     for line in pinned:
@@ -238,7 +239,8 @@ async def reset_one_alone(dut, reset, home_snoops=True):
     await settle(bench, [survivor])
     world.settle_lost(lost)
     world.model.check_quiescent()
-    bench.info(f"socket {survivor} completed everything: {outcome.counts}")
+    bench.info(f"socket {survivor} completed everything: {outcome.counts}, and presented "
+               f"{world.model.stats['orphan_read.presented']} reads of socket {reset} to its local home")
     if outcome.counts["pinned"] != len(pinned):
         bench.fail(f"{outcome.counts['pinned']} snoops of pinned lines answered, {len(pinned)} expected")
     if not outcome.counts["requests"]:
@@ -378,15 +380,5 @@ TEST_NAMES = [
     "test_replay_limit_remote_lines",
 ]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_reset_socket0_alone": KnownFailure(
-        "in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B read of line 0xc0006 for which "
-        "the reference model holds no outstanding remote read; whether the bench's reset bookkeeping or the "
-        "design is wrong is not yet found",
-        r"ERROR .* socket 1 req_out opcode [01] txnid \d+ at edge 2543: \[cab\] cab: bridge 1 reads line 0xc0006 "
-        r"with no remote read outstanding$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_reset = bridge_2s_cases(__name__, TEST_NAMES)

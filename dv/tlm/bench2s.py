@@ -11,7 +11,7 @@ from cocotb.utils import get_sim_time
 from . import flit as fl
 from .agents import FIELDS, TXNIDS, CachingAgent, CocotbEnv, LocalHome
 from .phy import PhyChannel
-from .refmodel import (COMP, COMP_ACK, COMP_DATA, DEFS, ERR_DBID, LINE_SHIFT, READ_SHARED, SNP_RESP, SNP_RESP_DATA,
+from .refmodel import (COMP, COMP_ACK, COMP_DATA, DEFS, ERR_DBID, LINE_SHIFT, READ_SHARED, READS, SNP_RESP, SNP_RESP_DATA,
                        SNP_SHARED, WRITE_DATA, CoherenceError, I, M, Msg, RangeMap, RefModel, load_localparams)
 
 CSR = load_localparams("mcb_csr_map.vh")
@@ -536,7 +536,9 @@ class World:
     def reset_die(self, socket):
         """Reset one die with its bridge: its agents and home stop, and the model forgets what they held.
 
-        Returns the lines whose only up-to-date copy was in that die, which the reset loses.
+        The die's open reads move to the model's orphan reads, so that a peer home can still present
+        each of them once to its local home. Returns the lines whose only up-to-date copy was in that
+        die, which the reset loses.
         """
         self.env.stop_socket(socket)
         gone = {id(agent) for agent in self.dies[socket].agents} | {id(self.homes[socket])}
@@ -547,6 +549,9 @@ class World:
             if request.socket == socket:
                 if request.wb_value is not None:
                     lost.add(request.line)
+                # Keep open reads for the peer home, which finishes those sent before the reset
+                if request.kind in READS and not request.decode_error:
+                    model.orphan_reads.append(request)
                 del model.requests[key]
         for table in (model.acks, model.die_snoops, model.cab_requests, model.cab_acks, model.home_snoops):
             for key in [key for key in table if key[0] == socket]:

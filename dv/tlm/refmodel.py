@@ -119,6 +119,8 @@ class RefModel:
         self.cab_acks = {}
         self.home_snoops = {}
         self.lost = set()
+        # Reads of a reset die that were open at its reset. Its peer home finishes any that reached it.
+        self.orphan_reads = []
         self.granted_lines = {}
         # (socket, line) of die snoop answers with data since the socket's last grant of the line
         self.answered_data = set()
@@ -355,9 +357,19 @@ class RefModel:
         if (home, msg.txnid) in self.cab_requests or msg.txnid >= limit:
             self._fail("cab", f"bridge {home} CA-B txnid {msg.txnid} reused or out of range")
         if msg.op != WRITE_BACK and not any(r.line == line and r.kind in READS for r in self.requests.values()):
-            self._fail("cab", f"bridge {home} reads line {line:#x} with no remote read outstanding")
+            self._orphan_read(home, msg.op, line)
         self.cab_requests[(home, msg.txnid)] = [msg.op, line, False]
         self.stats[f"cab.{REQ_NAMES[msg.op]}"] += 1
+
+    def _orphan_read(self, home, op, line):
+        # Match each read of a reset die once, as the home presents it
+        kinds = (READ_SHARED,) if op == READ_SHARED else (READ_UNIQUE, CLEAN_UNIQUE)
+        for request in self.orphan_reads:
+            if request.home == home and request.line == line and request.kind in kinds:
+                self.orphan_reads.remove(request)
+                self.stats["orphan_read.presented"] += 1
+                return
+        self._fail("cab", f"bridge {home} reads line {line:#x} with no remote read outstanding")
 
     def _cab_write_data(self, home, msg):
         entry = self.cab_requests.get((home, msg.txnid))
