@@ -236,6 +236,9 @@ Failing tests:
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
+- `test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream`: the remote socket reads 63 lines of one filter set and writes each back or evicts it soon after, so WriteBacks of the set arrive in every 100-cycle window (L = 2, local home answering in 20 cycles). 116 of its die requests take longer than the 1,140-cycle die request bound, the first socket 1's ReadUnique of line 0x753a1, accepted at edge 1,103 and answered after 1,788 cycles, and the longest 7,604 cycles. Only one SnpBackInv of the set is sent in 12,000 cycles, so the case's ReadUnique of the 64th line, sent as a SnpBackInv of the set arrives, runs once instead of 8 times (see the victim-veto line below).
+- `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits`: the stream of `test_crowded_clean_unique` with every die request held to the 1,140-cycle die request bound. 195 of 895 requests take longer, the first socket 1's ReadShared of line 0x5f2c7, accepted at edge 1,143 and answered after 1,245 cycles, and the longest wait is 11,492 cycles (a ReadUnique of line 0x582c7 accepted at edge 1,632). Only one of the four CleanUniques that cross a back-invalidation of the 64th line is sent, because no later SnpBackInv of that line comes (see the victim-veto line below).
+- `test_bridge_2s_crowded_sets.py::test_two_crowded_sets`: one socket sends the same kind of stream into 39 lines of set 0x1e3 and requests one at a time into 40 lines of set 0x9e3. 12 requests of set 0x1e3 take longer than the 1,140-cycle die request bound, the first a ReadUnique of line 0x491e3 accepted at edge 2,142 and answered after 2,138 cycles. The requests of set 0x9e3 take at most 160 cycles, within their own figure of 2 (L + H + 48) + 640 = 780 cycles for a read and 710 cycles for a WriteBack or Evict.
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
@@ -259,7 +262,7 @@ Targets and checks not met or not measured:
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in clones of this version with an empty home directory and with C++ objects taken from a compiler cache that earlier builds had filled, so that the testbench builds were shorter than a clean CI run's, `make test` took 1,729 s (376 passed, 8 expected failures, and 3 cases whose known-failure entries were then written for how they end now and matched against that run's logs: the two 4S stress seeds and `test_malformed_unknown_opcode`). `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 24 minutes. The crowded-set case `test_bridge_2s_crowded_wait.py` was added after that run and was run on its own. `make formal-faults` caught 16 of 16 planted faults, and `.ci/run` itself was not run as one piece on this version.
+- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in clones of this version with an empty home directory and with C++ objects taken from a compiler cache that earlier builds had filled, so that the testbench builds were shorter than a clean CI run's, `make test` took 1,729 s (376 passed, 8 expected failures, and 3 cases whose known-failure entries were then written for how they end now and matched against that run's logs: the two 4S stress seeds and `test_malformed_unknown_opcode`). `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows, with M27 surviving under its waiver and no error, in about 24 minutes. The crowded-set cases `test_bridge_2s_crowded_wait.py`, `test_bridge_2s_crowded_writebacks.py` and `test_bridge_2s_crowded_sets.py` were added after that run and were run on their own. `make formal-faults` caught 16 of 16 planted faults, and `.ci/run` itself was not run as one piece on this version.
 
 Mutants and other weaknesses:
 
@@ -282,7 +285,7 @@ Mutants and other weaknesses:
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, `test_crowded_set_steady_reads` still failed, and the 2S stress seed 14 stopped at the proxy checker's `a_free_after_grant`, whose cause was not found, so it is not merged.
+- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream`, `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits` and `test_two_crowded_sets`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, `test_crowded_set_steady_reads` still failed, and the 2S stress seed 14 stopped at the proxy checker's `a_free_after_grant`, whose cause was not found, so it is not merged.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
