@@ -448,6 +448,35 @@ quickly on the full-size filter.
        CompData of X carries the data that the reference model expects. A
        known failure today.
      - (none)
+   * - ``test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream``
+     - As above with a stream in which socket 1 writes back or evicts every
+       line soon after reading it, so WriteBacks of the set arrive in almost
+       every 100-cycle window. Whenever a SnpBackInv of the set reaches
+       socket 1, it sends a ReadUnique of the 64th line, which the local home
+       grants 50 cycles after its request, and then writes the line back.
+       Every request of the 64th line and of the stream must be answered
+       within 5 (L + 50 + 48) + 640 cycles, and the CompData of the 64th
+       line carries the reference model's data. Seeds 11, 12 and 13, known
+       failures today.
+     - (none)
+   * - ``test_bridge_2s_crowded_sets.py::test_crowded_stream_waits``
+     - The stream and CleanUniques of ``test_crowded_clean_unique``, with
+       every die request of socket 1 held to 5 (L + 50 + 48) + 640 cycles
+       and the longest wait of each request kind reported. Seeds 3, 4 and 5,
+       known failures today.
+     - (none)
+   * - ``test_bridge_2s_crowded_sets.py::test_two_crowded_sets``
+     - Socket 1 crowds two sets of home 0 whose indices differ only in the
+       top bit. The first takes the same kind of stream over 39 lines with
+       CleanUniques of a 40th, and the second takes requests over 40 lines
+       sent one at a time, whose allocations find a way at their first try.
+       Every request must be answered within 5 (L + 50 + 48) + 640 cycles.
+       A read of the second set must be answered within 2 (L + H + 48) + 640
+       cycles and its WriteBacks and Evicts within (L + H + 48) + 640, with
+       H = 20, because such a request meets nothing on its line and waits
+       only for the link, its own round trip and its victim's
+       back-invalidation. Seeds 5, 6 and 7, known failures today.
+     - (none)
    * - ``test_bridge_4s_victim_active.py::test_read_of_dirty_victim``
      - Socket 1 holds V in M, the oldest line of a full set. Socket 3 reads
        V unique while socket 2 reads a 17th line of the set, from 10 cycles

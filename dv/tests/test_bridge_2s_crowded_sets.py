@@ -1,5 +1,6 @@
 # Two-socket request waits in crowded filter sets
 
+import os
 import random
 import sys
 from pathlib import Path
@@ -35,12 +36,15 @@ DRAIN_EDGES = 20000
 REPORT_SET = 0x2C7
 REPORT_LINES = 64
 REPORT_CROSSINGS = 4
+# Stream seeds, one case each, the first that of the directed crowded-set case
+REPORT_SEEDS = (3, 4, 5)
 
 # Two sets whose indices differ only in the top bit
 FIRST_SET = 0x1E3
 SECOND_SET = FIRST_SET ^ (FILTER_SETS >> 1)
 SET_LINES = 40
 SET_CROSSINGS = 3
+SET_SEEDS = (5, 6, 7)
 
 
 def set_lines(index, count):
@@ -149,8 +153,9 @@ async def test_crowded_stream_waits(dut):
         agent.lines = [line for line in agent.lines if line != target]
     owner = world.agent(REQUESTER, target)
     waits = RequestWaits(bench, REQUESTER, bound)
+    seed = int(os.environ.get("MCB_SEED", REPORT_SEEDS[0]))
     bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {REPORT_SET:#x} of home {HOME} for "
-               f"{STREAM_EDGES} edges with L = {loop}, {REPORT_CROSSINGS} CleanUniques of line {target:#x}, every "
+               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}, {REPORT_CROSSINGS} CleanUniques of line {target:#x}, every "
                f"request bound {bound} edges")
 
     # Let the filter finish its clearing after reset
@@ -159,7 +164,7 @@ async def test_crowded_stream_waits(dut):
 
     # Stream, and cross back-invalidations of the target with CleanUniques
     progress = lambda: f"longest wait so far {waits.worst()[0]} edges"  # noqa: E731
-    traffic = cocotb.start_soon(random_traffic(bench, agents, random.Random(3), STREAM_EDGES, RATE, "crowded set",
+    traffic = cocotb.start_soon(random_traffic(bench, agents, random.Random(seed), STREAM_EDGES, RATE, "crowded set",
                                                extra=progress))
     crossings = await cross_clean_uniques(bench, owner, target, REPORT_CROSSINGS, traffic)
     await traffic
@@ -205,7 +210,8 @@ async def test_two_crowded_sets(dut):
     read_bound = link_term + 2 * round_trip
     release_bound = link_term + round_trip
     serial_bound = lambda op: read_bound if op in READS else release_bound  # noqa: E731
-    rng = random.Random(5)
+    seed = int(os.environ.get("MCB_SEED", SET_SEEDS[0]))
+    rng = random.Random(seed)
     owner = world.agent(REQUESTER, target)
     for agent in world.dies[REQUESTER].agents:
         agent.lines = list(stream) if agent is owner else []
@@ -215,7 +221,7 @@ async def test_two_crowded_sets(dut):
                                 figure=f"the wait of a request that meets nothing on its line in set {SECOND_SET:#x}")
     bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {FIRST_SET:#x} with {SET_CROSSINGS} "
                f"CleanUniques of line {target:#x}, serial requests over {len(second)} lines of set {SECOND_SET:#x}, "
-               f"{STREAM_EDGES} edges with L = {loop}; every request bound {bound} edges, set {SECOND_SET:#x} reads "
+               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}; every request bound {bound} edges, set {SECOND_SET:#x} reads "
                f"{read_bound} and WriteBacks and Evicts {release_bound}")
 
     # Let the filter finish its clearing after reset
@@ -252,19 +258,48 @@ TEST_NAMES = ["test_crowded_stream_waits", "test_two_crowded_sets"]
 
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_crowded_stream_waits": KnownFailure(
-        "195 of the stream's 895 die requests take longer than the 1,140-cycle die request bound, the longest "
-        "11,492 cycles, most likely because their filter allocations are answered RETRY while other requests of the "
-        "set keep entries active without their first filter answer",
-        r"ERROR .* ReadShared of line 0x5f2c7 \(txnid 33\) accepted at edge 1143 was answered after 1245 edges, "
-        r"longer than 1140 edges, the die request bound$"),
-    "test_two_crowded_sets": KnownFailure(
-        "12 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, the "
-        "longest 2,138 cycles, most likely for the same RETRY of their filter allocations, while the requests of "
-        "the other set stay within their own figure",
-        r"ERROR .* ReadUnique of line 0x491e3 \(txnid 166\) accepted at edge 2142 was answered after 2138 edges, "
-        r"longer than 1140 edges, the die request bound$"),
+    "test_crowded_stream_waits": {
+        3: KnownFailure(
+            "195 of the stream's 895 die requests take longer than the 1,140-cycle die request bound, the longest "
+            "11,492 cycles, most likely because their filter allocations are answered RETRY while other requests of "
+            "the set keep entries active without their first filter answer",
+            r"ERROR .* ReadShared of line 0x5f2c7 \(txnid 33\) accepted at edge 1143 was answered after 1245 edges, "
+            r"longer than 1140 edges, the die request bound$"),
+        4: KnownFailure(
+            "195 of 878 die requests take longer than the 1,140-cycle die request bound, the longest 10,630 cycles, "
+            "for the same RETRY of their filter allocations",
+            r"ERROR .* ReadShared of line 0x702c7 \(txnid 26\) accepted at edge 1094 was answered after 1260 edges, "
+            r"longer than 1140 edges, the die request bound$"),
+        5: KnownFailure(
+            "164 of 889 die requests take longer than the 1,140-cycle die request bound, the longest 11,553 cycles, "
+            "for the same RETRY of their filter allocations",
+            r"ERROR .* ReadShared of line 0x6c2c7 \(txnid 29\) accepted at edge 1103 was answered after 1352 edges, "
+            r"longer than 1140 edges, the die request bound$"),
+    },
+    "test_two_crowded_sets": {
+        5: KnownFailure(
+            "12 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 2,138 cycles, most likely for the same RETRY of their filter allocations, while the "
+            "requests of the other set stay within their own figure",
+            r"ERROR .* ReadUnique of line 0x491e3 \(txnid 166\) accepted at edge 2142 was answered after 2138 "
+            r"edges, longer than 1140 edges, the die request bound$"),
+        6: KnownFailure(
+            "19 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 2,183 cycles, for the same RETRY, while the other set stays within its own figure",
+            r"ERROR .* ReadUnique of line 0x661e3 \(txnid 357\) accepted at edge 3802 was answered after 1177 "
+            r"edges, longer than 1140 edges, the die request bound$"),
+        7: KnownFailure(
+            "36 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 2,100 cycles, for the same RETRY, while the other set stays within its own figure",
+            r"ERROR .* ReadUnique of line 0x411e3 \(txnid 43\) accepted at edge 1184 was answered after 1794 "
+            r"edges, longer than 1140 edges, the die request bound$"),
+    },
 }
 
-# One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_crowded_sets = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+# One pytest case per cocotb test and seed, each run from the shared 2S build
+test_bridge_2s_crowded_sets = bridge_2s_cases(
+    __name__,
+    TEST_NAMES,
+    seeds={"test_crowded_stream_waits": REPORT_SEEDS, "test_two_crowded_sets": SET_SEEDS},
+    known_failures=KNOWN_FAILURES,
+)

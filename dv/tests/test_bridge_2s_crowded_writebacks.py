@@ -1,5 +1,6 @@
 # Two-socket allocation wait under a WriteBack stream
 
+import os
 import random
 import sys
 from collections import Counter
@@ -32,6 +33,8 @@ RATE = 0.5
 ROUNDS = 8
 ROUND_LIMIT = 3000
 WINDOW = 100
+# Stream seeds, one case each
+SEEDS = (11, 12, 13)
 
 
 class RequestWaits:
@@ -216,7 +219,8 @@ async def test_crowded_writeback_stream(dut):
     bench.probing = True
     loop = 2 * HALF_DELAY
     bound = request_bound(loop, GRANT_LATENCY)
-    rng = random.Random(11)
+    seed = int(os.environ.get("MCB_SEED", SEEDS[0]))
+    rng = random.Random(seed)
     agents = [agent for agent in world.dies[REQUESTER].agents if agent.lines]
     for agent in agents:
         agent.lines = [line for line in agent.lines if line != target]
@@ -227,7 +231,7 @@ async def test_crowded_writeback_stream(dut):
     victims = BackInvalidations(bench, stream)
     waits = RequestWaits(bench, REQUESTER, bound)
     bench.info(f"socket {REQUESTER}: WriteBack stream over {len(stream)} lines of set {SET_INDEX:#x} of home {HOME} "
-               f"for {STREAM_EDGES} edges with L = {loop}, {ROUNDS} ReadUniques of line {target:#x}, bound {bound} edges")
+               f"for {STREAM_EDGES} edges with L = {loop} and seed {seed}, {ROUNDS} ReadUniques of line {target:#x}, bound {bound} edges")
 
     # Let the filter finish its clearing after reset
     await bench.wait_filter_cleared()
@@ -265,14 +269,28 @@ TEST_NAMES = ["test_crowded_writeback_stream"]
 
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
-    "test_crowded_writeback_stream": KnownFailure(
-        "116 die requests of the stream take longer than the 1,140-cycle die request bound, the longest 7,604 cycles, "
-        "and only one SnpBackInv of the set is sent in 12,000 cycles, most likely because the filter allocations are "
-        "answered RETRY while WriteBacks and reads of the set keep other entries active without their first filter "
-        "answer",
-        r"ERROR .* ReadUnique of line 0x753a1 \(txnid 29\) accepted at edge 1103 was answered after 1788 edges, "
-        r"longer than 1140 edges, the die request bound$"),
+    "test_crowded_writeback_stream": {
+        11: KnownFailure(
+            "116 die requests of the stream take longer than the 1,140-cycle die request bound, the longest 7,604 "
+            "cycles, and only one SnpBackInv of the set is sent in 12,000 cycles, most likely because the filter "
+            "allocations are answered RETRY while WriteBacks and reads of the set keep other entries active without "
+            "their first filter answer",
+            r"ERROR .* ReadUnique of line 0x753a1 \(txnid 29\) accepted at edge 1103 was answered after 1788 edges, "
+            r"longer than 1140 edges, the die request bound$"),
+        12: KnownFailure(
+            "115 die requests of the stream take longer than the 1,140-cycle die request bound, the longest 6,905 "
+            "cycles, and only one SnpBackInv of the set is sent, for the same RETRY of the filter allocations",
+            r"ERROR .* ReadShared of line 0x6a3a1 \(txnid 24\) accepted at edge 1089 was answered after 1503 edges, "
+            r"longer than 1140 edges, the die request bound$"),
+        13: KnownFailure(
+            "the ReadUnique of the 64th line, sent as a SnpBackInv of the set arrives, is not answered within the "
+            "1,140-cycle die request bound, most likely because its filter allocation is answered RETRY while "
+            "requests of the stream keep other entries of the set active without their first filter answer",
+            r"ERROR .* ReadUnique of line 0x403a1 \(txnid 1021\) accepted at edge 8872 is not answered after 1140 "
+            r"edges, the die request bound$"),
+    },
 }
 
-# One pytest case per cocotb test, each run from the shared 2S build
-test_bridge_2s_crowded_writebacks = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+# One pytest case per cocotb test and seed, each run from the shared 2S build
+test_bridge_2s_crowded_writebacks = bridge_2s_cases(__name__, TEST_NAMES, seeds={name: SEEDS for name in TEST_NAMES},
+                                                    known_failures=KNOWN_FAILURES)
