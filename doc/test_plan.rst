@@ -460,10 +460,10 @@ quickly on the full-size filter.
        failures today.
      - (none)
    * - ``test_bridge_2s_crowded_sets.py::test_crowded_stream_waits``
-     - The stream and CleanUniques of ``test_crowded_clean_unique``, with
-       every die request of socket 1 held to 5 (L + 50 + 48) + 640 cycles
-       and the longest wait of each request kind reported. Seeds 3, 4 and 5,
-       known failures today.
+     - The kind of stream and CleanUniques that ``test_crowded_clean_unique``
+       sends, with every die request of socket 1 held to
+       5 (L + 50 + 48) + 640 cycles and the longest wait of each request kind
+       reported. Seeds 3, 4 and 5, known failures today.
      - (none)
    * - ``test_bridge_2s_crowded_sets.py::test_two_crowded_sets``
      - Socket 1 crowds two sets of home 0 whose indices differ only in the

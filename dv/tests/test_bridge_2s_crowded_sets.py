@@ -36,7 +36,7 @@ DRAIN_EDGES = 20000
 REPORT_SET = 0x2C7
 REPORT_LINES = 64
 REPORT_CROSSINGS = 4
-# Stream seeds, one case each, the first that of the directed crowded-set case
+# Stream seeds, one case each
 REPORT_SEEDS = (3, 4, 5)
 
 # Two sets whose indices differ only in the top bit
@@ -143,7 +143,9 @@ async def test_crowded_stream_waits(dut):
     members = set_lines(REPORT_SET, REPORT_LINES)
     target, stream = members[0], members[1:]
     lines = {HOME: members, REQUESTER: [home_line(REQUESTER, 0x10)]}
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, home_latency=HOME_LATENCY, lines=lines)
+    seed = int(os.environ.get("MCB_SEED", REPORT_SEEDS[0]))
+    bench = await new_bench(dut, half_delay=HALF_DELAY, seed=seed, stall=0.0, gap=0.0, home_latency=HOME_LATENCY,
+                            lines=lines)
     world = bench.world
     bench.probing = True
     loop = 2 * HALF_DELAY
@@ -153,10 +155,9 @@ async def test_crowded_stream_waits(dut):
         agent.lines = [line for line in agent.lines if line != target]
     owner = world.agent(REQUESTER, target)
     waits = RequestWaits(bench, REQUESTER, bound)
-    seed = int(os.environ.get("MCB_SEED", REPORT_SEEDS[0]))
     bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {REPORT_SET:#x} of home {HOME} for "
-               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}, {REPORT_CROSSINGS} CleanUniques of line {target:#x}, every "
-               f"request bound {bound} edges")
+               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}, {REPORT_CROSSINGS} CleanUniques of line "
+               f"{target:#x}, every request bound {bound} edges")
 
     # Let the filter finish its clearing after reset
     await bench.wait_filter_cleared()
@@ -198,7 +199,9 @@ async def test_two_crowded_sets(dut):
     first, second = set_lines(FIRST_SET, SET_LINES), set_lines(SECOND_SET, SET_LINES)
     target, stream = first[0], first[1:]
     lines = {HOME: first + second, REQUESTER: [home_line(REQUESTER, 0x10)]}
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, home_latency=HOME_LATENCY, lines=lines)
+    seed = int(os.environ.get("MCB_SEED", SET_SEEDS[0]))
+    bench = await new_bench(dut, half_delay=HALF_DELAY, seed=seed, stall=0.0, gap=0.0, home_latency=HOME_LATENCY,
+                            lines=lines)
     world = bench.world
     bench.probing = True
     loop = 2 * HALF_DELAY
@@ -210,7 +213,6 @@ async def test_two_crowded_sets(dut):
     read_bound = link_term + 2 * round_trip
     release_bound = link_term + round_trip
     serial_bound = lambda op: read_bound if op in READS else release_bound  # noqa: E731
-    seed = int(os.environ.get("MCB_SEED", SET_SEEDS[0]))
     rng = random.Random(seed)
     owner = world.agent(REQUESTER, target)
     for agent in world.dies[REQUESTER].agents:
@@ -221,8 +223,8 @@ async def test_two_crowded_sets(dut):
                                 figure=f"the wait of a request that meets nothing on its line in set {SECOND_SET:#x}")
     bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {FIRST_SET:#x} with {SET_CROSSINGS} "
                f"CleanUniques of line {target:#x}, serial requests over {len(second)} lines of set {SECOND_SET:#x}, "
-               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}; every request bound {bound} edges, set {SECOND_SET:#x} reads "
-               f"{read_bound} and WriteBacks and Evicts {release_bound}")
+               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}; every request bound {bound} edges, set "
+               f"{SECOND_SET:#x} reads {read_bound} and WriteBacks and Evicts {release_bound}")
 
     # Let the filter finish its clearing after reset
     await bench.wait_filter_cleared()
@@ -247,7 +249,8 @@ async def test_two_crowded_sets(dut):
     bench.info(f"by kind: {waits.report()}")
     second_late = second_waits.judge()
     late = waits.judge()
-    bench.info(f"{second_late} requests of set {SECOND_SET:#x} above their own figure, {late} requests above {bound} edges")
+    bench.info(f"{second_late} requests of set {SECOND_SET:#x} above their own figure, {late} requests above "
+               f"{bound} edges")
     for members in (first, second):
         if not any(back_invalidations(bench, line) for line in members):
             bench.fail(f"no line of set {members[0] % FILTER_SETS:#x} was back-invalidated, so the set was never full")
@@ -260,38 +263,38 @@ TEST_NAMES = ["test_crowded_stream_waits", "test_two_crowded_sets"]
 KNOWN_FAILURES = {
     "test_crowded_stream_waits": {
         3: KnownFailure(
-            "195 of the stream's 895 die requests take longer than the 1,140-cycle die request bound, the longest "
-            "11,492 cycles, most likely because their filter allocations are answered RETRY while other requests of "
+            "199 of the stream's 832 die requests take longer than the 1,140-cycle die request bound, the longest "
+            "10,092 cycles, most likely because their filter allocations are answered RETRY while other requests of "
             "the set keep entries active without their first filter answer",
-            r"ERROR .* ReadShared of line 0x5f2c7 \(txnid 33\) accepted at edge 1143 was answered after 1245 edges, "
+            r"ERROR .* ReadUnique of line 0x6b2c7 \(txnid 39\) accepted at edge 1158 was answered after 1265 edges, "
             r"longer than 1140 edges, the die request bound$"),
         4: KnownFailure(
-            "195 of 878 die requests take longer than the 1,140-cycle die request bound, the longest 10,630 cycles, "
+            "191 of 910 die requests take longer than the 1,140-cycle die request bound, the longest 6,371 cycles, "
             "for the same RETRY of their filter allocations",
-            r"ERROR .* ReadShared of line 0x702c7 \(txnid 26\) accepted at edge 1094 was answered after 1260 edges, "
+            r"ERROR .* ReadShared of line 0x622c7 \(txnid 25\) accepted at edge 1094 was answered after 1270 edges, "
             r"longer than 1140 edges, the die request bound$"),
         5: KnownFailure(
-            "164 of 889 die requests take longer than the 1,140-cycle die request bound, the longest 11,553 cycles, "
+            "229 of 908 die requests take longer than the 1,140-cycle die request bound, the longest 6,590 cycles, "
             "for the same RETRY of their filter allocations",
-            r"ERROR .* ReadShared of line 0x6c2c7 \(txnid 29\) accepted at edge 1103 was answered after 1352 edges, "
+            r"ERROR .* ReadShared of line 0x7b2c7 \(txnid 22\) accepted at edge 1094 was answered after 1161 edges, "
             r"longer than 1140 edges, the die request bound$"),
     },
     "test_two_crowded_sets": {
         5: KnownFailure(
-            "12 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
-            "the longest 2,138 cycles, most likely for the same RETRY of their filter allocations, while the "
+            "10 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 1,959 cycles, most likely for the same RETRY of their filter allocations, while the "
             "requests of the other set stay within their own figure",
-            r"ERROR .* ReadUnique of line 0x491e3 \(txnid 166\) accepted at edge 2142 was answered after 2138 "
+            r"ERROR .* ReadShared of line 0x471e3 \(txnid 428\) accepted at edge 4549 was answered after 1150 "
             r"edges, longer than 1140 edges, the die request bound$"),
         6: KnownFailure(
-            "19 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
-            "the longest 2,183 cycles, for the same RETRY, while the other set stays within its own figure",
-            r"ERROR .* ReadUnique of line 0x661e3 \(txnid 357\) accepted at edge 3802 was answered after 1177 "
+            "46 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 2,301 cycles, for the same RETRY, while the other set stays within its own figure",
+            r"ERROR .* ReadUnique of line 0x4c1e3 \(txnid 39\) accepted at edge 1164 was answered after 1182 "
             r"edges, longer than 1140 edges, the die request bound$"),
         7: KnownFailure(
-            "36 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
-            "the longest 2,100 cycles, for the same RETRY, while the other set stays within its own figure",
-            r"ERROR .* ReadUnique of line 0x411e3 \(txnid 43\) accepted at edge 1184 was answered after 1794 "
+            "27 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "the longest 3,044 cycles, for the same RETRY, while the other set stays within its own figure",
+            r"ERROR .* ReadUnique of line 0x571e3 \(txnid 157\) accepted at edge 2119 was answered after 2042 "
             r"edges, longer than 1140 edges, the die request bound$"),
     },
 }

@@ -83,9 +83,12 @@ class RequestWaits:
         overdue = [(start, request, txnid, None) for txnid, (start, request) in self.open.items()
                    if self.bound is not None and now - start > self.bound(request.op)]
         for start, request, txnid, wait in sorted(self.late + overdue, key=lambda item: item[0]):
-            taken = f"was answered after {wait} edges" if wait is not None else f"is still open after {now - start} edges"
-            self.bench.fail(f"{REQ_NAMES[request.op]} of line {request.line:#x} (txnid {txnid}) accepted at edge {start} "
-                            f"{taken}, longer than {self.bound(request.op)} edges, {self.figure}")
+            if wait is None:
+                taken = f"is still open after {now - start} edges"
+            else:
+                taken = f"was answered after {wait} edges"
+            self.bench.fail(f"{REQ_NAMES[request.op]} of line {request.line:#x} (txnid {txnid}) accepted at edge "
+                            f"{start} {taken}, longer than {self.bound(request.op)} edges, {self.figure}")
         return len(self.late) + len(overdue)
 
     def worst(self, group=None):
@@ -185,16 +188,19 @@ async def target_rounds(bench, owner, target, victims, traffic):
         owner.operate("read_unique", target)
         bench.info(f"socket {REQUESTER}: ReadUnique {round_index + 1} of line {target:#x} issued at edge {issued[-1]}, "
                    f"as a SnpBackInv of the set arrives")
-        await bench.wait_until(lambda: not owner.busy(target), ROUND_LIMIT, f"ReadUnique {round_index + 1} of line {target:#x}")
+        await bench.wait_until(lambda: not owner.busy(target), ROUND_LIMIT,
+                               f"ReadUnique {round_index + 1} of line {target:#x}")
         if owner.state.get(target, I) not in (E, M):
-            bench.fail(f"ReadUnique {round_index + 1} of line {target:#x} left it in state {owner.state.get(target, I)}")
+            bench.fail(f"ReadUnique {round_index + 1} of line {target:#x} left it in state "
+                       f"{owner.state.get(target, I)}")
         bench.info(f"round {round_index + 1}: {victims.since(issued[-1])} SnpBackInvs of the set while the ReadUnique "
                    f"was open")
 
         # Modify and write back the target, so the next ReadUnique needs a way again
         owner.store(target)
         owner.operate("write_back", target)
-        await bench.wait_until(lambda: not owner.busy(target), ROUND_LIMIT, f"WriteBack {round_index + 1} of line {target:#x}")
+        await bench.wait_until(lambda: not owner.busy(target), ROUND_LIMIT,
+                               f"WriteBack {round_index + 1} of line {target:#x}")
         bench.check(f"round {round_index + 1}")
     return issued
 
@@ -214,12 +220,13 @@ async def test_crowded_writeback_stream(dut):
     members = [home_line(HOME, SET_INDEX + FILTER_SETS * k) for k in range(LINES)]
     target, stream = members[0], members[1:]
     lines = {HOME: members, REQUESTER: [home_line(REQUESTER, 0x10)]}
-    bench = await new_bench(dut, half_delay=HALF_DELAY, stall=0.0, gap=0.0, home_latency=HOME_LATENCY, lines=lines)
+    seed = int(os.environ.get("MCB_SEED", SEEDS[0]))
+    bench = await new_bench(dut, half_delay=HALF_DELAY, seed=seed, stall=0.0, gap=0.0, home_latency=HOME_LATENCY,
+                            lines=lines)
     world = bench.world
     bench.probing = True
     loop = 2 * HALF_DELAY
     bound = request_bound(loop, GRANT_LATENCY)
-    seed = int(os.environ.get("MCB_SEED", SEEDS[0]))
     rng = random.Random(seed)
     agents = [agent for agent in world.dies[REQUESTER].agents if agent.lines]
     for agent in agents:
@@ -231,7 +238,8 @@ async def test_crowded_writeback_stream(dut):
     victims = BackInvalidations(bench, stream)
     waits = RequestWaits(bench, REQUESTER, bound)
     bench.info(f"socket {REQUESTER}: WriteBack stream over {len(stream)} lines of set {SET_INDEX:#x} of home {HOME} "
-               f"for {STREAM_EDGES} edges with L = {loop} and seed {seed}, {ROUNDS} ReadUniques of line {target:#x}, bound {bound} edges")
+               f"for {STREAM_EDGES} edges with L = {loop} and seed {seed}, {ROUNDS} ReadUniques of line {target:#x}, "
+               f"bound {bound} edges")
 
     # Let the filter finish its clearing after reset
     await bench.wait_filter_cleared()

@@ -237,8 +237,8 @@ Failing tests:
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
 - `test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream` (seeds 11, 12 and 13): the remote socket reads 63 lines of one filter set and writes each back or evicts it soon after, so WriteBacks of the set arrive in almost every 100-cycle window (L = 2, local home answering in 20 cycles). With seeds 11 and 12, 116 and 115 die requests take longer than the 1,140-cycle die request bound, the first socket 1's ReadUnique of line 0x753a1 accepted at edge 1,103 (1,788 cycles) and ReadShared of line 0x6a3a1 accepted at edge 1,089 (1,503 cycles), and the longest waits are 7,604 and 6,905 cycles. Only one SnpBackInv of the set is sent in 12,000 cycles, so the ReadUnique of the 64th line, which the case sends as a SnpBackInv of the set arrives, runs once instead of 8 times. With seed 13 that ReadUnique (line 0x403a1, accepted at edge 8,872) is not answered within the bound (see the victim-veto line below).
-- `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits` (seeds 3, 4 and 5): the stream of `test_crowded_clean_unique` with every die request held to the 1,140-cycle die request bound. 195 of 895, 195 of 878 and 164 of 889 requests take longer, the first a ReadShared accepted at edge 1,143, 1,094 and 1,103, and the longest waits are 11,492, 10,630 and 11,553 cycles (see the victim-veto line below).
-- `test_bridge_2s_crowded_sets.py::test_two_crowded_sets` (seeds 5, 6 and 7): one socket sends the same kind of stream into 39 lines of set 0x1e3 and requests one at a time into 40 lines of set 0x9e3. 12, 19 and 36 requests of set 0x1e3 take longer than the 1,140-cycle die request bound, the longest 2,138, 2,183 and 2,100 cycles, the first with seed 5 a ReadUnique of line 0x491e3 accepted at edge 2,142. The requests of set 0x9e3 take at most 160, 145 and 213 cycles, within their own figure of 2 (L + H + 48) + 640 = 780 cycles for a read and 710 cycles for a WriteBack or Evict.
+- `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits` (seeds 3, 4 and 5): the kind of stream that `test_crowded_clean_unique` sends, with every die request held to the 1,140-cycle die request bound. 199 of 832, 191 of 910 and 229 of 908 requests take longer, the first a ReadUnique or ReadShared accepted at edge 1,158, 1,094 and 1,094, and the longest waits are 10,092, 6,371 and 6,590 cycles (see the victim-veto line below).
+- `test_bridge_2s_crowded_sets.py::test_two_crowded_sets` (seeds 5, 6 and 7): one socket sends the same kind of stream into 39 lines of set 0x1e3 and requests one at a time into 40 lines of set 0x9e3. 10, 46 and 27 requests of set 0x1e3 take longer than the 1,140-cycle die request bound, the longest 1,959, 2,301 and 3,044 cycles. The requests of set 0x9e3 take at most 156, 164 and 154 cycles, within their own figure of 2 (L + H + 48) + 640 = 780 cycles for a read and 710 cycles for a WriteBack or Evict.
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
