@@ -32,7 +32,7 @@ STREAM_EDGES = 12000
 # Longest drain of a case after its stream
 DRAIN_EDGES = 20000
 
-# The report's stream: 64 lines of one set
+# The mixed stream: 64 lines of one set
 REPORT_SET = 0x2C7
 REPORT_LINES = 64
 REPORT_CROSSINGS = 4
@@ -132,7 +132,7 @@ async def cross_clean_uniques(bench, owner, target, count, traffic):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_crowded_stream_waits(dut):
-    """Every request of the report's stream is answered within the die request bound.
+    """Every request of the mixed stream is answered within the die request bound.
 
     The requester streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack over 63 of 64
     lines of one filter set and sends CleanUniques of the remaining line as the home bridge
@@ -189,7 +189,7 @@ async def test_two_crowded_sets(dut):
     """A set that holds requests after a refused allocation holds none of another crowded set.
 
     One requester crowds two sets of the same home whose indices differ only in the top bit. The
-    first set takes the report's stream over 39 lines, with CleanUniques of its 40th line sent as
+    first set takes the mixed stream over 39 lines, with CleanUniques of its 40th line sent as
     the home bridge back-invalidates it. The second set is kept full by requests over 40 lines sent
     one at a time, so its allocations find a way at their first try and are never refused. Every
     request must be answered within the die request bound, counted with the longer answer time.
@@ -281,18 +281,18 @@ KNOWN_FAILURES = {
     },
     "test_two_crowded_sets": {
         5: KnownFailure(
-            "10 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "10 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
             "the longest 1,959 cycles, most likely for the same RETRY of their filter allocations, while the "
             "requests of the other set stay within their own figure",
             r"ERROR .* ReadShared of line 0x471e3 \(txnid 428\) accepted at edge 4549 was answered after 1150 "
             r"edges, longer than 1140 edges, the die request bound$"),
         6: KnownFailure(
-            "46 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "46 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
             "the longest 2,301 cycles, for the same RETRY, while the other set stays within its own figure",
             r"ERROR .* ReadUnique of line 0x4c1e3 \(txnid 39\) accepted at edge 1164 was answered after 1182 "
             r"edges, longer than 1140 edges, the die request bound$"),
         7: KnownFailure(
-            "27 requests of the set under the report's stream take longer than the 1,140-cycle die request bound, "
+            "27 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
             "the longest 3,044 cycles, for the same RETRY, while the other set stays within its own figure",
             r"ERROR .* ReadUnique of line 0x571e3 \(txnid 157\) accepted at edge 2119 was answered after 2042 "
             r"edges, longer than 1140 edges, the die request bound$"),
