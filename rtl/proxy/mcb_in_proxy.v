@@ -171,6 +171,11 @@ module mcb_in_proxy #(
   // Victim veto
   wire                           first_answer;
   wire                           veto_retry;
+  wire                           alloc_answer;
+  wire                           alloc_refused;
+  wire                           alloc_served;
+  wire [            ENTRIES-1:0] set_wake;
+  wire                           s1_set_requeue;
 
   // Entry fields
   wire [      ENTRIES*LineW-1:0] ent_line;
@@ -402,6 +407,10 @@ module mcb_in_proxy #(
       .prx_victim_block(prx_victim_block),
       .veto_retry      (veto_retry),
       .first_answer    (first_answer),
+      .alloc_refused   (alloc_refused),
+      .alloc_served    (alloc_served),
+      .set_wake        (set_wake),
+      .s1_set_requeue  (s1_set_requeue),
       .s1_index_q      (s1_index_q),
       .s1_line_q       (s1_line_q),
       .s1_link_q       (s1_link_q),
@@ -412,7 +421,12 @@ module mcb_in_proxy #(
       .s1_grant_wait   (s1_grant_wait)
   );
 
-  assign req_out_free = !prx_req_out_valid || prx_req_out_ready;
+  assign req_out_free  = !prx_req_out_valid || prx_req_out_ready;
+
+  // Allocation answers that close and open a set
+  assign alloc_answer  = flt_answer && (ent_fop[2*flt_entry+:2] == FltAlloc);
+  assign alloc_refused = alloc_answer && (flt_rsp_status == FltRetry);
+  assign alloc_served  = alloc_answer && (flt_rsp_status != FltRetry);
 
   // Entry fields
   mcb_in_proxy_fields #(
@@ -475,6 +489,8 @@ module mcb_in_proxy #(
       .s1_index               (s1_index_q),
       .retry_load             (retry_load),
       .retry_load_index       (retry_load_index),
+      .set_wake               (set_wake),
+      .s1_set_requeue         (s1_set_requeue),
       .req_load               (req_load),
       .req_load_index         (req_load_index),
       .req_fire_wd            (req_fire_wd),

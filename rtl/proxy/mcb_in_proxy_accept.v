@@ -58,6 +58,11 @@ module mcb_in_proxy_accept #(
     output reg                            prx_victim_block,
     output reg                            veto_retry,
     output wire                           first_answer,
+    // Sets closed behind a refused allocation
+    input  wire                           alloc_refused,
+    input  wire                           alloc_served,
+    output reg  [            ENTRIES-1:0] set_wake,
+    output wire                           s1_set_requeue,
     // Activation stage
     output reg  [    $clog2(ENTRIES)-1:0] s1_index_q,
     output reg  [                   41:0] s1_line_q,
@@ -92,6 +97,20 @@ module mcb_in_proxy_accept #(
   reg                   unmarked_hit;
   wire                  candidate_hit;
   reg                   candidate_veto_q;
+  wire                  check_refused;
+
+  // Entries whose allocation was answered RETRY and has no way yet
+  reg     [ENTRIES-1:0] ent_refused_q;
+  reg     [ENTRIES-1:0] ent_set_wait_q;
+  reg                   s1_new_q;
+  reg                   s1_set_refused;
+  reg                   s1_set_queued;
+  wire                  s1_set_closed;
+  wire                  s1_wb;
+  wire                  s0_wb;
+  wire                  s1_set_wait;
+  reg                   set_open_valid_q;
+  reg     [   SetW-1:0] set_open_set_q;
 
   integer               i;
 
@@ -153,12 +172,14 @@ module mcb_in_proxy_accept #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_new_q   <= 1'b0;
       s1_index_q <= {IndexW{1'b0}};
       s1_line_q  <= {LineW{1'b0}};
       s1_link_q  <= 2'd0;
       s1_op_q    <= 3'd0;
     end else begin
       s1_valid_q <= (s0_new && s0_op_good) || s0_candidate;
+      s1_new_q   <= s0_new;
       if (s0_new) begin
         s1_index_q <= entry_index;
         s1_line_q  <= s0_line;
@@ -187,13 +208,40 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Activate when nothing holds the line and a grant entry is free for a read
+  // Compare the set with every refused allocation and every entry held on its set
+  always @(*) begin
+    s1_set_refused = 1'b0;
+    s1_set_queued  = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (ent_valid[i] && (ent_line[LineW*i+:SetW] == s1_line_q[SetW-1:0])) begin
+        if (ent_refused_q[i]) begin
+          s1_set_refused = 1'b1;
+        end
+        if (ent_set_wait_q[i] && !ent_taken[i] && (i[IndexW-1:0] != s1_index_q)) begin
+          s1_set_queued = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Send a new request behind the entries held on its set, so it cannot overtake them. With no
+  // refused allocation left it joins the retry pick at once, which serves them in rotation.
+  // Hold no WriteBack. With WriteBacks held, a WriteBack that a local-home snoop had taken was
+  // still presented to the local home under stress, for a cause not yet found.
+  assign s1_wb = (s1_op_q == MCB_LOP_WRITE_BACK[2:0]);
+  assign s0_wb = s0_new ? (s0_op == MCB_LOP_WRITE_BACK) :
+      (ent_op[3*retry_index+:3] == MCB_LOP_WRITE_BACK[2:0]);
+  assign s1_set_closed = !s1_wb && (s1_set_refused || (s1_new_q && s1_set_queued));
+  assign s1_set_requeue = s1_live && !s1_wb && s1_new_q && !s1_set_refused && s1_set_queued;
+
+  // Activate when nothing holds the line or its set and a grant entry is free for a read
   assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
       (s1_op_q == MCB_LOP_READ_UNIQUE[2:0]) || (s1_op_q == MCB_LOP_CLEAN_UNIQUE[2:0]);
   assign s1_live = s1_valid_q && ent_valid[s1_index_q] && !ent_active[s1_index_q] &&
       !ent_taken[s1_index_q] && !(take_valid && (take_index == s1_index_q));
   assign s1_activate = s1_live && !s1_active_hit && !s1_victim_hit && !grant_hold &&
-      !se_sq_hit && (!s1_read || grant_available);
+      !se_sq_hit && !s1_set_closed && (!s1_read || grant_available);
+  assign s1_set_wait = s1_live && s1_set_closed;
   assign s1_direct = s1_activate && s1_read && req_out_free;
   assign s1_grant_wait = s1_live && s1_read && !grant_available;
 
@@ -210,8 +258,14 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  assign candidate_hit = (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set)) ||
-      ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set));
+  // Skip the activation stages for an ALLOC that was refused before, except for a WriteBack. Its
+  // set stays closed until its own answer, so any other request of the set at s0 or s1 cannot
+  // activate ahead of that answer.
+  assign check_refused = ent_refused_q[flt_check_tag] && ent_valid[flt_check_tag];
+  assign candidate_hit =
+      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) && (!check_refused || s1_wb)) ||
+      ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set) &&
+      (!check_refused || s0_wb));
   assign first_answer = flt_answer && ent_unmarked_q[flt_answer_index];
 
   always @(posedge clk or negedge rst_n) begin
@@ -236,6 +290,51 @@ module mcb_in_proxy_accept #(
       prx_victim_block <= flt_check_valid && (unmarked_hit || candidate_hit);
       candidate_veto_q <= flt_check_valid && !unmarked_hit && candidate_hit;
       veto_retry <= candidate_veto_q;
+    end
+  end
+
+  // Close a set at a RETRY answer and open it when every refused allocation of the set has a way
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_refused_q    <= {ENTRIES{1'b0}};
+      ent_set_wait_q   <= {ENTRIES{1'b0}};
+      set_open_valid_q <= 1'b0;
+      set_open_set_q   <= {SetW{1'b0}};
+    end else begin
+      if (alloc_refused) begin
+        ent_refused_q[flt_answer_index] <= 1'b1;
+      end
+      if (alloc_served) begin
+        ent_refused_q[flt_answer_index] <= 1'b0;
+      end
+      if (s0_new) begin
+        ent_refused_q[entry_index] <= 1'b0;
+      end
+
+      // Note entries held on a closed set
+      if (retry_load) begin
+        ent_set_wait_q[retry_load_index] <= 1'b0;
+      end
+      if (s1_set_wait) begin
+        ent_set_wait_q[s1_index_q] <= 1'b1;
+      end
+      if (s0_new) begin
+        ent_set_wait_q[entry_index] <= 1'b0;
+      end
+
+      // Wake the requests held on the set once the served entry's flag is clear
+      set_open_valid_q <= alloc_served && ent_refused_q[flt_answer_index];
+      if (alloc_served) begin
+        set_open_set_q <= ent_line[LineW*flt_answer_index+:SetW];
+      end
+    end
+  end
+
+  // Wake the entries held on the set just opened
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      set_wake[i] = ent_set_wait_q[i] && set_open_valid_q &&
+          (ent_line[LineW*i+:SetW] == set_open_set_q);
     end
   end
 

@@ -16,6 +16,8 @@ module mcb_in_proxy_state #(
     input  wire [$clog2(ENTRIES)-1:0] s1_index,
     input  wire                       retry_load,
     input  wire [$clog2(ENTRIES)-1:0] retry_load_index,
+    input  wire [        ENTRIES-1:0] set_wake,
+    input  wire                       s1_set_requeue,
     // Work taken by the output stages
     input  wire                       req_load,
     input  wire [  $clog2(ENTRIES):0] req_load_index,
@@ -263,7 +265,7 @@ module mcb_in_proxy_state #(
       flt_clear[flt_load_index] = 1'b1;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      retry_wake[i] = ent_waiting[i] && ((ent_grant_wait_q[i] && grant_free_valid) ||
+      retry_wake[i] = ent_waiting[i] && (set_wake[i] || (ent_grant_wait_q[i] && grant_free_valid) ||
           (event_valid && (ent_line[LineW*i+:LineW] == event_line)) ||
           (grant_free_valid && (ent_line[LineW*i+:LineW] == grant_free_addr[47:6])) ||
           (se_local_done_valid && (ent_line[LineW*i+:LineW] == se_local_done_addr[47:6])));
@@ -413,6 +415,9 @@ module mcb_in_proxy_state #(
       // Wake waiting entries and filter retries
       ent_retry_q <= (ent_retry_q & ~retry_clear) | retry_wake;
       if (s1_grant_wait && (grant_free_valid || grant_retire)) begin
+        ent_retry_q[s1_index] <= 1'b1;
+      end
+      if (s1_set_requeue) begin
         ent_retry_q[s1_index] <= 1'b1;
       end
       ent_alloc_wait_q <= ent_alloc_wait_q & ~alloc_wake;
