@@ -1271,6 +1271,22 @@ answered RETRY. An Evict's presence clear is its first filter operation, so a
 later allocation sees it. A victim therefore never has an active transaction
 whose filter operations are still to come.
 
+An allocation answered RETRY closes its set until it has a way. While a set
+has such an allocation, no request of that set activates (ReadShared,
+ReadUnique, CleanUnique, Evict or WriteBack) unless it was woken when the set
+last opened. A request that reaches activation in a closed set is held in its
+proxy entry. When the last allocation of the set that was answered RETRY gets
+a way, the set opens and every request held on it is woken. A woken request
+activates as soon as its line holds allow, even if the set has closed again in
+the meantime, so requests that arrive after the opening cannot overtake it. A
+request that was not woken is held at the next closing like a new one.
+
+An allocation that was answered RETRY before is not refused a victim for a
+request in the proxy's input or activation stage unless that request was
+woken, because no other request of a closed set can activate before its
+answer. It is still refused one for a request of its set that is active
+without its first filter answer.
+
 A back-invalidation of V is not sent while a local-home snoop for V is in the
 snoop table. It waits until that snoop has answered the local home, so the
 snoop's answer can never overtake the victim's WriteBack. A local-home snoop
@@ -1293,6 +1309,45 @@ If no way is eligible, nothing is reserved. The request waits in its proxy
 entry and retries when a transaction in that set ends or another entry's
 first filter operation is answered. A back-invalidation never waits for the
 local home.
+
+The wait of an allocation answered RETRY, from that answer to the answer
+that gives it a way, is bounded with the following terms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Term
+     - Meaning
+   * - R
+     - The round trip L + H + 48 of the die request bound (see `Performance`_).
+   * - n
+     - The allocations of the set that need a way while it is closed: those
+       answered RETRY and those of woken requests, the waiting one included.
+       Every one belongs to a proxy entry, so n is at most 128.
+   * - F
+     - The filter's take bound for one proxy request, 8 cycles with no snoop
+       lookup and 161 cycles under a lookup in every cycle (see
+       `Filter operations under snoop lookups`_).
+   * - T\ :sub:`F`
+     - The wait of one try for the filter, 127 F + 3 cycles. In the proxy's
+       rotating filter pick at most one request of each of the other 127
+       entries goes ahead of it, and the answer follows 3 cycles after the
+       take.
+
+Every transaction of the set that holds a way when the set closes ends within
+R, and no request that was not woken can activate after it. Each allocation
+that gets a way holds it busy or reserved for at most R, through its
+back-invalidation to the decision of its grant. Every freed busy mark wakes
+the waiting allocations, so the 16 ways serve at least 16 of the n
+allocations in each R. An allocation answered RETRY therefore gets its way
+within
+
+  T\ :sub:`alloc` = (1 + ⌈n / 16⌉) R + T\ :sub:`F`
+
+cycles of its first RETRY, whatever requests of the set keep arriving,
+WriteBacks included. The allocation of a request that arrives while the set is
+closed counts in the n of the next closing, not of this one.
 
 Remote snoops at the requesting bridge
 --------------------------------------
@@ -1537,7 +1592,13 @@ the lookup's hold decision cannot lose it.
        WriteBack's presence clear), or another entry's first filter operation
        is answered. If that happened while the allocation was in the filter,
        or the allocation was refused a victim only for a request in the input
-       or activation stage, the allocation is sent again at once.
+       or activation stage, the allocation is sent again at once. The wait is
+       bounded by T\ :sub:`alloc` (see `Back-invalidation`_).
+   * - Remote request held on a closed filter set (an allocation of its set
+       was answered RETRY and has no way yet)
+     - The last such allocation of the set gets a way. The proxy broadcasts
+       the set one cycle after that answer, and every entry held on the set
+       is woken.
 
 A snoop waits for a grant's RELEASE while at most 255 proxy filter requests
 are taken, the RELEASE last, and then 3 cycles for its answer. In the proxy's
@@ -1630,6 +1691,8 @@ Meetings on one line or one resource
        victim
      - The request waits in its proxy entry and retries when a transaction in
        that set ends or another entry's first filter operation is answered.
+       Its set is closed to new activations until it has a way (see
+       `Back-invalidation`_).
    * - Remote snoop and our own pending read of the same line
      - As in the remote-snoop table above, in each state of the read.
    * - SnpUnique arriving between the CompData and the Comp of our own
@@ -2164,6 +2227,16 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   transaction of the local cores and its own allocation's back-invalidation,
   each no longer than its own round trip of L + H + 48 cycles (the four 6-cycle
   budgets of each direction).
+* The die request bound counts one round trip for the request's own
+  allocation. It therefore holds for every request whose allocation gets a way
+  at its first try. An allocation answered RETRY takes T\ :sub:`alloc` instead
+  (see `Back-invalidation`_), so such a request is answered within
+  4 (L + H + 48) + 640 + T\ :sub:`alloc`, which is
+  (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T\ :sub:`F`. The bound
+  5 (L + H + 48) + 640 is kept for it only when the waits on its line leave
+  room for that, for example when its line meets no local-home snoop and no
+  transaction of the local cores. The worst figure in 2S, with all 128 entries
+  in one set, is 13 (L + H + 48) + 640 + T\ :sub:`F`.
 
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43
