@@ -762,7 +762,7 @@ other request there is held by the closed set.
        when the set opens or by a new request in the entry.
    * - Woken (``ent_woken_q``)
      - Set when the set opens on a held entry, cleared when the entry
-       activates, is taken by a local-home snoop or takes a new request.
+       activates or takes a new request.
 
 Entry lines and victim lines are flops, because the activation CAM and the
 snoop engine's lookup (``mcb_in_proxy_cam``) compare them all at once. The

@@ -175,7 +175,6 @@ module mcb_in_proxy #(
   wire                           alloc_refused;
   wire                           alloc_served;
   wire [            ENTRIES-1:0] set_wake;
-  wire                           s1_set_requeue;
 
   // Entry fields
   wire [      ENTRIES*LineW-1:0] ent_line;
@@ -410,7 +409,6 @@ module mcb_in_proxy #(
       .alloc_refused   (alloc_refused),
       .alloc_served    (alloc_served),
       .set_wake        (set_wake),
-      .s1_set_requeue  (s1_set_requeue),
       .s1_index_q      (s1_index_q),
       .s1_line_q       (s1_line_q),
       .s1_link_q       (s1_link_q),
@@ -490,7 +488,6 @@ module mcb_in_proxy #(
       .retry_load             (retry_load),
       .retry_load_index       (retry_load_index),
       .set_wake               (set_wake),
-      .s1_set_requeue         (s1_set_requeue),
       .req_load               (req_load),
       .req_load_index         (req_load_index),
       .req_fire_wd            (req_fire_wd),

@@ -62,7 +62,6 @@ module mcb_in_proxy_accept #(
     input  wire                           alloc_refused,
     input  wire                           alloc_served,
     output reg  [            ENTRIES-1:0] set_wake,
-    output wire                           s1_set_requeue,
     // Activation stage
     output reg  [    $clog2(ENTRIES)-1:0] s1_index_q,
     output reg  [                   41:0] s1_line_q,
@@ -102,15 +101,16 @@ module mcb_in_proxy_accept #(
   // Entries whose allocation was answered RETRY and has no way yet
   reg     [ENTRIES-1:0] ent_refused_q;
   reg     [ENTRIES-1:0] ent_set_wait_q;
-  reg                   s1_new_q;
+  reg     [ENTRIES-1:0] ent_woken_q;
   reg                   s1_set_refused;
-  reg                   s1_set_queued;
+  wire                  s1_woken;
+  wire                  s0_woken;
   wire                  s1_set_closed;
-  wire                  s1_wb;
-  wire                  s0_wb;
   wire                  s1_set_wait;
   reg                   set_open_valid_q;
   reg     [   SetW-1:0] set_open_set_q;
+  reg                   set_open_refused;
+  reg     [ENTRIES-1:0] set_open_match;
 
   integer               i;
 
@@ -172,14 +172,12 @@ module mcb_in_proxy_accept #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
-      s1_new_q   <= 1'b0;
       s1_index_q <= {IndexW{1'b0}};
       s1_line_q  <= {LineW{1'b0}};
       s1_link_q  <= 2'd0;
       s1_op_q    <= 3'd0;
     end else begin
       s1_valid_q <= (s0_new && s0_op_good) || s0_candidate;
-      s1_new_q   <= s0_new;
       if (s0_new) begin
         s1_index_q <= entry_index;
         s1_line_q  <= s0_line;
@@ -208,31 +206,22 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Compare the set with every refused allocation and every entry held on its set
+  // Compare the set with every refused allocation
   always @(*) begin
     s1_set_refused = 1'b0;
-    s1_set_queued  = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (ent_valid[i] && (ent_line[LineW*i+:SetW] == s1_line_q[SetW-1:0])) begin
-        if (ent_refused_q[i]) begin
-          s1_set_refused = 1'b1;
-        end
-        if (ent_set_wait_q[i] && !ent_taken[i] && (i[IndexW-1:0] != s1_index_q)) begin
-          s1_set_queued = 1'b1;
-        end
+      if (ent_valid[i] && ent_refused_q[i] &&
+          (ent_line[LineW*i+:SetW] == s1_line_q[SetW-1:0])) begin
+        s1_set_refused = 1'b1;
       end
     end
   end
 
-  // Send a new request behind the entries held on its set, so it cannot overtake them. With no
-  // refused allocation left it joins the retry pick at once, which serves them in rotation.
-  // Hold no WriteBack. With WriteBacks held, a WriteBack that a local-home snoop had taken was
-  // still presented to the local home under stress, for a cause not yet found.
-  assign s1_wb = (s1_op_q == MCB_LOP_WRITE_BACK[2:0]);
-  assign s0_wb = s0_new ? (s0_op == MCB_LOP_WRITE_BACK) :
-      (ent_op[3*retry_index+:3] == MCB_LOP_WRITE_BACK[2:0]);
-  assign s1_set_closed = !s1_wb && (s1_set_refused || (s1_new_q && s1_set_queued));
-  assign s1_set_requeue = s1_live && !s1_wb && s1_new_q && !s1_set_refused && s1_set_queued;
+  // Hold every request kind in a closed set unless it was woken by the set's last opening. Woken
+  // entries pass a later closing, so requests that arrive after an opening cannot overtake them.
+  assign s1_woken = ent_woken_q[s1_index_q];
+  assign s0_woken = s0_candidate && ent_woken_q[retry_index];
+  assign s1_set_closed = s1_set_refused && !s1_woken;
 
   // Activate when nothing holds the line or its set and a grant entry is free for a read
   assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
@@ -258,14 +247,13 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Skip the activation stages for an ALLOC that was refused before, except for a WriteBack. Its
-  // set stays closed until its own answer, so any other request of the set at s0 or s1 cannot
-  // activate ahead of that answer.
+  // Count only woken requests at s0 and s1 against an ALLOC that was refused before. Its set stays
+  // closed until its own answer, so no other request of the set can activate ahead of it.
   assign check_refused = ent_refused_q[flt_check_tag] && ent_valid[flt_check_tag];
   assign candidate_hit =
-      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) && (!check_refused || s1_wb)) ||
+      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) && (!check_refused || s1_woken)) ||
       ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set) &&
-      (!check_refused || s0_wb));
+      (!check_refused || s0_woken));
   assign first_answer = flt_answer && ent_unmarked_q[flt_answer_index];
 
   always @(posedge clk or negedge rst_n) begin
@@ -298,6 +286,7 @@ module mcb_in_proxy_accept #(
     if (!rst_n) begin
       ent_refused_q    <= {ENTRIES{1'b0}};
       ent_set_wait_q   <= {ENTRIES{1'b0}};
+      ent_woken_q      <= {ENTRIES{1'b0}};
       set_open_valid_q <= 1'b0;
       set_open_set_q   <= {SetW{1'b0}};
     end else begin
@@ -311,18 +300,22 @@ module mcb_in_proxy_accept #(
         ent_refused_q[entry_index] <= 1'b0;
       end
 
-      // Note entries held on a closed set
-      if (retry_load) begin
-        ent_set_wait_q[retry_load_index] <= 1'b0;
-      end
+      // Trade the hold for the woken flag at the opening
+      ent_set_wait_q <= ent_set_wait_q & ~set_wake;
+      ent_woken_q    <= ent_woken_q | set_wake;
       if (s1_set_wait) begin
         ent_set_wait_q[s1_index_q] <= 1'b1;
       end
+      if (s1_activate) begin
+        ent_set_wait_q[s1_index_q] <= 1'b0;
+        ent_woken_q[s1_index_q]    <= 1'b0;
+      end
       if (s0_new) begin
         ent_set_wait_q[entry_index] <= 1'b0;
+        ent_woken_q[entry_index]    <= 1'b0;
       end
 
-      // Wake the requests held on the set once the served entry's flag is clear
+      // Check the served entry's set once its flag is clear
       set_open_valid_q <= alloc_served && ent_refused_q[flt_answer_index];
       if (alloc_served) begin
         set_open_set_q <= ent_line[LineW*flt_answer_index+:SetW];
@@ -330,11 +323,17 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Wake the entries held on the set just opened
+  // Wake the entries held on the set if it has no refused allocation left
   always @(*) begin
+    set_open_refused = 1'b0;
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      set_wake[i] = ent_set_wait_q[i] && set_open_valid_q &&
-          (ent_line[LineW*i+:SetW] == set_open_set_q);
+      set_open_match[i] = ent_valid[i] && (ent_line[LineW*i+:SetW] == set_open_set_q);
+      if (set_open_match[i] && ent_refused_q[i]) begin
+        set_open_refused = 1'b1;
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      set_wake[i] = set_open_valid_q && !set_open_refused && set_open_match[i] && ent_set_wait_q[i];
     end
   end
 

@@ -17,7 +17,6 @@ module mcb_in_proxy_state #(
     input  wire                       retry_load,
     input  wire [$clog2(ENTRIES)-1:0] retry_load_index,
     input  wire [        ENTRIES-1:0] set_wake,
-    input  wire                       s1_set_requeue,
     // Work taken by the output stages
     input  wire                       req_load,
     input  wire [  $clog2(ENTRIES):0] req_load_index,
@@ -415,9 +414,6 @@ module mcb_in_proxy_state #(
       // Wake waiting entries and filter retries
       ent_retry_q <= (ent_retry_q & ~retry_clear) | retry_wake;
       if (s1_grant_wait && (grant_free_valid || grant_retire)) begin
-        ent_retry_q[s1_index] <= 1'b1;
-      end
-      if (s1_set_requeue) begin
         ent_retry_q[s1_index] <= 1'b1;
       end
       ent_alloc_wait_q <= ent_alloc_wait_q & ~alloc_wake;
