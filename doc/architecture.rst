@@ -735,18 +735,17 @@ an unmarked entry's first operation and a freed mark both wake the allocations
 that wait after a RETRY.
 
 A RETRY answer to an allocation sets the entry's refused flag, and a way
-clears it. A set with a refused entry is closed. ``s1`` compares its set with
-the sets of all entries (the low bits of the entry line flops) and holds a
-request of a closed set in its entry with the set-hold flag, whatever its
-kind. An entry with the woken flag is exempt. One cycle after a refused entry
-gets its way, its set is registered and compared with every entry again. If no
-refused entry of that set is left, every entry held on the set is woken into
-the retry pick, trades its set-hold flag for the woken flag and keeps the
-woken flag until it activates. The woken entries are those that waited when
-the set opened, so a request that comes later is held at the next closing
-while every woken one still gets through. The veto check of a refused
-allocation counts only woken requests at ``s0`` and ``s1``, because any
-other request there is held by the closed set.
+clears it. A set with a refused entry is closed to reads. ``s1`` compares its
+set with the sets of all entries (the low bits of the entry line flops) and
+holds a read of a closed set in its entry with the set-hold flag, unless the
+entry has the woken flag. WriteBacks and Evicts are not held. One cycle after a
+refused entry gets its way, its set is registered and compared with every
+entry again. If no refused entry of that set is left, every entry held on the
+set is woken into the retry pick, trades its set-hold flag for the woken flag
+and keeps the woken flag until it activates, so a later closing does not hold
+it again. The veto check of a refused allocation skips reads at ``s0`` and
+``s1`` that are not woken, because the closed set holds them, and still
+counts WriteBacks, Evicts and woken reads there.
 
 .. list-table::
    :header-rows: 1
@@ -756,13 +755,15 @@ other request there is held by the closed set.
      - Set and cleared
    * - Refused (``ent_refused_q``)
      - Set by a RETRY answer to the entry's allocation, cleared by an answer
-       that gives it a way or by a new request in the entry.
+       that gives it a way, by the entry's free or by a new request in the
+       entry.
    * - Set hold (``ent_set_wait_q``)
-     - Set when ``s1`` finds the set closed and the entry not woken, cleared
-       when the set opens or by a new request in the entry.
+     - Set when ``s1`` finds the set closed to a read that is not woken,
+       cleared when the set opens, by the entry's free or by a new request in
+       the entry.
    * - Woken (``ent_woken_q``)
      - Set when the set opens on a held entry, cleared when the entry
-       activates or takes a new request.
+       activates, by the entry's free or by a new request in the entry.
 
 Entry lines and victim lines are flops, because the activation CAM and the
 snoop engine's lookup (``mcb_in_proxy_cam``) compare them all at once. The

@@ -840,3 +840,74 @@ was added after this review and was not part of it.
      - minor
      - Not fixed. The two sets are listed in the README as not yet aligned.
      - ``make formal-faults`` for the proof only
+
+Review of the closed filter set
+-------------------------------
+
+The closing of a filter set behind an allocation answered RETRY was reviewed
+by a reviewer who had no part in it and who read only the requirements, the
+specification and architecture with the change, and the change itself. That
+version held every request kind on a closed set. The rows below were then
+resolved in the specification and the RTL as they stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - J1
+     - 2S: a WriteBack of W held on closed set S is taken by a local-home
+       snoop and its entry is freed. Its set-hold flag was cleared only at the
+       opening or by a new request, so the opening could wake the freed entry
+       and present the old WriteBack data to the local home.
+     - major
+     - WriteBacks and Evicts are no longer held on a set. The set-hold, woken
+       and refused flags are cleared by the entry's free, the opening's wake is
+       gated by the entry's valid bit, and ``a_free_no_flags`` checks that no
+       free entry has one.
+     - ``a_free_no_flags`` in ``mcb_in_proxy_accept_sva``
+   * - J2
+     - The performance table keeps 5 (L + H + 48) + 640 for a die request
+       under any load, while the changed bullet narrowed it to special cases
+       and gave a worst figure far above it.
+     - minor
+     - The bound stays as the target. The specification says that a request
+       held on a closed set or refused a way can exceed it, and the README
+       lists the miss with the specification's terms and the longest wait
+       measured.
+     - ``test_bridge_2s_crowded_wait.py``
+   * - J3
+     - The wait of a refused allocation counted one try as 127 F + 3, a way's
+       hold as one round trip to the grant decision, and left out the retry
+       try of each round, the RELEASE try, the woken requests and their veto
+       windows.
+     - minor
+     - The bound now uses one try of 255 F + 3, a way's hold B of two round
+       trips and the RELEASE try, one retry try a round, the woken reads in n
+       and a count w of veto windows.
+     - none
+   * - J4
+     - An Evict held on a closed set missed the 16-edge Comp rule on an idle
+       link, a held read waited for its set to open without a stated bound,
+       and the texts "every request goes to the local home at once" and "no
+       hold waits for anything that needs the local home" no longer held.
+     - minor
+     - Evicts and WriteBacks are not held. Each remote copy of a line sends at
+       most one, and no read of a closed set makes a new copy, so their veto
+       windows are counted in w. The wait of a held read and both texts are
+       restated.
+     - none
+   * - J5
+     - A read that arrives after an opening, while woken reads of the set
+       have not yet activated, finds no refused allocation and activates. It
+       competes with the woken reads for ways, contrary to the claim that it
+       cannot overtake them.
+     - minor
+     - The claim is removed. Such a read activates beside the woken ones and
+       counts in the n of the same closing. A woken read is never held on its
+       set again.
+     - none

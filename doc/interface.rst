@@ -1105,8 +1105,10 @@ up to two phases, always in this order.
   both presented as ReadUnique.
 
 Let P' be the set of present sockets other than Q. In 2S, P' is always empty,
-every request goes to the local home at once, the filter allocation runs in
-parallel, and the grant to Q waits for the allocation. In 4S the decision is
+every request goes to the local home when it activates (a read held on a
+closed filter set activates later, see `Back-invalidation`_), the filter
+allocation runs in parallel, and the grant to Q waits for the allocation. In
+4S the decision is
 made from the filter's presence for the line, read before the request is
 presented or a remote phase starts. A read with P' empty then goes on as in
 2S, presented to the local home with its allocation in parallel.
@@ -1271,21 +1273,23 @@ answered RETRY. An Evict's presence clear is its first filter operation, so a
 later allocation sees it. A victim therefore never has an active transaction
 whose filter operations are still to come.
 
-An allocation answered RETRY closes its set until it has a way. While a set
-has such an allocation, no request of that set activates (ReadShared,
-ReadUnique, CleanUnique, Evict or WriteBack) unless it was woken when the set
-last opened. A request that reaches activation in a closed set is held in its
-proxy entry. When the last allocation of the set that was answered RETRY gets
-a way, the set opens and every request held on it is woken. A woken request
-activates as soon as its line holds allow, even if the set has closed again in
-the meantime, so requests that arrive after the opening cannot overtake it. A
-request that was not woken is held at the next closing like a new one.
+An allocation answered RETRY closes its set to reads until it has a way.
+While a set has such an allocation, a ReadShared, ReadUnique or CleanUnique of
+that set that reaches activation is held in its proxy entry, unless it was
+woken when the set last opened. When the last allocation of the set that was
+answered RETRY gets a way, the set opens and every read held on it is woken. A
+woken read activates as soon as its line holds allow, even if the set has
+closed again, so it is never held on its set twice in a row. A read that
+arrives while woken reads of its set have not yet activated can activate
+beside them. WriteBacks and Evicts are never held on a set. Each remote copy
+of a line can send at most one of them, and no read of a closed set activates
+to make a new copy, except a woken one.
 
 An allocation that was answered RETRY before is not refused a victim for a
-request in the proxy's input or activation stage unless that request was
-woken, because no other request of a closed set can activate before its
-answer. It is still refused one for a request of its set that is active
-without its first filter answer.
+read in the proxy's input or activation stage unless that read was woken,
+because no other read of a closed set can activate before its answer. It is
+still refused one for a WriteBack or Evict there, and for any request of its
+set that is active without its first filter answer.
 
 A back-invalidation of V is not sent while a local-home snoop for V is in the
 snoop table. It waits until that snoop has answered the local home, so the
@@ -1321,33 +1325,49 @@ that gives it a way, is bounded with the following terms.
      - Meaning
    * - R
      - The round trip L + H + 48 of the die request bound (see `Performance`_).
-   * - n
-     - The allocations of the set that need a way while it is closed: those
-       answered RETRY and those of woken requests, the waiting one included.
-       Every one belongs to a proxy entry, so n is at most 128.
    * - F
      - The filter's take bound for one proxy request, 8 cycles with no snoop
        lookup and 161 cycles under a lookup in every cycle (see
        `Filter operations under snoop lookups`_).
    * - T\ :sub:`F`
-     - The wait of one try for the filter, 127 F + 3 cycles. In the proxy's
-       rotating filter pick at most one request of each of the other 127
-       entries goes ahead of it, and the answer follows 3 cycles after the
-       take.
+     - One try, 255 F + 3 cycles. In the proxy's rotating filter pick at most
+       one request and one WriteBack offer of each other entry go ahead of a
+       request, and the answer follows 3 cycles after the take.
+   * - B
+     - The longest time one transaction holds a way busy or reserved,
+       2 R + T\ :sub:`F`. A read's way is reserved through its
+       back-invalidation, which can also wait for a local-home snoop of the
+       victim, each counted as one round trip as in the die request bound. It
+       then stays busy until the filter answers the read's RELEASE, one try
+       after the grant is decided. A WriteBack's mark ends at its presence
+       clear, within the same time.
+   * - n
+     - The allocations of the set that need a way while it is closed: those
+       answered RETRY, those of woken reads and those of reads that activate
+       beside the woken ones, the waiting one included. Every one belongs to a
+       proxy entry, so n is at most 128.
+   * - w
+     - The veto windows of the closing: one for each request of the set that
+       is active without its first filter answer when the set closes, each
+       woken read and each read that activates beside them, and each WriteBack
+       or Evict of the set that activates while it is closed. The last are at
+       most one for each remote copy of a line of the set, 16 for each remote
+       socket, plus one for each read of the set granted while it is closed.
 
-Every transaction of the set that holds a way when the set closes ends within
-R, and no request that was not woken can activate after it. Each allocation
-that gets a way holds it busy or reserved for at most R, through its
-back-invalidation to the decision of its grant. Every freed busy mark wakes
-the waiting allocations, so the 16 ways serve at least 16 of the n
-allocations in each R. An allocation answered RETRY therefore gets its way
-within
+A veto window lasts one try, and the answer that ends it wakes the waiting
+allocations. Every transaction of the set that holds a way when the set
+closes ends within B, and each allocation that gets a way holds it for at most
+B. Every freed busy mark wakes the waiting allocations, and each retry takes
+one more try, so the 16 ways serve at least 16 of the n allocations in each
+B + T\ :sub:`F`. An allocation answered RETRY therefore gets its way within
 
-  T\ :sub:`alloc` = (1 + ⌈n / 16⌉) R + T\ :sub:`F`
+  T\ :sub:`alloc` = (w + 1) T\ :sub:`F` + ⌈n / 16⌉ (B + T\ :sub:`F`)
 
-cycles of its first RETRY, whatever requests of the set keep arriving,
-WriteBacks included. The allocation of a request that arrives while the set is
-closed counts in the n of the next closing, not of this one.
+cycles of its first RETRY, whatever requests of the set keep arriving. A read
+held on a closed set waits for the set to open, which is at most the
+T\ :sub:`alloc` of the last refused allocation of the set, and is then
+woken. Its own allocation is sent at its activation and can be answered RETRY
+in turn.
 
 Remote snoops at the requesting bridge
 --------------------------------------
@@ -1473,8 +1493,10 @@ Holds on one line
 -----------------
 
 These rules decide what waits when transactions and snoops meet on line L at
-the home bridge. No hold waits for anything that needs the local home, and
-every hold ends when RSP and DAT traffic drains.
+the home bridge. No hold on a line waits for anything that needs the local
+home, and every hold ends when RSP and DAT traffic drains. A read held on a
+closed filter set can wait for reads whose grants need the local home, but the
+local home never waits for it, because it has not been presented.
 
 .. list-table::
    :header-rows: 1
@@ -1594,10 +1616,10 @@ the lookup's hold decision cannot lose it.
        or the allocation was refused a victim only for a request in the input
        or activation stage, the allocation is sent again at once. The wait is
        bounded by T\ :sub:`alloc` (see `Back-invalidation`_).
-   * - Remote request held on a closed filter set (an allocation of its set
+   * - Remote read held on a closed filter set (an allocation of its set
        was answered RETRY and has no way yet)
      - The last such allocation of the set gets a way. The proxy broadcasts
-       the set one cycle after that answer, and every entry held on the set
+       the set one cycle after that answer, and every read held on the set
        is woken.
 
 A snoop waits for a grant's RELEASE while at most 255 proxy filter requests
@@ -1691,7 +1713,7 @@ Meetings on one line or one resource
        victim
      - The request waits in its proxy entry and retries when a transaction in
        that set ends or another entry's first filter operation is answered.
-       Its set is closed to new activations until it has a way (see
+       Its set is closed to new reads until it has a way (see
        `Back-invalidation`_).
    * - Remote snoop and our own pending read of the same line
      - As in the remote-snoop table above, in each state of the read.
@@ -2228,15 +2250,12 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   each no longer than its own round trip of L + H + 48 cycles (the four 6-cycle
   budgets of each direction).
 * The die request bound counts one round trip for the request's own
-  allocation. It therefore holds for every request whose allocation gets a way
-  at its first try. An allocation answered RETRY takes T\ :sub:`alloc` instead
-  (see `Back-invalidation`_), so such a request is answered within
-  4 (L + H + 48) + 640 + T\ :sub:`alloc`, which is
-  (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T\ :sub:`F`. The bound
-  5 (L + H + 48) + 640 is kept for it only when the waits on its line leave
-  room for that, for example when its line meets no local-home snoop and no
-  transaction of the local cores. The worst figure in 2S, with all 128 entries
-  in one set, is 13 (L + H + 48) + 640 + T\ :sub:`F`.
+  allocation, so it covers a request whose allocation gets a way at its first
+  try. A request whose read is held on a closed filter set, or whose
+  allocation is answered RETRY, can wait longer by the closed-set wait and
+  T\ :sub:`alloc` given under `Back-invalidation`_. The bound
+  5 (L + H + 48) + 640 is therefore not met for such a request when many
+  allocations of one filter set need ways at once.
 
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43

@@ -14,6 +14,7 @@ module mcb_in_proxy_accept_sva #(
     input logic [            ENTRIES-1:0] ent_taken,
     input logic [         ENTRIES*42-1:0] ent_line,
     input logic                           s1_activate,
+    input logic                           s1_read,
     input logic                           s1_set_refused,
     input logic                           s1_woken,
     input logic                           s1_set_wait,
@@ -47,14 +48,22 @@ module mcb_in_proxy_accept_sva #(
   a_answer_one_kind :
   assert property (@(posedge clk) disable iff (!checking) !(alloc_refused && alloc_served));
 
-  // Only a woken entry activates in a closed set, and a held entry is never the refused one
+  // Only a woken read activates in a closed set, and a held entry is never the refused one
   a_closed_set_holds :
-  assert property (@(posedge clk) disable iff (!checking) s1_activate && s1_set_refused |-> s1_woken);
+  assert property (@(posedge clk) disable iff (!checking)
+      s1_activate && s1_set_refused && s1_read |-> s1_woken);
+  a_held_read_only :
+  assert property (@(posedge clk) disable iff (!checking) s1_set_wait |-> s1_read);
   a_held_not_refused :
   assert property (@(posedge clk) disable iff (!checking) s1_set_wait |-> !ent_refused[s1_index]);
   a_held_noted :
   assert property (@(posedge clk) disable iff (!checking)
       s1_set_wait |=> ent_set_wait[held_index_q]);
+
+  // A free entry carries no flag of the closed set
+  a_free_no_flags :
+  assert property (@(posedge clk) disable iff (!checking)
+      ((ent_refused | ent_set_wait | ent_woken) & ~ent_valid) == '0);
 
   // Held and woken are exclusive, and woken ends at activation
   a_woken_not_held :
@@ -107,6 +116,7 @@ bind mcb_in_proxy_accept mcb_in_proxy_accept_sva #(
     .ent_taken     (ent_taken),
     .ent_line      (ent_line),
     .s1_activate   (s1_activate),
+    .s1_read       (s1_read),
     .s1_set_refused(s1_set_refused),
     .s1_woken      (s1_woken),
     .s1_set_wait   (s1_set_wait),
