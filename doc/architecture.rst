@@ -735,17 +735,16 @@ an unmarked entry's first operation and a freed mark both wake the allocations
 that wait after a RETRY.
 
 A RETRY answer to an allocation sets the entry's refused flag, and a way
-clears it. A set with a refused entry is closed to reads. ``s1`` compares its
-set with the sets of all entries (the low bits of the entry line flops) and
-holds a read of a closed set in its entry with the set-hold flag, unless the
-entry has the woken flag. WriteBacks and Evicts are not held. One cycle after a
-refused entry gets its way, its set is registered and compared with every
+clears it. A set with a refused entry is closed. ``s1`` compares its set with
+the sets of all entries (the low bits of the entry line flops) and holds a
+request of a closed set in its entry with the set-hold flag, whatever its
+kind, unless the entry has the woken flag. One cycle after a refused entry
+gets its way, its set is registered and compared with every
 entry again. If no refused entry of that set is left, every entry held on the
 set is woken into the retry pick, trades its set-hold flag for the woken flag
 and keeps the woken flag until it activates, so a later closing does not hold
-it again. The veto check of a refused allocation skips reads at ``s0`` and
-``s1`` that are not woken, because the closed set holds them, and still
-counts WriteBacks, Evicts and woken reads there.
+it again. The veto check of a refused allocation counts only woken requests
+at ``s0`` and ``s1``, because the closed set holds any other request there.
 
 .. list-table::
    :header-rows: 1
@@ -758,7 +757,7 @@ counts WriteBacks, Evicts and woken reads there.
        that gives it a way, by the entry's free or by a new request in the
        entry.
    * - Set hold (``ent_set_wait_q``)
-     - Set when ``s1`` finds the set closed to a read that is not woken,
+     - Set when ``s1`` finds the set closed and the entry not woken,
        cleared when the set opens, by the entry's free or by a new request in
        the entry.
    * - Woken (``ent_woken_q``)

@@ -846,9 +846,8 @@ Review of the closed filter set
 
 The closing of a filter set behind an allocation answered RETRY was reviewed
 by a reviewer who had no part in it and who read only the requirements, the
-specification and architecture with the change, and the change itself. That
-version held every request kind on a closed set. The rows below were then
-resolved in the specification and the RTL as they stand.
+specification and architecture with the change, and the change itself. The
+rows below were then resolved in the specification and the RTL as they stand.
 
 .. list-table::
    :header-rows: 1
@@ -865,10 +864,11 @@ resolved in the specification and the RTL as they stand.
        opening or by a new request, so the opening could wake the freed entry
        and present the old WriteBack data to the local home.
      - major
-     - WriteBacks and Evicts are no longer held on a set. The set-hold, woken
-       and refused flags are cleared by the entry's free, the opening's wake is
-       gated by the entry's valid bit, and ``a_free_no_flags`` checks that no
-       free entry has one.
+     - The opening's wake was already gated by the entry's valid bit, and a
+       taken entry never retries, so the freed WriteBack was not woken in the
+       RTL. The set-hold, woken and refused flags are now also cleared by the
+       entry's free, and ``a_free_no_flags`` checks that no free entry has
+       one.
      - ``a_free_no_flags`` in ``mcb_in_proxy_accept_sva``
    * - J2
      - The performance table keeps 5 (L + H + 48) + 640 for a die request
@@ -896,10 +896,12 @@ resolved in the specification and the RTL as they stand.
        and the texts "every request goes to the local home at once" and "no
        hold waits for anything that needs the local home" no longer held.
      - minor
-     - Evicts and WriteBacks are not held. Each remote copy of a line sends at
-       most one, and no read of a closed set makes a new copy, so their veto
-       windows are counted in w. The wait of a held read and both texts are
-       restated.
+     - The Evict's 16-edge rule now excepts an Evict held on a closed set,
+       the wait of a held request is stated with the set's opening, and both
+       texts are restated. A form that held reads only and let WriteBacks and
+       Evicts through was built and run. The crowded-set case then missed its
+       bound (a ReadShared of the watched line waited over 1,140 edges), and
+       the cause was not traced, so every kind stays held.
      - none
    * - J5
      - A read that arrives after an opening, while woken reads of the set
@@ -907,7 +909,7 @@ resolved in the specification and the RTL as they stand.
        competes with the woken reads for ways, contrary to the claim that it
        cannot overtake them.
      - minor
-     - The claim is removed. Such a read activates beside the woken ones and
-       counts in the n of the same closing. A woken read is never held on its
-       set again.
+     - The claim is removed. Such a request activates beside the woken ones
+       and counts in the n and w of the same closing. A woken request is never
+       held on its set twice in a row.
      - none

@@ -1105,7 +1105,7 @@ up to two phases, always in this order.
   both presented as ReadUnique.
 
 Let P' be the set of present sockets other than Q. In 2S, P' is always empty,
-every request goes to the local home when it activates (a read held on a
+every request goes to the local home when it activates (a request held on a
 closed filter set activates later, see `Back-invalidation`_), the filter
 allocation runs in parallel, and the grant to Q waits for the allocation. In
 4S the decision is
@@ -1234,7 +1234,8 @@ CA-B WriteBack with Q's line. It first looks Q up in the filter, which marks the
 line's way busy, and the presence clear is written when the WriteBack is
 presented. An Evict clears Q's presence and is answered Comp with no home
 phase. On an idle link the Comp is carried by a ``phy_tx_flit`` sampled no more
-than 16 rising edges after the ``phy_rx_flit`` that carries the Evict.
+than 16 rising edges after the ``phy_rx_flit`` that carries the Evict, unless
+the Evict is held on a closed filter set (see `Back-invalidation`_).
 The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
@@ -1273,23 +1274,21 @@ answered RETRY. An Evict's presence clear is its first filter operation, so a
 later allocation sees it. A victim therefore never has an active transaction
 whose filter operations are still to come.
 
-An allocation answered RETRY closes its set to reads until it has a way.
-While a set has such an allocation, a ReadShared, ReadUnique or CleanUnique of
-that set that reaches activation is held in its proxy entry, unless it was
-woken when the set last opened. When the last allocation of the set that was
-answered RETRY gets a way, the set opens and every read held on it is woken. A
-woken read activates as soon as its line holds allow, even if the set has
-closed again, so it is never held on its set twice in a row. A read that
-arrives while woken reads of its set have not yet activated can activate
-beside them. WriteBacks and Evicts are never held on a set. Each remote copy
-of a line can send at most one of them, and no read of a closed set activates
-to make a new copy, except a woken one.
+An allocation answered RETRY closes its set until it has a way. While a set
+has such an allocation, a request of that set that reaches activation
+(ReadShared, ReadUnique, CleanUnique, Evict or WriteBack) is held in its proxy
+entry, unless it was woken when the set last opened. When the last allocation
+of the set that was answered RETRY gets a way, the set opens and every request
+held on it is woken. A woken request activates as soon as its line holds
+allow, even if the set has closed again, so it is never held on its set twice
+in a row. A request that arrives while woken requests of its set have not yet
+activated can activate beside them.
 
 An allocation that was answered RETRY before is not refused a victim for a
-read in the proxy's input or activation stage unless that read was woken,
-because no other read of a closed set can activate before its answer. It is
-still refused one for a WriteBack or Evict there, and for any request of its
-set that is active without its first filter answer.
+request in the proxy's input or activation stage unless that request was
+woken, because no other request of a closed set can activate before its
+answer. It is still refused one for a request of its set that is active
+without its first filter answer.
 
 A back-invalidation of V is not sent while a local-home snoop for V is in the
 snoop table. It waits until that snoop has answered the local home, so the
@@ -1348,11 +1347,9 @@ that gives it a way, is bounded with the following terms.
        proxy entry, so n is at most 128.
    * - w
      - The veto windows of the closing: one for each request of the set that
-       is active without its first filter answer when the set closes, each
-       woken read and each read that activates beside them, and each WriteBack
-       or Evict of the set that activates while it is closed. The last are at
-       most one for each remote copy of a line of the set, 16 for each remote
-       socket, plus one for each read of the set granted while it is closed.
+       is active without its first filter answer when the set closes, and one
+       for each woken request and each request that activates beside them.
+       Each is a proxy entry, so w is at most 128.
 
 A veto window lasts one try, and the answer that ends it wakes the waiting
 allocations. Every transaction of the set that holds a way when the set
@@ -1363,11 +1360,11 @@ B + T\ :sub:`F`. An allocation answered RETRY therefore gets its way within
 
   T\ :sub:`alloc` = (w + 1) T\ :sub:`F` + ⌈n / 16⌉ (B + T\ :sub:`F`)
 
-cycles of its first RETRY, whatever requests of the set keep arriving. A read
-held on a closed set waits for the set to open, which is at most the
+cycles of its first RETRY, whatever requests of the set keep arriving. A
+request held on a closed set waits for the set to open, which is at most the
 T\ :sub:`alloc` of the last refused allocation of the set, and is then
-woken. Its own allocation is sent at its activation and can be answered RETRY
-in turn.
+woken. A read's own allocation is sent at its activation and can be answered
+RETRY in turn.
 
 Remote snoops at the requesting bridge
 --------------------------------------
@@ -1494,7 +1491,7 @@ Holds on one line
 
 These rules decide what waits when transactions and snoops meet on line L at
 the home bridge. No hold on a line waits for anything that needs the local
-home, and every hold ends when RSP and DAT traffic drains. A read held on a
+home, and every hold ends when RSP and DAT traffic drains. A request held on a
 closed filter set can wait for reads whose grants need the local home, but the
 local home never waits for it, because it has not been presented.
 
@@ -1616,10 +1613,10 @@ the lookup's hold decision cannot lose it.
        or the allocation was refused a victim only for a request in the input
        or activation stage, the allocation is sent again at once. The wait is
        bounded by T\ :sub:`alloc` (see `Back-invalidation`_).
-   * - Remote read held on a closed filter set (an allocation of its set
+   * - Remote request held on a closed filter set (an allocation of its set
        was answered RETRY and has no way yet)
      - The last such allocation of the set gets a way. The proxy broadcasts
-       the set one cycle after that answer, and every read held on the set
+       the set one cycle after that answer, and every request held on the set
        is woken.
 
 A snoop waits for a grant's RELEASE while at most 255 proxy filter requests
@@ -1713,7 +1710,7 @@ Meetings on one line or one resource
        victim
      - The request waits in its proxy entry and retries when a transaction in
        that set ends or another entry's first filter operation is answered.
-       Its set is closed to new reads until it has a way (see
+       Its set is closed to new activations until it has a way (see
        `Back-invalidation`_).
    * - Remote snoop and our own pending read of the same line
      - As in the remote-snoop table above, in each state of the read.
@@ -2251,8 +2248,8 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   budgets of each direction).
 * The die request bound counts one round trip for the request's own
   allocation, so it covers a request whose allocation gets a way at its first
-  try. A request whose read is held on a closed filter set, or whose
-  allocation is answered RETRY, can wait longer by the closed-set wait and
+  try. A request that is held on a closed filter set, or whose allocation is
+  answered RETRY, can wait longer by the closed-set wait and
   T\ :sub:`alloc` given under `Back-invalidation`_. The bound
   5 (L + H + 48) + 640 is therefore not met for such a request when many
   allocations of one filter set need ways at once.

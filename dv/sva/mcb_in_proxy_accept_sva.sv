@@ -14,7 +14,6 @@ module mcb_in_proxy_accept_sva #(
     input logic [            ENTRIES-1:0] ent_taken,
     input logic [         ENTRIES*42-1:0] ent_line,
     input logic                           s1_activate,
-    input logic                           s1_read,
     input logic                           s1_set_refused,
     input logic                           s1_woken,
     input logic                           s1_set_wait,
@@ -48,12 +47,9 @@ module mcb_in_proxy_accept_sva #(
   a_answer_one_kind :
   assert property (@(posedge clk) disable iff (!checking) !(alloc_refused && alloc_served));
 
-  // Only a woken read activates in a closed set, and a held entry is never the refused one
+  // Only a woken entry activates in a closed set, and a held entry is never the refused one
   a_closed_set_holds :
-  assert property (@(posedge clk) disable iff (!checking)
-      s1_activate && s1_set_refused && s1_read |-> s1_woken);
-  a_held_read_only :
-  assert property (@(posedge clk) disable iff (!checking) s1_set_wait |-> s1_read);
+  assert property (@(posedge clk) disable iff (!checking) s1_activate && s1_set_refused |-> s1_woken);
   a_held_not_refused :
   assert property (@(posedge clk) disable iff (!checking) s1_set_wait |-> !ent_refused[s1_index]);
   a_held_noted :
@@ -116,7 +112,6 @@ bind mcb_in_proxy_accept mcb_in_proxy_accept_sva #(
     .ent_taken     (ent_taken),
     .ent_line      (ent_line),
     .s1_activate   (s1_activate),
-    .s1_read       (s1_read),
     .s1_set_refused(s1_set_refused),
     .s1_woken      (s1_woken),
     .s1_set_wait   (s1_set_wait),

@@ -105,8 +105,6 @@ module mcb_in_proxy_accept #(
   reg                   s1_set_refused;
   wire                  s1_woken;
   wire                  s0_woken;
-  wire    [        2:0] s0_retry_op;
-  wire                  s0_held_kind;
   wire                  s1_set_closed;
   wire                  s1_set_wait;
   reg                   set_open_valid_q;
@@ -219,19 +217,15 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Hold a read in a closed set unless it was woken by the set's last opening. Woken entries pass
-  // a later closing, so they cannot be held again. WriteBacks and Evicts are never held, because
-  // each remote copy of a line of the set can send at most one of them.
-  assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
-      (s1_op_q == MCB_LOP_READ_UNIQUE[2:0]) || (s1_op_q == MCB_LOP_CLEAN_UNIQUE[2:0]);
-  assign s0_retry_op = ent_op[3*retry_index+:3];
-  assign s0_held_kind = s0_new ? s0_read : ((s0_retry_op == MCB_LOP_READ_SHARED[2:0]) ||
-      (s0_retry_op == MCB_LOP_READ_UNIQUE[2:0]) || (s0_retry_op == MCB_LOP_CLEAN_UNIQUE[2:0]));
+  // Hold every request kind in a closed set unless it was woken by the set's last opening. Woken
+  // entries pass a later closing, so they are never held twice in a row.
   assign s1_woken = ent_woken_q[s1_index_q];
   assign s0_woken = s0_candidate && ent_woken_q[retry_index];
-  assign s1_set_closed = s1_set_refused && s1_read && !s1_woken;
+  assign s1_set_closed = s1_set_refused && !s1_woken;
 
   // Activate when nothing holds the line or its set and a grant entry is free for a read
+  assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
+      (s1_op_q == MCB_LOP_READ_UNIQUE[2:0]) || (s1_op_q == MCB_LOP_CLEAN_UNIQUE[2:0]);
   assign s1_live = s1_valid_q && ent_valid[s1_index_q] && !ent_active[s1_index_q] &&
       !ent_taken[s1_index_q] && !(take_valid && (take_index == s1_index_q));
   assign s1_activate = s1_live && !s1_active_hit && !s1_victim_hit && !grant_hold &&
@@ -253,14 +247,13 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Skip reads at s0 and s1 that are not woken for an ALLOC that was refused before. Its set stays
-  // closed to them until its own answer, so they cannot activate ahead of it.
+  // Count only woken requests at s0 and s1 against an ALLOC that was refused before. Its set stays
+  // closed until its own answer, so no other request of the set can activate ahead of it.
   assign check_refused = ent_refused_q[flt_check_tag] && ent_valid[flt_check_tag];
   assign candidate_hit =
-      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) &&
-      (!check_refused || !s1_read || s1_woken)) ||
+      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) && (!check_refused || s1_woken)) ||
       ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set) &&
-      (!check_refused || !s0_held_kind || s0_woken));
+      (!check_refused || s0_woken));
   assign first_answer = flt_answer && ent_unmarked_q[flt_answer_index];
 
   always @(posedge clk or negedge rst_n) begin
