@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from test_bridge_2s_fairness import request_bound  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -172,13 +172,4 @@ async def test_crowded_clean_unique(dut):
 TEST_NAMES = ["test_crowded_clean_unique"]
 
 # One pytest case per cocotb test, each run from the shared 2S build
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_crowded_clean_unique": KnownFailure(
-        "the CleanUnique's filter allocation is answered RETRY at every try while the stream keeps other requests "
-        "of the set active without their first filter answer, so no victim is given and no bound holds",
-        r"ERROR .* CleanUnique of line 0x402c7 \(txnid \d+\) accepted at edge 3908 is not answered after 1140 "
-        r"edges, the die request bound$"),
-}
-
-test_bridge_2s_crowded_wait = bridge_2s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_2s_crowded_wait = bridge_2s_cases(__name__, TEST_NAMES)

@@ -114,7 +114,7 @@ Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
 - Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request other than a WriteBack whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp, by a WriteData beat with `dirty` = 0 or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, held behind a partly answered request, or sent to the die). A WriteBack whose beat arrives with `dirty` = 0, because the die's snoop answer carried its data first, gets its Comp from the bridge and is not sent on the link, so no die answer waits for REQ progress. That Comp carries `err` = 1 when the WriteBack's link has gone DOWN by the time the Comp leaves the tracker. The `state` field of WriteData is unused, so a die that sends every beat with `dirty` = 1 and `state` = 0 is served as before. Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come. An allocation answered RETRY closes its set to reads, Evicts and WriteBacks until it has a way, the requests held on the set are woken when no refused allocation of it is left, and a woken request passes a later closing, so a refused allocation has a stated bound whatever requests of the set keep arriving.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
@@ -151,6 +151,7 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
+| Die request in a crowded filter set, 4 CleanUniques crossing back-invalidations of their line, local home granting them in 50 cycles and the stream in 20, L = 2 | 5 (L + H + 48) + 640 = 1,140 cycles for the CleanUniques | 497 cycles at worst (477, 277, 411, 497), 673 over all 1,225 die requests of the stream | `make test` (`test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,076 cycles (CleanUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
@@ -234,8 +235,7 @@ Failing tests:
 - `test_bridge_2s_malformed.py::test_malformed_unknown_opcode`: with the transmitter's snoop order, the malformed flit from socket 1 carries a SNP and a SnpResp, and after it socket 0's read of line 0x40008 and the local home's snoop of that line never complete. The case leaves alone the lines that were busy at the drop and the lines that dropped requests and snoops name, but a SnpResp names no line. Whether the read waits on the snoop whose answer was dropped, which the specification lets hang until reset, or on a fault is not yet traced. The case passed before the transmitter change, with another pair of dropped messages.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
-- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
-- `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
+- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). The set has 16 ways and turns over about 16 allocations in each round trip, so requests queue for ways, and socket 1's ReadShared of line 0x722b3, accepted at edge 249, is still open at the 1,160-cycle die request bound. Run with the watchdog raised, the same stimulus ends every request, the longest after 1,345 cycles and 28 of 547 beyond 1,160. That is within the bound the specification now states for an allocation answered RETRY, (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, but not within 5 (L + H + 48) + 640.
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
@@ -246,7 +246,7 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
+- Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
@@ -282,7 +282,7 @@ Mutants and other weaknesses:
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, `test_crowded_set_steady_reads` still failed, and the 2S stress seed 14 stopped at the proxy checker's `a_free_after_grant`, whose cause was not found, so it is not merged.
+- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof, and the checker's `a_held_has_opening`, `a_closed_set_holds` and `a_wake_sets_woken` have not been shown to fire on a planted fault.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
