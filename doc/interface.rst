@@ -1360,11 +1360,12 @@ B + T\ :sub:`F`. An allocation answered RETRY therefore gets its way within
 
   T\ :sub:`alloc` = (w + 1) T\ :sub:`F` + ⌈n / 16⌉ (B + T\ :sub:`F`)
 
-cycles of its first RETRY, whatever requests of the set keep arriving. A
-request held on a closed set waits for the set to open, which is at most the
-T\ :sub:`alloc` of the last refused allocation of the set, and is then
-woken. A read's own allocation is sent at its activation and can be answered
-RETRY in turn.
+cycles of its first RETRY, whatever requests of the set keep arriving. In 4S
+a read goes to the local home only after its back-invalidation or remote
+phase, so B there is 3 R + T\ :sub:`F`. A request held on a closed set waits
+for the set to open, which is at most the T\ :sub:`alloc` of the last refused
+allocation of the set, and is then woken. A read's own allocation is sent at
+its activation and can be answered RETRY in turn.
 
 Remote snoops at the requesting bridge
 --------------------------------------

@@ -132,8 +132,9 @@ TEST_NAMES = ["test_crowded_set_two_senders"]
 KNOWN_FAILURES = {
     "test_crowded_set_two_senders": KnownFailure(
         "socket 1's CleanUnique of line 0x452c5, sent at edge 1,157 into steady traffic from sockets 1 and 2 over "
-        "one filter set of home 0, has no CompData within the 1,096-edge die request bound, because its filter "
-        "allocation in the crowded set can be answered RETRY at every try (the victim veto)",
+        "one filter set of home 0, has no CompData within the 1,096-edge bound the case applies; with the bound "
+        "raised it completes after 2,293 edges, because the set's allocations queue for its 16 ways and a 4S read "
+        "holds its way through a back-invalidation or remote phase and then its home phase",
         r"^\s*5635\.75ns ERROR .* socket 1's CleanUnique of line X = 0x452c5, sent at edge 1157, has no CompData "
         r"after 1096 edges, the die request bound$"),
 }

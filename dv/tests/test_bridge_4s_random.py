@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
 from tlm.bench4s import LINKS, SOCKETS, Bench4, home_line  # noqa: E402
 from tlm.stress import Corruption, TransactionAges, finish_random, pressure_lines, random_traffic  # noqa: E402
 
@@ -72,21 +72,6 @@ async def test_random_three_hop(dut):
 
 TEST_NAMES = ["test_random_three_hop"]
 SEEDS = {"test_random_three_hop": (5, 21)}
-# Seeds that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_random_three_hop": {
-        5: KnownFailure("the transaction watchdog fires at edge 4,925: socket 2's ReadShared of line 0x1ca009, open "
-                        "since edge 279, is in a crowded set whose filter allocations can be answered RETRY at every "
-                        "try (the victim veto), which is the likely cause, not yet confirmed",
-                        r"^\s*12313\.25ns ERROR .* die request of socket 2 \(txnid 532, line 0x1ca009, op 0\) open "
-                        r"since edge 279, longer than the 4640-edge transaction watchdog$"),
-        21: KnownFailure("the transaction watchdog fires at edge 4,973: socket 0's ReadShared of line 0x14300a, open "
-                         "since edge 323, is in a crowded set whose filter allocations can be answered RETRY at "
-                         "every try (the victim veto), which is the likely cause, not yet confirmed",
-                         r"^\s*12433\.25ns ERROR .* die request of socket 0 \(txnid 25, line 0x14300a, op 0\) open "
-                         r"since edge 323, longer than the 4640-edge transaction watchdog$"),
-    },
-}
 
 # One pytest case per cocotb test and seed, each run from the shared 4S build
-test_bridge_4s_random = bridge_4s_cases(__name__, TEST_NAMES, seeds=SEEDS, known_failures=KNOWN_FAILURES)
+test_bridge_4s_random = bridge_4s_cases(__name__, TEST_NAMES, seeds=SEEDS)

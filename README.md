@@ -121,7 +121,7 @@ Built and tested in this release:
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, a snoop delivered only after every RSP message that arrived before it or in its flit has been taken, so it never overtakes an earlier Comp of its link, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop early at the transaction watchdog, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds and both 4S seeds run to their end) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 2 same-line store slots, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -228,7 +228,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one malformed-flit case ends with a read that never completes (not yet traced), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, the die request bound is not kept for requests whose filter allocation waits in a set that more requests need than its ways can serve, one malformed-flit case ends with a read that never completes (not yet traced), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
@@ -236,9 +236,8 @@ Failing tests:
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). The set has 16 ways and turns over about 16 allocations in each round trip, so requests queue for ways, and socket 1's ReadShared of line 0x722b3, accepted at edge 249, is still open at the 1,160-cycle die request bound. Run with the watchdog raised, the same stimulus ends every request, the longest after 1,345 cycles and 28 of 547 beyond 1,160. That is within the bound the specification now states for an allocation answered RETRY, (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, but not within 5 (L + H + 48) + 640.
-- `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
+- `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. Run with the bound raised, the CleanUnique completes after 2,293 cycles (4,334 before the closed filter set) and the longest request of the stream after 3,298. The set's allocations queue for its 16 ways, and a 4S read holds its way through a back-invalidation or remote phase and then its home phase, so it turns over fewer allocations in a round trip than in 2S.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
@@ -276,13 +275,13 @@ Mutants and other weaknesses:
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
 - The formal harness of the tracker's same-line store proves `a_head_line_seen`, `a_store_order`, `a_store_follows_entry`, `a_store_entry_line` and `a_store_release`, while its simulation checker (`mcb_out_tracker_wait_sva`) asserts a different set (`a_tracked_line_stored`, `a_release_untracked`, `a_release_in_order`, `a_live_entry_line`, `a_slot_order` and others). The two sets are not aligned, so which simulation assertion would catch a fault that the proof catches is not stated (design review row H5).
 - A snoop at a link receiver waits behind every RSP message that arrived before it on its link, CompAcks and SnpResps included, although only a Comp can change its decision, so a snoop behind a full RSP buffer can wait up to 5R + 3 cycles in 4S. The die request bound under load does not yet include this wait (design review row H3).
-- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`.
+- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with WriteBacks held on a closed filter set, which this version does. No directed test covers it. With that hold, the five 2S stress seeds and both 4S stress seeds run to their end.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof, and the checker's `a_held_has_opening`, `a_closed_set_holds` and `a_wake_sets_woken` have not been shown to fire on a planted fault.
+- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof, and the checker's `a_held_has_opening`, `a_closed_set_holds` and `a_wake_sets_woken` have not been shown to fire on a planted fault. The closed-set change was run on the victim, back-invalidation, WriteBack, fairness, crowded-set and stress cases of both builds, not as a whole `make test`.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
