@@ -445,8 +445,7 @@ quickly on the full-size filter.
        victim of its own. The local home grants it 50 cycles after its
        request. Every request of X must be answered within
        5 (L + 50 + 48) + 640 cycles while the stream goes on, and every
-       CompData of X carries the data that the reference model expects. A
-       known failure today.
+       CompData of X carries the data that the reference model expects.
      - (none)
    * - ``test_bridge_4s_victim_active.py::test_read_of_dirty_victim``
      - Socket 1 holds V in M, the oldest line of a full set. Socket 3 reads

@@ -281,7 +281,7 @@ Mutants and other weaknesses:
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof, and the checker's `a_held_has_opening`, `a_closed_set_holds` and `a_wake_sets_woken` have not been shown to fire on a planted fault. The closed-set change was run on the victim, back-invalidation, WriteBack, fairness, crowded-set and stress cases of both builds, not as a whole `make test`.
+- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_wake_sets_woken` and the other closed-set assertions have not been shown to fire on a planted fault. The closed-set change was run on the victim, back-invalidation, WriteBack, fairness, crowded-set and stress cases of both builds, not as a whole `make test`.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
