@@ -235,7 +235,7 @@ Failing tests:
 - `test_bridge_2s_malformed.py::test_malformed_unknown_opcode`: with the transmitter's snoop order, the malformed flit from socket 1 carries a SNP and a SnpResp, and after it socket 0's read of line 0x40008 and the local home's snoop of that line never complete. The case leaves alone the lines that were busy at the drop and the lines that dropped requests and snoops name, but a SnpResp names no line. Whether the read waits on the snoop whose answer was dropped, which the specification lets hang until reset, or on a fault is not yet traced. The case passed before the transmitter change, with another pair of dropped messages.
 - `test_bridge_2s_reset.py::test_reset_socket0_alone`: in the cycle socket 0's reset starts, socket 1's proxy presents a CA-B ReadUnique of a line for which the reference model holds no outstanding remote read. Whether the bench's reset bookkeeping or the design is wrong is not yet found.
 - `test_bridge_2s_conflicts.py::test_same_line_requests`: the case requires the die handshake of a second same-line request to wait for the first entry's retirement, while the specification lets the tracker take it into its same-line store at once. The case is not yet changed to check that the second request leaves on the link only after that retirement (in the run of this version the Evict was sent at edge 1134, after the CompAck at edge 1126).
-- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). The set has 16 ways and turns over about 16 allocations in each round trip, so requests queue for ways, and socket 1's ReadShared of line 0x722b3, accepted at edge 249, is still open at the 1,160-cycle die request bound. Run with the watchdog raised, the same stimulus ends every request, the longest after 1,345 cycles and 28 of 547 beyond 1,160. That is within the bound the specification now states for an allocation answered RETRY, (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, but not within 5 (L + H + 48) + 640.
+- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). The set has 16 ways and turns over about 16 allocations in each round trip, so requests queue for ways, and socket 1's ReadShared of line 0x722b3, accepted at edge 249, is still open at the 1,160-cycle die request bound. Run with the watchdog raised, the same stimulus ends every request, the longest after 1,345 cycles and 28 of 547 beyond 1,160. That is within the wait the specification now states for an allocation answered RETRY (T_alloc), but not within 5 (L + H + 48) + 640.
 - `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. Run with the bound raised, the CleanUnique completes after 2,293 cycles (4,334 before the closed filter set) and the longest request of the stream after 3,298. The set's allocations queue for its 16 ways, and a 4S read holds its way through a back-invalidation or remote phase and then its home phase, so it turns over fewer allocations in a round trip than in 2S.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
@@ -281,7 +281,7 @@ Mutants and other weaknesses:
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- The die request bound 5 (L + H + 48) + 640 is not kept for a request whose filter allocation is answered RETRY in a set that more requests need than its 16 ways can turn over in a round trip. The specification bounds such an allocation by T_alloc = (1 + ⌈n / 16⌉) (L + H + 48) + T_F, and the request by (5 + ⌈n / 16⌉) (L + H + 48) + 640 + T_F, at worst 13 (L + H + 48) + 640 + T_F in 2S. T_F counts 127 filter takes for one try, which is far above what the runs show, and no test drives a try to it. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_wake_sets_woken` and the other closed-set assertions have not been shown to fire on a planted fault. The closed-set change was run on the victim, back-invalidation, WriteBack, fairness, crowded-set and stress cases of both builds, not as a whole `make test`.
+- The die request bound 5 (L + H + 48) + 640, the target of the performance table, is not met for every request of a crowded filter set. A request held on a closed set, or whose allocation is answered RETRY, waits for ways while more allocations of its set need them than its 16 ways turn over in a round trip. The specification bounds a refused allocation's wait by T_alloc = (w + 1) T_F + ⌈n / 16⌉ (B + T_F) (see Back-invalidation in `doc/interface.rst`), with one try T_F = 255 F + 3 and a way's hold B = 2 (L + H + 48) + T_F in 2S, and a held request by its set's opening and then its own allocation. These figures are far above the waits measured, and no test drives a try to T_F. The longest die request measured in a crowded set is 1,345 cycles against 1,160 (`test_crowded_set_steady_reads` with its watchdog raised, L = 16, H = 40, not a CI run), and the cases of `test_bridge_2s_crowded_wait.py`, `test_bridge_2s_crowded_sets.py` and `test_bridge_2s_crowded_writebacks.py` stay within 5 (L + H + 48) + 640. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_wake_sets_woken`, `a_free_no_flags` and the other closed-set assertions have not been shown to fire on a planted fault.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
