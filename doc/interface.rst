@@ -1105,8 +1105,10 @@ up to two phases, always in this order.
   both presented as ReadUnique.
 
 Let P' be the set of present sockets other than Q. In 2S, P' is always empty,
-every request goes to the local home at once, the filter allocation runs in
-parallel, and the grant to Q waits for the allocation. In 4S the decision is
+every request goes to the local home when it activates (a request held on a
+closed filter set activates later, see `Back-invalidation`_), the filter
+allocation runs in parallel, and the grant to Q waits for the allocation. In
+4S the decision is
 made from the filter's presence for the line, read before the request is
 presented or a remote phase starts. A read with P' empty then goes on as in
 2S, presented to the local home with its allocation in parallel.
@@ -1232,7 +1234,8 @@ CA-B WriteBack with Q's line. It first looks Q up in the filter, which marks the
 line's way busy, and the presence clear is written when the WriteBack is
 presented. An Evict clears Q's presence and is answered Comp with no home
 phase. On an idle link the Comp is carried by a ``phy_tx_flit`` sampled no more
-than 16 rising edges after the ``phy_rx_flit`` that carries the Evict.
+than 16 rising edges after the ``phy_rx_flit`` that carries the Evict, unless
+the Evict is held on a closed filter set (see `Back-invalidation`_).
 The local home is not told, and its later snoop of that line finds
 no presence and gets the fast answer.
 
@@ -1271,6 +1274,22 @@ answered RETRY. An Evict's presence clear is its first filter operation, so a
 later allocation sees it. A victim therefore never has an active transaction
 whose filter operations are still to come.
 
+An allocation answered RETRY closes its set until it has a way. While a set
+has such an allocation, a request of that set that reaches activation
+(ReadShared, ReadUnique, CleanUnique, Evict or WriteBack) is held in its proxy
+entry, unless it was woken when the set last opened. When the last allocation
+of the set that was answered RETRY gets a way, the set opens and every request
+held on it is woken. A woken request activates as soon as its line holds
+allow, even if the set has closed again, so it is never held on its set twice
+in a row. A request that arrives while woken requests of its set have not yet
+activated can activate beside them.
+
+An allocation that was answered RETRY before is not refused a victim for a
+request in the proxy's input or activation stage unless that request was
+woken, because no other request of a closed set can activate before its
+answer. It is still refused one for a request of its set that is active
+without its first filter answer.
+
 A back-invalidation of V is not sent while a local-home snoop for V is in the
 snoop table. It waits until that snoop has answered the local home, so the
 snoop's answer can never overtake the victim's WriteBack. A local-home snoop
@@ -1293,6 +1312,60 @@ If no way is eligible, nothing is reserved. The request waits in its proxy
 entry and retries when a transaction in that set ends or another entry's
 first filter operation is answered. A back-invalidation never waits for the
 local home.
+
+The wait of an allocation answered RETRY, from that answer to the answer
+that gives it a way, is bounded with the following terms.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Term
+     - Meaning
+   * - R
+     - The round trip L + H + 48 of the die request bound (see `Performance`_).
+   * - F
+     - The filter's take bound for one proxy request, 8 cycles with no snoop
+       lookup and 161 cycles under a lookup in every cycle (see
+       `Filter operations under snoop lookups`_).
+   * - T\ :sub:`F`
+     - One try, 255 F + 3 cycles. In the proxy's rotating filter pick at most
+       one request and one WriteBack offer of each other entry go ahead of a
+       request, and the answer follows 3 cycles after the take.
+   * - B
+     - The longest time one transaction holds a way busy or reserved,
+       2 R + T\ :sub:`F`. A read's way is reserved through its
+       back-invalidation, which can also wait for a local-home snoop of the
+       victim, each counted as one round trip as in the die request bound. It
+       then stays busy until the filter answers the read's RELEASE, one try
+       after the grant is decided. A WriteBack's mark ends at its presence
+       clear, within the same time.
+   * - n
+     - The allocations of the set that need a way while it is closed: those
+       answered RETRY, those of woken reads and those of reads that activate
+       beside the woken ones, the waiting one included. Every one belongs to a
+       proxy entry, so n is at most 128.
+   * - w
+     - The veto windows of the closing: one for each request of the set that
+       is active without its first filter answer when the set closes, and one
+       for each woken request and each request that activates beside them.
+       Each is a proxy entry, so w is at most 128.
+
+A veto window lasts one try, and the answer that ends it wakes the waiting
+allocations. Every transaction of the set that holds a way when the set
+closes ends within B, and each allocation that gets a way holds it for at most
+B. Every freed busy mark wakes the waiting allocations, and each retry takes
+one more try, so the 16 ways serve at least 16 of the n allocations in each
+B + T\ :sub:`F`. An allocation answered RETRY therefore gets its way within
+
+  T\ :sub:`alloc` = (w + 1) T\ :sub:`F` + ⌈n / 16⌉ (B + T\ :sub:`F`)
+
+cycles of its first RETRY, whatever requests of the set keep arriving. In 4S
+a read goes to the local home only after its back-invalidation or remote
+phase, so B there is 3 R + T\ :sub:`F`. A request held on a closed set waits
+for the set to open, which is at most the T\ :sub:`alloc` of the last refused
+allocation of the set, and is then woken. A read's own allocation is sent at
+its activation and can be answered RETRY in turn.
 
 Remote snoops at the requesting bridge
 --------------------------------------
@@ -1418,8 +1491,10 @@ Holds on one line
 -----------------
 
 These rules decide what waits when transactions and snoops meet on line L at
-the home bridge. No hold waits for anything that needs the local home, and
-every hold ends when RSP and DAT traffic drains.
+the home bridge. No hold on a line waits for anything that needs the local
+home, and every hold ends when RSP and DAT traffic drains. A request held on a
+closed filter set can wait for reads whose grants need the local home, but the
+local home never waits for it, because it has not been presented.
 
 .. list-table::
    :header-rows: 1
@@ -1537,7 +1612,13 @@ the lookup's hold decision cannot lose it.
        WriteBack's presence clear), or another entry's first filter operation
        is answered. If that happened while the allocation was in the filter,
        or the allocation was refused a victim only for a request in the input
-       or activation stage, the allocation is sent again at once.
+       or activation stage, the allocation is sent again at once. The wait is
+       bounded by T\ :sub:`alloc` (see `Back-invalidation`_).
+   * - Remote request held on a closed filter set (an allocation of its set
+       was answered RETRY and has no way yet)
+     - The last such allocation of the set gets a way. The proxy broadcasts
+       the set one cycle after that answer, and every request held on the set
+       is woken.
 
 A snoop waits for a grant's RELEASE while at most 255 proxy filter requests
 are taken, the RELEASE last, and then 3 cycles for its answer. In the proxy's
@@ -1630,6 +1711,8 @@ Meetings on one line or one resource
        victim
      - The request waits in its proxy entry and retries when a transaction in
        that set ends or another entry's first filter operation is answered.
+       Its set is closed to new activations until it has a way (see
+       `Back-invalidation`_).
    * - Remote snoop and our own pending read of the same line
      - As in the remote-snoop table above, in each state of the read.
    * - SnpUnique arriving between the CompData and the Comp of our own
@@ -2164,6 +2247,13 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   transaction of the local cores and its own allocation's back-invalidation,
   each no longer than its own round trip of L + H + 48 cycles (the four 6-cycle
   budgets of each direction).
+* The die request bound counts one round trip for the request's own
+  allocation, so it covers a request whose allocation gets a way at its first
+  try. A request that is held on a closed filter set, or whose allocation is
+  answered RETRY, can wait longer by the closed-set wait and
+  T\ :sub:`alloc` given under `Back-invalidation`_. The bound
+  5 (L + H + 48) + 640 is therefore not met for such a request when many
+  allocations of one filter set need ways at once.
 
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43

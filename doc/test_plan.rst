@@ -465,8 +465,7 @@ quickly on the full-size filter.
        victim of its own. The local home grants it 50 cycles after its
        request. Every request of X must be answered within
        5 (L + 50 + 48) + 640 cycles while the stream goes on, and every
-       CompData of X carries the data that the reference model expects. A
-       known failure today.
+       CompData of X carries the data that the reference model expects.
      - (none)
    * - ``test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream``
      - As above with a stream in which socket 1 writes back or evicts every
@@ -476,14 +475,13 @@ quickly on the full-size filter.
        grants 50 cycles after its request, and then writes the line back.
        Every request of the 64th line and of the stream must be answered
        within 5 (L + 50 + 48) + 640 cycles, and the CompData of the 64th
-       line carries the reference model's data. Seeds 11, 12 and 13, known
-       failures today.
+       line carries the reference model's data. Seeds 11, 12 and 13.
      - (none)
    * - ``test_bridge_2s_crowded_sets.py::test_crowded_stream_waits``
      - The kind of stream and CleanUniques that ``test_crowded_clean_unique``
        sends, with every die request of socket 1 held to
        5 (L + 50 + 48) + 640 cycles and the longest wait of each request kind
-       reported. Seeds 3, 4 and 5, known failures today.
+       reported. Seeds 3, 4 and 5.
      - (none)
    * - ``test_bridge_2s_crowded_sets.py::test_two_crowded_sets``
      - Socket 1 crowds two sets of home 0 whose indices differ only in the
@@ -495,7 +493,7 @@ quickly on the full-size filter.
        cycles and its WriteBacks and Evicts within (L + H + 48) + 640, with
        H = 20, because such a request meets nothing on its line and waits
        only for the link, its own round trip and its victim's
-       back-invalidation. Seeds 5, 6 and 7, known failures today.
+       back-invalidation. Seeds 5, 6 and 7.
      - (none)
    * - ``test_bridge_4s_victim_active.py::test_read_of_dirty_victim``
      - Socket 1 holds V in M, the oldest line of a full set. Socket 3 reads

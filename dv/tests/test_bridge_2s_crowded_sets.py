@@ -13,7 +13,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from test_bridge_2s_crowded_wait import back_invalidations  # noqa: E402
 from test_bridge_2s_crowded_writebacks import RequestWaits  # noqa: E402
@@ -33,11 +33,11 @@ STREAM_EDGES = 12000
 DRAIN_EDGES = 20000
 
 # The mixed stream: 64 lines of one set
-REPORT_SET = 0x2C7
-REPORT_LINES = 64
-REPORT_CROSSINGS = 4
+STREAM_SET = 0x2C7
+STREAM_LINES = 64
+STREAM_CROSSINGS = 4
 # Stream seeds, one case each
-REPORT_SEEDS = (3, 4, 5)
+STREAM_SEEDS = (3, 4, 5)
 
 # Two sets whose indices differ only in the top bit
 FIRST_SET = 0x1E3
@@ -140,10 +140,10 @@ async def test_crowded_stream_waits(dut):
     of the requester, whatever its line, must be answered within the die request bound, counted with
     the longer answer time. The longest wait of each request kind is reported.
     """
-    members = set_lines(REPORT_SET, REPORT_LINES)
+    members = set_lines(STREAM_SET, STREAM_LINES)
     target, stream = members[0], members[1:]
     lines = {HOME: members, REQUESTER: [home_line(REQUESTER, 0x10)]}
-    seed = int(os.environ.get("MCB_SEED", REPORT_SEEDS[0]))
+    seed = int(os.environ.get("MCB_SEED", STREAM_SEEDS[0]))
     bench = await new_bench(dut, half_delay=HALF_DELAY, seed=seed, stall=0.0, gap=0.0, home_latency=HOME_LATENCY,
                             lines=lines)
     world = bench.world
@@ -155,8 +155,8 @@ async def test_crowded_stream_waits(dut):
         agent.lines = [line for line in agent.lines if line != target]
     owner = world.agent(REQUESTER, target)
     waits = RequestWaits(bench, REQUESTER, bound)
-    bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {REPORT_SET:#x} of home {HOME} for "
-               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}, {REPORT_CROSSINGS} CleanUniques of line "
+    bench.info(f"socket {REQUESTER}: stream over {len(stream)} lines of set {STREAM_SET:#x} of home {HOME} for "
+               f"{STREAM_EDGES} edges with L = {loop} and seed {seed}, {STREAM_CROSSINGS} CleanUniques of line "
                f"{target:#x}, every request bound {bound} edges")
 
     # Let the filter finish its clearing after reset
@@ -167,7 +167,7 @@ async def test_crowded_stream_waits(dut):
     progress = lambda: f"longest wait so far {waits.worst()[0]} edges"  # noqa: E731
     traffic = cocotb.start_soon(random_traffic(bench, agents, random.Random(seed), STREAM_EDGES, RATE, "crowded set",
                                                extra=progress))
-    crossings = await cross_clean_uniques(bench, owner, target, REPORT_CROSSINGS, traffic)
+    crossings = await cross_clean_uniques(bench, owner, target, STREAM_CROSSINGS, traffic)
     await traffic
     bench.info(f"stream over with {len(crossings)} CleanUniques of line {target:#x}, sent at edges {crossings}")
 
@@ -259,50 +259,9 @@ async def test_two_crowded_sets(dut):
 
 TEST_NAMES = ["test_crowded_stream_waits", "test_two_crowded_sets"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_crowded_stream_waits": {
-        3: KnownFailure(
-            "199 of the stream's 832 die requests take longer than the 1,140-cycle die request bound, the longest "
-            "10,092 cycles, most likely because their filter allocations are answered RETRY while other requests of "
-            "the set keep entries active without their first filter answer",
-            r"ERROR .* ReadUnique of line 0x6b2c7 \(txnid 39\) accepted at edge 1158 was answered after 1265 edges, "
-            r"longer than 1140 edges, the die request bound$"),
-        4: KnownFailure(
-            "191 of 910 die requests take longer than the 1,140-cycle die request bound, the longest 6,371 cycles, "
-            "for the same RETRY of their filter allocations",
-            r"ERROR .* ReadShared of line 0x622c7 \(txnid 25\) accepted at edge 1094 was answered after 1270 edges, "
-            r"longer than 1140 edges, the die request bound$"),
-        5: KnownFailure(
-            "229 of 908 die requests take longer than the 1,140-cycle die request bound, the longest 6,590 cycles, "
-            "for the same RETRY of their filter allocations",
-            r"ERROR .* ReadShared of line 0x7b2c7 \(txnid 22\) accepted at edge 1094 was answered after 1161 edges, "
-            r"longer than 1140 edges, the die request bound$"),
-    },
-    "test_two_crowded_sets": {
-        5: KnownFailure(
-            "10 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
-            "the longest 1,959 cycles, most likely for the same RETRY of their filter allocations, while the "
-            "requests of the other set stay within their own figure",
-            r"ERROR .* ReadShared of line 0x471e3 \(txnid 428\) accepted at edge 4549 was answered after 1150 "
-            r"edges, longer than 1140 edges, the die request bound$"),
-        6: KnownFailure(
-            "46 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
-            "the longest 2,301 cycles, for the same RETRY, while the other set stays within its own figure",
-            r"ERROR .* ReadUnique of line 0x4c1e3 \(txnid 39\) accepted at edge 1164 was answered after 1182 "
-            r"edges, longer than 1140 edges, the die request bound$"),
-        7: KnownFailure(
-            "27 requests of the set under the mixed stream take longer than the 1,140-cycle die request bound, "
-            "the longest 3,044 cycles, for the same RETRY, while the other set stays within its own figure",
-            r"ERROR .* ReadUnique of line 0x571e3 \(txnid 157\) accepted at edge 2119 was answered after 2042 "
-            r"edges, longer than 1140 edges, the die request bound$"),
-    },
-}
-
 # One pytest case per cocotb test and seed, each run from the shared 2S build
 test_bridge_2s_crowded_sets = bridge_2s_cases(
     __name__,
     TEST_NAMES,
-    seeds={"test_crowded_stream_waits": REPORT_SEEDS, "test_two_crowded_sets": SET_SEEDS},
-    known_failures=KNOWN_FAILURES,
+    seeds={"test_crowded_stream_waits": STREAM_SEEDS, "test_two_crowded_sets": SET_SEEDS},
 )

@@ -13,7 +13,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
+from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from test_bridge_2s_crowded_wait import LineWatch  # noqa: E402
 from test_bridge_2s_fairness import request_bound  # noqa: E402
@@ -275,30 +275,5 @@ async def test_crowded_writeback_stream(dut):
 
 TEST_NAMES = ["test_crowded_writeback_stream"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_crowded_writeback_stream": {
-        11: KnownFailure(
-            "116 die requests of the stream take longer than the 1,140-cycle die request bound, the longest 7,604 "
-            "cycles, and only one SnpBackInv of the set is sent in 12,000 cycles, most likely because the filter "
-            "allocations are answered RETRY while WriteBacks and reads of the set keep other entries active without "
-            "their first filter answer",
-            r"ERROR .* ReadUnique of line 0x753a1 \(txnid 29\) accepted at edge 1103 was answered after 1788 edges, "
-            r"longer than 1140 edges, the die request bound$"),
-        12: KnownFailure(
-            "115 die requests of the stream take longer than the 1,140-cycle die request bound, the longest 6,905 "
-            "cycles, and only one SnpBackInv of the set is sent, for the same RETRY of the filter allocations",
-            r"ERROR .* ReadShared of line 0x6a3a1 \(txnid 24\) accepted at edge 1089 was answered after 1503 edges, "
-            r"longer than 1140 edges, the die request bound$"),
-        13: KnownFailure(
-            "the ReadUnique of the 64th line, sent as a SnpBackInv of the set arrives, is not answered within the "
-            "1,140-cycle die request bound, most likely because its filter allocation is answered RETRY while "
-            "requests of the stream keep other entries of the set active without their first filter answer",
-            r"ERROR .* ReadUnique of line 0x403a1 \(txnid 1021\) accepted at edge 8872 is not answered after 1140 "
-            r"edges, the die request bound$"),
-    },
-}
-
 # One pytest case per cocotb test and seed, each run from the shared 2S build
-test_bridge_2s_crowded_writebacks = bridge_2s_cases(__name__, TEST_NAMES, seeds={name: SEEDS for name in TEST_NAMES},
-                                                    known_failures=KNOWN_FAILURES)
+test_bridge_2s_crowded_writebacks = bridge_2s_cases(__name__, TEST_NAMES, seeds={name: SEEDS for name in TEST_NAMES})

@@ -58,6 +58,10 @@ module mcb_in_proxy_accept #(
     output reg                            prx_victim_block,
     output reg                            veto_retry,
     output wire                           first_answer,
+    // Sets closed behind a refused allocation
+    input  wire                           alloc_refused,
+    input  wire                           alloc_served,
+    output reg  [            ENTRIES-1:0] set_wake,
     // Activation stage
     output reg  [    $clog2(ENTRIES)-1:0] s1_index_q,
     output reg  [                   41:0] s1_line_q,
@@ -92,6 +96,21 @@ module mcb_in_proxy_accept #(
   reg                   unmarked_hit;
   wire                  candidate_hit;
   reg                   candidate_veto_q;
+  wire                  check_refused;
+
+  // Entries whose allocation was answered RETRY and has no way yet
+  reg     [ENTRIES-1:0] ent_refused_q;
+  reg     [ENTRIES-1:0] ent_set_wait_q;
+  reg     [ENTRIES-1:0] ent_woken_q;
+  reg                   s1_set_refused;
+  wire                  s1_woken;
+  wire                  s0_woken;
+  wire                  s1_set_closed;
+  wire                  s1_set_wait;
+  reg                   set_open_valid_q;
+  reg     [   SetW-1:0] set_open_set_q;
+  reg                   set_open_refused;
+  reg     [ENTRIES-1:0] set_open_match;
 
   integer               i;
 
@@ -187,13 +206,31 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  // Activate when nothing holds the line and a grant entry is free for a read
+  // Compare the set with every refused allocation
+  always @(*) begin
+    s1_set_refused = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (ent_valid[i] && ent_refused_q[i] &&
+          (ent_line[LineW*i+:SetW] == s1_line_q[SetW-1:0])) begin
+        s1_set_refused = 1'b1;
+      end
+    end
+  end
+
+  // Hold every request kind in a closed set unless it was woken by the set's last opening. Woken
+  // entries pass a later closing, so they are never held twice in a row.
+  assign s1_woken = ent_woken_q[s1_index_q];
+  assign s0_woken = s0_candidate && ent_woken_q[retry_index];
+  assign s1_set_closed = s1_set_refused && !s1_woken;
+
+  // Activate when nothing holds the line or its set and a grant entry is free for a read
   assign s1_read = (s1_op_q == MCB_LOP_READ_SHARED[2:0]) ||
       (s1_op_q == MCB_LOP_READ_UNIQUE[2:0]) || (s1_op_q == MCB_LOP_CLEAN_UNIQUE[2:0]);
   assign s1_live = s1_valid_q && ent_valid[s1_index_q] && !ent_active[s1_index_q] &&
       !ent_taken[s1_index_q] && !(take_valid && (take_index == s1_index_q));
   assign s1_activate = s1_live && !s1_active_hit && !s1_victim_hit && !grant_hold &&
-      !se_sq_hit && (!s1_read || grant_available);
+      !se_sq_hit && !s1_set_closed && (!s1_read || grant_available);
+  assign s1_set_wait = s1_live && s1_set_closed;
   assign s1_direct = s1_activate && s1_read && req_out_free;
   assign s1_grant_wait = s1_live && s1_read && !grant_available;
 
@@ -210,8 +247,13 @@ module mcb_in_proxy_accept #(
     end
   end
 
-  assign candidate_hit = (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set)) ||
-      ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set));
+  // Count only woken requests at s0 and s1 against an ALLOC that was refused before. Its set stays
+  // closed until its own answer, so no other request of the set can activate ahead of it.
+  assign check_refused = ent_refused_q[flt_check_tag] && ent_valid[flt_check_tag];
+  assign candidate_hit =
+      (s1_activate && (s1_line_q[SetW-1:0] == flt_check_set) && (!check_refused || s1_woken)) ||
+      ((s0_new || s0_candidate) && (prx_sq_addr[MCB_LINE_OFFSET_W+:SetW] == flt_check_set) &&
+      (!check_refused || s0_woken));
   assign first_answer = flt_answer && ent_unmarked_q[flt_answer_index];
 
   always @(posedge clk or negedge rst_n) begin
@@ -236,6 +278,69 @@ module mcb_in_proxy_accept #(
       prx_victim_block <= flt_check_valid && (unmarked_hit || candidate_hit);
       candidate_veto_q <= flt_check_valid && !unmarked_hit && candidate_hit;
       veto_retry <= candidate_veto_q;
+    end
+  end
+
+  // Close a set at a RETRY answer and open it when every refused allocation of the set has a way
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_refused_q    <= {ENTRIES{1'b0}};
+      ent_set_wait_q   <= {ENTRIES{1'b0}};
+      ent_woken_q      <= {ENTRIES{1'b0}};
+      set_open_valid_q <= 1'b0;
+      set_open_set_q   <= {SetW{1'b0}};
+    end else begin
+      if (alloc_refused) begin
+        ent_refused_q[flt_answer_index] <= 1'b1;
+      end
+      if (alloc_served) begin
+        ent_refused_q[flt_answer_index] <= 1'b0;
+      end
+      if (s0_new) begin
+        ent_refused_q[entry_index] <= 1'b0;
+      end
+      if (entry_push) begin
+        ent_refused_q[entry_push_index] <= 1'b0;
+      end
+
+      // Trade the hold for the woken flag at the opening
+      ent_set_wait_q <= ent_set_wait_q & ~set_wake;
+      ent_woken_q    <= ent_woken_q | set_wake;
+      if (s1_set_wait) begin
+        ent_set_wait_q[s1_index_q] <= 1'b1;
+      end
+      if (s1_activate) begin
+        ent_set_wait_q[s1_index_q] <= 1'b0;
+        ent_woken_q[s1_index_q]    <= 1'b0;
+      end
+      if (s0_new) begin
+        ent_set_wait_q[entry_index] <= 1'b0;
+        ent_woken_q[entry_index]    <= 1'b0;
+      end
+      if (entry_push) begin
+        ent_set_wait_q[entry_push_index] <= 1'b0;
+        ent_woken_q[entry_push_index]    <= 1'b0;
+      end
+
+      // Check the served entry's set once its flag is clear
+      set_open_valid_q <= alloc_served && ent_refused_q[flt_answer_index];
+      if (alloc_served) begin
+        set_open_set_q <= ent_line[LineW*flt_answer_index+:SetW];
+      end
+    end
+  end
+
+  // Wake the entries held on the set if it has no refused allocation left
+  always @(*) begin
+    set_open_refused = 1'b0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      set_open_match[i] = ent_valid[i] && (ent_line[LineW*i+:SetW] == set_open_set_q);
+      if (set_open_match[i] && ent_refused_q[i]) begin
+        set_open_refused = 1'b1;
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      set_wake[i] = set_open_valid_q && !set_open_refused && set_open_match[i] && ent_set_wait_q[i];
     end
   end
 

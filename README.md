@@ -114,14 +114,14 @@ Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
 - Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request other than a WriteBack whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S), no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp, by a WriteData beat with `dirty` = 0 or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, held behind a partly answered request, or sent to the die). A WriteBack whose beat arrives with `dirty` = 0, because the die's snoop answer carried its data first, gets its Comp from the bridge and is not sent on the link, so no die answer waits for REQ progress. That Comp carries `err` = 1 when the WriteBack's link has gone DOWN by the time the Comp leaves the tracker. The `state` field of WriteData is unused, so a die that sends every beat with `dirty` = 1 and `state` = 0 is served as before. Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come.
+- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder, CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come. An allocation answered RETRY closes its set to reads, Evicts and WriteBacks until it has a way, the requests held on the set are woken when no refused allocation of it is left, and a woken request passes a later closing, so a refused allocation has a stated bound whatever requests of the set keep arriving.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, a snoop delivered only after every RSP message that arrived before it or in its flit has been taken, so it never overtakes an earlier Comp of its link, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds run to their end, both 4S seeds stop early at the transaction watchdog, see known issues) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds and both 4S seeds run to their end) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 2 same-line store slots, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -151,6 +151,7 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
+| Die request in a crowded filter set, 4 CleanUniques crossing back-invalidations of their line, local home granting them in 50 cycles and the stream in 20, L = 2 | 5 (L + H + 48) + 640 = 1,140 cycles for the CleanUniques | 497 cycles at worst (477, 277, 411, 497), 673 over all 1,225 die requests of the stream | `make test` (`test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,076 cycles (CleanUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
@@ -227,18 +228,13 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, both 4S stress seeds stop early at the transaction watchdog, a read's filter allocation in a crowded set has no bounded wait (in 2S and 4S), one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, the die request bound is not kept for requests whose filter allocation waits in a set that more requests need than its ways can serve, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
-- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high. Socket 1's ReadUnique of line 0x512b3, accepted at edge 205, is never granted within the 1,160-cycle die request bound, because its filter allocation is answered RETRY at every try (see the victim-veto line below).
-- `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`: the remote socket streams ReadShared, ReadUnique, CleanUnique, Evict and WriteBack into 63 lines of one filter set (L = 2, local home answering in 20 cycles), and its CleanUnique of a 64th line of the set (0x402c7), accepted at edge 3,908, gets no CompData within the 1,140-cycle die request bound, because its allocation is answered RETRY at every try (see the victim-veto line below).
-- `test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream` (seeds 11, 12 and 13): the remote socket reads 63 lines of one filter set and writes each back or evicts it soon after, so WriteBacks of the set arrive in almost every 100-cycle window (L = 2, local home answering in 20 cycles). With seeds 11 and 12, 116 and 115 die requests take longer than the 1,140-cycle die request bound, the first socket 1's ReadUnique of line 0x753a1 accepted at edge 1,103 (1,788 cycles) and ReadShared of line 0x6a3a1 accepted at edge 1,089 (1,503 cycles), and the longest waits are 7,604 and 6,905 cycles. Only one SnpBackInv of the set is sent in 12,000 cycles, so the ReadUnique of the 64th line, which the case sends as a SnpBackInv of the set arrives, runs once instead of 8 times. With seed 13 that ReadUnique (line 0x403a1, accepted at edge 8,872) is not answered within the bound (see the victim-veto line below).
-- `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits` (seeds 3, 4 and 5): the kind of stream that `test_crowded_clean_unique` sends, with every die request held to the 1,140-cycle die request bound. 199 of 832, 191 of 910 and 229 of 908 requests take longer, the first a ReadUnique or ReadShared accepted at edge 1,158, 1,094 and 1,094, and the longest waits are 10,092, 6,371 and 6,590 cycles (see the victim-veto line below).
-- `test_bridge_2s_crowded_sets.py::test_two_crowded_sets` (seeds 5, 6 and 7): one socket sends the same kind of stream into 39 lines of set 0x1e3 and requests one at a time into 40 lines of set 0x9e3. 10, 46 and 27 requests of set 0x1e3 take longer than the 1,140-cycle die request bound, the longest 1,959, 2,301 and 3,044 cycles. The requests of set 0x9e3 take at most 156, 164 and 154 cycles, within their own figure of 2 (L + H + 48) + 640 = 780 cycles for a read and 710 cycles for a WriteBack or Evict.
-- `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. The likely cause is the victim veto's unbounded RETRY (see the line below).
+- `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). The set has 16 ways and turns over about 16 allocations in each round trip, so requests queue for ways, and socket 1's ReadShared of line 0x722b3, accepted at edge 249, is still open at the 1,160-cycle die request bound. Run with the watchdog raised, the same stimulus ends every request, the longest after 1,345 cycles and 28 of 547 beyond 1,160. That is within the wait the specification now states for an allocation answered RETRY (T_alloc), but not within 5 (L + H + 48) + 640.
+- `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`: sockets 1 and 2 keep requests open on 63 lines of one filter set of home 0 with every die ready input high (L = 8, H = 20), and socket 1's CleanUnique of line 0x452c5 of the same set, sent at edge 1,157 and met by no other request of its line, has no CompData within 1,096 cycles. The case takes its bound from the 2S die request bound with one more round trip for a remote phase, because the specification states none for 4S. Run with the bound raised, the CleanUnique completes after 2,293 cycles (4,334 before the closed filter set) and the longest request of the stream after 3,298. The set's allocations queue for its 16 ways, and a 4S read holds its way through a back-invalidation or remote phase and then its home phase, so it turns over fewer allocations in a round trip than in 2S.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
-- `test_bridge_4s_random.py::test_random_three_hop` (seeds 5 and 21): both seeds stop at the transaction watchdog on a ReadShared in a crowded set, seed 5 at edge 4,925 (socket 2's ReadShared of line 0x1ca009, open since edge 279) and seed 21 at edge 4,973 (socket 0's ReadShared of line 0x14300a, open since edge 323). The stops moved with this version's changes. Allocations in these sets can be answered RETRY at every try (see the victim-veto line below), the likely cause, not confirmed. Seed 5's earlier stop at a grant of M for a clean line was a reference-model fault: the model did not count another socket's open WriteBack from M as a unique holder.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
 
@@ -246,7 +242,7 @@ Targets and checks not met or not measured:
 
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
-- Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
+- Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
 - 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
@@ -276,14 +272,14 @@ Mutants and other weaknesses:
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
 - The formal harness of the tracker's same-line store proves `a_head_line_seen`, `a_store_order`, `a_store_follows_entry`, `a_store_entry_line` and `a_store_release`, while its simulation checker (`mcb_out_tracker_wait_sva`) asserts a different set (`a_tracked_line_stored`, `a_release_untracked`, `a_release_in_order`, `a_live_entry_line`, `a_slot_order` and others). The two sets are not aligned, so which simulation assertion would catch a fault that the proof catches is not stated (design review row H5).
 - A snoop at a link receiver waits behind every RSP message that arrived before it on its link, CompAcks and SnpResps included, although only a Comp can change its decision, so a snoop behind a full RSP buffer can wait up to 5R + 3 cycles in 4S. The die request bound under load does not yet include this wait (design review row H3).
-- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`. `test_bridge_2s_snoop_after_grant.py` sends the local snoop after the grant across the requester's WriteBack and passes, but it passes on the version before this change as well, so none of its points reaches the window in which that version kept the socket present.
+- A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with WriteBacks held on a closed filter set, which this version does. No directed test covers it: `test_bridge_2s_snoop_after_grant.py` sends the local snoop after the grant across the requester's WriteBack and passes, but it passes on the version before this change as well, so none of its points reaches the window in which that version kept the socket present. With that hold, the five 2S stress seeds and both 4S stress seeds run to their end.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model accepts a CA-B read at a home while a remote read of its line is open, and it does not count how often each read is presented, so a read presented twice is not caught. The open reads of a die that is reset alone stay in the model, and each can be presented once after the reset, because the model does not see whether its REQ flit left before the reset.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
-- A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_2s_crowded_writebacks.py::test_crowded_writeback_stream`, `test_bridge_2s_crowded_sets.py::test_crowded_stream_waits` and `test_two_crowded_sets`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, `test_crowded_set_steady_reads` still failed, and the 2S stress seed 14 stopped at the proxy checker's `a_free_after_grant`, whose cause was not found, so it is not merged.
+- The die request bound 5 (L + H + 48) + 640, the target of the performance table, is not met for every request of a crowded filter set. A request held on a closed set, or whose allocation is answered RETRY, waits for ways while more allocations of its set need them than its 16 ways turn over in a round trip. The specification bounds a refused allocation's wait by T_alloc = (w + 1) T_F + ⌈n / 16⌉ (B + T_F) (see Back-invalidation in `doc/interface.rst`), with one try T_F = 255 F + 3 and a way's hold B = 2 (L + H + 48) + T_F in 2S, and a held request by its set's opening and then its own allocation. These figures are far above the waits measured, and no test drives a try to T_F. The longest die request measured in a crowded set is 1,345 cycles against 1,160 (`test_crowded_set_steady_reads` with its watchdog raised, L = 16, H = 40, not a CI run), and the cases of `test_bridge_2s_crowded_wait.py`, `test_bridge_2s_crowded_sets.py` and `test_bridge_2s_crowded_writebacks.py` stay within 5 (L + H + 48) + 640. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_wake_sets_woken`, `a_free_no_flags` and the other closed-set assertions have not been shown to fire on a planted fault.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
