@@ -385,6 +385,7 @@ named state of the outbound tracker entry.
        ``die_rsp_out`` holds the die's Comp. It is answered SnpResp I, the
        die gets Comp, the WriteBack's data reaches the home die once, and a
        WriteBack whose beat has ``dirty`` = 0 does not go on the link.
+     - (none)
    * - ``test_bridge_2s_wb_beat.py::test_beat_given_after_answer``
      - With all 128 tracker entries holding reads and three more reads
        queued, the die's WriteBack is queued on ``die_req_in`` and the die
