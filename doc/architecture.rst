@@ -760,7 +760,9 @@ only when the path to that output is empty, so that a local-home snoop can
 still take it from the line buffer until it is offered. Before it leaves it
 waits for snoop lookups of its line still in flight and for allocations that
 could name it as a victim, and a back-invalidating victim makes every waiting
-WriteBack look its sender up again.
+WriteBack look its sender up again. A WriteBack that a snoop takes in the cycle
+its new lookup would start sends none, because the take has already freed its
+mark and the lookup's answer would free it a second time.
 
 Lines are held in ``mcb_in_proxy_data``, which has two 128 × 512-bit RAMs.
 Bank 0 holds entry lines (WriteBack data from the link and CompData held until

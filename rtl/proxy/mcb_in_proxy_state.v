@@ -472,7 +472,9 @@ module mcb_in_proxy_state #(
       if (victim_backinv_valid) begin
         ent_checked_q <= {ENTRIES{1'b0}};
       end
-      if (req_recheck) begin
+      // Send no second lookup for a WriteBack taken in this cycle. The take has freed its mark,
+      // since no lookup was out, and the lookup's answer would free it again.
+      if (req_recheck && !(take_ok && (take_entry == req_pick_entry))) begin
         flt_flag_q[req_pick_entry]    <= 1'b1;
         ent_flt_out_q[req_pick_entry] <= 1'b1;
       end
