@@ -435,6 +435,15 @@ quickly on the full-size filter.
        after the home has answered its Evict of the victim, and
        ``a_back_inv_presence`` holds.
      - (none)
+   * - ``test_bridge_2s_take_recheck.py::test_take_meets_recheck``
+     - A WriteBack waits in the proxy's request pick behind a stalled
+       ``die_req_out`` while a read chooses a victim with presence, and the
+       local home snoops its line, with the offset from the read swept over
+       44 cycles. At one offset the take meets the WriteBack's new sender
+       lookup. Every snoop is answered SnpRespData (I, ``dirty`` = 1) with the
+       WriteBack's data, no CA-B WriteBack of the line follows, and
+       ``a_free_after_grant`` holds.
+     - (none)
    * - ``test_bridge_2s_crowded_wait.py::test_crowded_clean_unique``
      - After the filter has cleared after reset, with L = 2 and a local home
        that answers 20 cycles after each request, socket 1 streams

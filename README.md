@@ -281,7 +281,7 @@ Mutants and other weaknesses:
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
-- No test on this version reaches a local-home snoop that takes a WriteBack in the cycle the proxy picks it for a new sender lookup after a victim choice. The proxy sends no lookup then, because the take has already freed the busy mark and the lookup's answer would free it again, which the proxy checker's `a_free_after_grant` stops on. The race was reached only by the 2S stress on earlier states of the design (seed 27 with the tracker's snoop CAM counting every request taken in its own cycle, and seed 14 with the closed-set hold on a version before the WriteData beat mark), and both runs pass with the skipped lookup.
+- `test_bridge_2s_take_recheck.py::test_take_meets_recheck` sweeps the local snoop over 44 offsets from the victim read, and on this version the take meets the WriteBack's new sender lookup at offset 14, where the design without the skipped lookup stops at `a_free_after_grant`. The case cannot see that cycle at the ports, so a timing change could move the meeting out of the sweep without the case failing.
 - A read whose filter allocation needs a victim in a crowded set can be answered RETRY at every try: other requests of the set keep an entry active without its first filter answer, so the victim veto refuses the victim, and new reads take each way that frees. The specification states no bound for this wait (`test_bridge_2s_victims.py::test_crowded_set_steady_reads`, `test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`, `test_bridge_4s_crowded_wait.py::test_crowded_set_two_senders`, and likely both 4S stress seeds). A hold that closes a set to new reads and Evicts while one of its allocations waits after RETRY was built and run outside this version. It brought the CleanUnique of `test_crowded_clean_unique` within the bound, but it states no bound while WriteBacks of the set keep arriving, other requests of the stream still took up to 1,479 cycles, and `test_crowded_set_steady_reads` still failed, so it is not merged.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
