@@ -278,8 +278,8 @@ Mutants and other weaknesses:
 - The reference model accepts a CA-B read at a home while a remote read of its line is open, and it does not count how often each read is presented, so a read presented twice is not caught. The open reads of a die that is reset alone stay in the model, and each can be presented once after the reset, because the model does not see whether its REQ flit left before the reset.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
-- The 2S random stress on seed 27 stopped at the home proxy's `a_free_after_grant` check while the tracker's snoop CAM counted every request taken in its own cycle. With the compare limited to given WriteBacks the seed runs to its end, and the cause in the proxy is not yet found.
 - The die request bound 5 (L + H + 48) + 640, the target of the performance table, is not met for every request of a crowded filter set. A request held on a closed set, or whose allocation is answered RETRY, waits for ways while more allocations of its set need them than its 16 ways turn over in a round trip. The specification bounds a refused allocation's wait by T_alloc = (w + 1) T_F + ⌈n / 16⌉ (B + T_F) (see Back-invalidation in `doc/interface.rst`), with one try T_F = 255 F + 3 and a way's hold B = 2 (L + H + 48) + T_F in 2S, and a held request by its set's opening and then its own allocation. These figures are far above the waits measured, and no test drives a try to T_F. The longest die request measured in a crowded set is 1,345 cycles against 1,160 (`test_crowded_set_steady_reads` with its watchdog raised, L = 16, H = 40, not a CI run), and the cases of `test_bridge_2s_crowded_wait.py`, `test_bridge_2s_crowded_sets.py` and `test_bridge_2s_crowded_writebacks.py` stay within 5 (L + H + 48) + 640. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_wake_sets_woken`, `a_free_no_flags` and the other closed-set assertions have not been shown to fire on a planted fault.
+- `test_bridge_2s_take_recheck.py::test_take_meets_recheck` sweeps the local snoop over 44 offsets from the victim read, and on this version the take meets the WriteBack's new sender lookup at offset 14, where the design without the skipped lookup stops at `a_free_after_grant`. The case cannot see that cycle at the ports, so a timing change could move the meeting out of the sweep without the case failing.
 - The specification states the die request bound under load for 2S only. The 4S crowded-set case applies 6 (L + H + 48) + 640, the 2S bound with one round trip more for a remote phase, and requests of a line that several remote sockets use have no stated bound in either build, because the order among waiting entries of one line is free.
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
