@@ -1328,13 +1328,21 @@ faults fail in the base case of the induction.
 Simulation counterparts
 -----------------------
 
-Each property also runs as a concurrent assertion in Verilator. The tracker's
-bound checker (``dv/sva/mcb_out_tracker_sva.sv``) has ``a_one_entry_per_line``,
-``a_alloc_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``, and the
-store's checker (``dv/sva/mcb_out_tracker_wait_sva.sv``) has
-``a_tracked_line_stored``, ``a_release_untracked``, ``a_release_in_order``,
-``a_live_entry_line`` and ``a_slot_order``, checked in every testbench that
-holds a tracker. The link pair testbench
+The tracker properties also run as concurrent assertions in Verilator, in
+every testbench that holds a tracker. The tracker's bound checker
+(``dv/sva/mcb_out_tracker_sva.sv``) has ``a_one_entry_per_line``,
+``a_alloc_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``. The
+same-line store's checker (``dv/sva/mcb_out_tracker_wait_sva.sv``) has the
+five store properties under the names of the proof, with the same claims:
+``a_head_line_seen``, ``a_store_order``, ``a_store_follows_entry``,
+``a_store_entry_line`` and ``a_store_release``. Note that the checker sees
+only the tracker's own input, so its ``a_head_line_seen`` is checked while
+``trk_req_valid`` is asserted, whereas the harness checks it for every request
+at the skid head, including one held for a full link or sent elsewhere. The
+store checker also asserts claims that are not in the proof, among them
+``a_release_untracked`` and ``a_release_in_order`` for the cycle a stored
+request takes its entry. ``a_link_share`` and ``a_link_count`` have no
+simulation counterpart. The link pair testbench
 (``dv/tb/mcb_link_pair_tb.sv``) compares every delivered message with the
 oldest offered one of its class (``a_in_order``) and has ``a_ack_sent``, in
 every test that leaves the flits on the wire unaltered. ``a_link_stays``

@@ -838,5 +838,11 @@ was added after this review and was not part of it.
        use different property names and sets, so which simulation assertion
        catches a planted fault that the proof catches is not stated.
      - minor
-     - Not fixed. The two sets are listed in the README as not yet aligned.
-     - ``make formal-faults`` for the proof only
+     - Fixed. The store checker now asserts ``a_head_line_seen``,
+       ``a_store_order``, ``a_store_follows_entry``, ``a_store_entry_line``
+       and ``a_store_release`` with the claims of the proof, and the former
+       ``a_tracked_line_stored`` and ``a_live_entry_line`` carry the proof's
+       names. Its ``a_head_line_seen`` is checked only while the tracker
+       input is valid, as listed in the README.
+     - ``make formal-faults``, and the store fault that the proof catches
+       with ``a_store_release`` in a tracker simulation
