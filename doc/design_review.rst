@@ -844,5 +844,5 @@ was added after this review and was not part of it.
        ``a_tracked_line_stored`` and ``a_live_entry_line`` carry the proof's
        names. Its ``a_head_line_seen`` is checked only while the tracker
        input is valid, as listed in the README.
-     - ``make formal-faults``, and the store fault that the proof catches
-       with ``a_store_release`` in a tracker simulation
+     - ``make formal-faults`` for the proof. No case of the test suite plants
+       a store fault in simulation.
