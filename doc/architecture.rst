@@ -1331,7 +1331,8 @@ Simulation counterparts
 The tracker properties also run as concurrent assertions in Verilator, in
 every testbench that holds a tracker. The tracker's bound checker
 (``dv/sva/mcb_out_tracker_sva.sv``) has ``a_one_entry_per_line``,
-``a_alloc_line_untracked``, ``a_free_pick_fresh`` and ``a_alloc_free``. The
+``a_alloc_line_untracked``, ``a_link_share``, ``a_link_count``,
+``a_free_pick_fresh`` and ``a_alloc_free``. The
 same-line store's checker (``dv/sva/mcb_out_tracker_wait_sva.sv``) has the
 five store properties under the names of the proof, with the same claims:
 ``a_head_line_seen``, ``a_store_order``, ``a_store_follows_entry``,
@@ -1341,8 +1342,7 @@ only the tracker's own input, so its ``a_head_line_seen`` is checked while
 at the skid head, including one held for a full link or sent elsewhere. The
 store checker also asserts claims that are not in the proof, among them
 ``a_release_untracked`` and ``a_release_in_order`` for the cycle a stored
-request takes its entry. ``a_link_share`` and ``a_link_count`` have no
-simulation counterpart. The link pair testbench
+request takes its entry. The link pair testbench
 (``dv/tb/mcb_link_pair_tb.sv``) compares every delivered message with the
 oldest offered one of its class (``a_in_order``) and has ``a_ack_sent``, in
 every test that leaves the flits on the wire unaltered. ``a_link_stays``

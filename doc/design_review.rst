@@ -842,7 +842,8 @@ was added after this review and was not part of it.
        ``a_store_order``, ``a_store_follows_entry``, ``a_store_entry_line``
        and ``a_store_release`` with the claims of the proof, and the former
        ``a_tracked_line_stored`` and ``a_live_entry_line`` carry the proof's
-       names. Its ``a_head_line_seen`` is checked only while the tracker
-       input is valid, as listed in the README.
-     - ``make formal-faults`` for the proof. No case of the test suite plants
-       a store fault in simulation.
+       names. The tracker checker asserts ``a_link_share`` and
+       ``a_link_count``. The store checker's ``a_head_line_seen`` is checked
+       only while the tracker input is valid, as listed in the README.
+     - ``make formal-faults`` for the proof. No test or mutant plants a
+       fault in the same-line store or its link count in simulation.

@@ -3,12 +3,19 @@
 // Properties are disabled during the asynchronous reset on purpose
 /* verilator lint_off SYNCASYNCNET */
 module mcb_out_tracker_sva #(
-    parameter integer NUM_LINKS = 1,
-    parameter integer ENTRIES   = 128
+    parameter integer NUM_LINKS    = 1,
+    parameter integer ENTRIES      = 128,
+    parameter integer WAIT_ENTRIES = 32,
+    parameter integer WAIT_W       = $clog2(WAIT_ENTRIES + 1)
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic [NUM_LINKS-1:0] link_up,
     input logic [NUM_LINKS-1:0] link_down,
+
+    // Share of entries for a link not yet UP or DOWN
+    input logic [       NUM_LINKS-1:0] link_full,
+    input logic [NUM_LINKS*WAIT_W-1:0] wait_count,
 
     // Handshakes
     input logic         trk_req_valid,
@@ -323,6 +330,43 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_req_valid && !trk_req_ready && line_hit |-> store_full || line_wb);
 
+  // Track the links that have been UP or DOWN since reset
+  logic [NUM_LINKS-1:0] link_opened_q;
+  logic [NUM_LINKS-1:0] over_share;
+  logic [NUM_LINKS-1:0] count_off;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_opened_q <= '0;
+    end else begin
+      link_opened_q <= link_opened_q | link_up | link_down;
+    end
+  end
+
+  // Count the live entries of each link against its share and its count
+  always_comb begin
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      int held;
+      int count;
+      logic waiting;
+      held = 0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ent_valid[e] && (ent_link[e*2+:2] == l[1:0])) held++;
+      end
+      count = int'(wait_count[l*WAIT_W+:WAIT_W]);
+      waiting = !link_opened_q[l] && !link_up[l] && !link_down[l];
+      over_share[l] = waiting && (held > WAIT_ENTRIES);
+      count_off[l] = (count > WAIT_ENTRIES) || (link_full[l] != (count == WAIT_ENTRIES)) ||
+          (waiting && (held > count));
+    end
+  end
+
+  // Keep a link that is not yet UP or DOWN within its share of entries
+  a_link_share :
+  assert property (@(posedge clk) disable iff (!rst_n) over_share == '0);
+  a_link_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_off == '0);
+
   // Allocate only a free entry
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -400,12 +444,16 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind mcb_out_tracker mcb_out_tracker_sva #(
-    .NUM_LINKS(NUM_LINKS),
-    .ENTRIES  (ENTRIES)
+    .NUM_LINKS   (NUM_LINKS),
+    .ENTRIES     (ENTRIES),
+    .WAIT_ENTRIES(WAIT_ENTRIES)
 ) u_mcb_out_tracker_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .link_up(link_up),
     .link_down(link_down),
+    .link_full(trk_req_link_full),
+    .wait_count(u_wait.wait_count_q),
     .trk_req_valid(trk_req_valid),
     .trk_req_ready(trk_req_ready),
     .alloc_line(req_line),

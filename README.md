@@ -274,7 +274,7 @@ Mutants and other weaknesses:
 - The fabric port's rotating error-report pick is covered only by `test_decode_error` and its checker; no test drives unused die opcodes.
 - The end-to-end SVA of the link-pair testbench (`a_in_order`, `a_ack_sent`) and the assertions of the proxy's remote-phase checker have not been shown to fire on a planted fault in simulation. The formal link harness's versions of the first two catch their planted faults.
 - `test_bridge_2s_malformed.py::test_malformed_second_of_class`, which lost one REQ credit after a malformed flit on the previous version, passes on this version (`make test`). The cause of that loss was never found, so whether it is gone or only no longer reached by the case is not known.
-- The same-line store's simulation checker (`mcb_out_tracker_wait_sva`) asserts the five store properties of the tracker proof under the same names. Its `a_head_line_seen` is checked only while `trk_req_valid` is asserted, because the checker sees only the tracker's input, whereas the proof also checks a request held at the skid head for a full link or sent elsewhere. The proof's `a_link_share` and `a_link_count` have no simulation counterpart. No case of the test suite plants a fault in the store. Faults 10 and 16 of `dv/formal/faults.tsv`, applied to a copy of the RTL, fire `a_head_line_seen` and `a_store_release` in a tracker simulation of a second read to a live line, but `a_store_order`, `a_store_follows_entry` and `a_store_entry_line` have not been shown to fire in simulation.
+- The same-line store's simulation checker (`mcb_out_tracker_wait_sva`) asserts the five store properties of the tracker proof under the same names, and the tracker's checker asserts the proof's `a_link_share` and `a_link_count`. The store checker's `a_head_line_seen` is checked only while `trk_req_valid` is asserted, because the checker sees only the tracker's input, whereas the proof also checks a request held at the skid head for a full link or sent elsewhere. No test or mutant plants a fault in the same-line store or its link count. Faults 10, 15 and 16 of `dv/formal/faults.tsv`, and one fault for each of `a_store_order`, `a_store_follows_entry` and `a_store_entry_line`, were applied to a copy of the RTL and each fired its same-named assertion in a short tracker simulation. `a_link_share` has not been shown to fire in simulation.
 - A snoop at a link receiver waits behind every RSP message that arrived before it on its link, CompAcks and SnpResps included, although only a Comp can change its decision, so a snoop behind a full RSP buffer can wait up to 5R + 3 cycles in 4S. The die request bound under load does not yet include this wait (design review row H3).
 - A local-home snoop answered I by a socket whose read of the line was active at the home kept that socket present until the read's entry was freed, even after its grant was decided, so a WriteBack of that socket that crossed the snoop found its sender present and was presented to the local home with data the snoop had already taken. This version clears the socket once the grant is decided. The fault was seen only in the 2S stress with the set hold above; no directed test covers it, and the change was not run on a 4S stress seed beyond `make test`.
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
