@@ -229,6 +229,7 @@ module mcb_link_rx_sva #(
   wire seq_ahead = (link_up || start_s2) && valid_s2 && crc_good_s2 && (ctrl_s2[29:28] == KindSeq) &&
       (distance != '0) && !distance[SEQ_W-1];
   wire crc_bad = link_up && valid_s2 && !crc_good_s2;
+  logic good_since_q;
   wire fault = seq_ahead || crc_bad;
   wire enter = fault && !waiting_q;
   wire cause = seq_ahead || (crc_bad && good_since_q);
@@ -241,7 +242,6 @@ module mcb_link_rx_sva #(
   logic [2:0] since_toggle_q;
   logic loop_valid_q;
   logic [LOOP_W-1:0] loop_cycles_q;
-  logic good_since_q;
   logic pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
