@@ -13,13 +13,13 @@ FILELIST_4S := rtl/mcb_4s.f
 TOPS_2S ?= mcb_bridge_2s
 TOPS_4S ?= mcb_bridge_4s
 
-.PHONY: all ci lint lint-verilator lint-slang elab test model clean
+.PHONY: all ci lint lint-verilator lint-slang lint-sva elab test model clean
 
 all: ci
 
 ci: lint test elab mutants
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-sva
 
 lint-verilator:
 	@set -e; for top in $(TOPS_2S); do \
@@ -37,6 +37,14 @@ lint-slang:
 	done; for top in $(TOPS_4S); do \
 	  echo "lint: slang $(FILELIST_4S) top $$top"; \
 	  slang -q $(INCLUDES) -f $(FILELIST_4S) --top $$top; \
+	done
+
+# Check the bound checkers with the top-level testbenches, which Verilator alone accepts loosely
+lint-sva:
+	@set -e; for build in 2s 4s; do \
+	  echo "lint: slang dv/sva with dv/tb/mcb_bridge_$${build}_tb.sv"; \
+	  slang -q $(INCLUDES) -f rtl/mcb_$${build}.f dv/sva/*.sv dv/tb/mcb_bridge_$${build}_tb.sv \
+	    --top mcb_bridge_$${build}_tb; \
 	done
 
 elab:
