@@ -51,7 +51,7 @@ File lists are `rtl/mcb_2s.f` and `rtl/mcb_4s.f`. Include directories are
 
 | Command | What it does |
 |---|---|
-| `make lint test elab formal mutants` | The CI checks: Verilator `-Wall` and slang on both builds, every test in `dv/tests` (one pytest worker per core), Yosys elaboration with no latch, loop, undriven or multiply driven net, the SymbiYosys proofs of the link layer and the outbound tracker, and the mutant rows marked for CI |
+| `make lint test elab formal mutants` | The CI checks: Verilator `-Wall` and slang on both builds, slang on the bound checkers with both top-level testbenches, every test in `dv/tests` (one pytest worker per core), Yosys elaboration with no latch, loop, undriven or multiply driven net, the SymbiYosys proofs of the link layer and the outbound tracker, and the mutant rows marked for CI |
 | `make model` | The two Murphi models with every configuration (outside CI, 300 s limit per run) |
 | `make prove-m27` | The eqy equivalence run behind the waiver of mutant M27 (outside CI) |
 | `make synth-unit UNIT=<module>` | Synthesis of one unit with the ASAP7 flow and OpenSTA at the slow corner, before placement |
