@@ -181,28 +181,28 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
-In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (21 stages, +618.5 ps on this version). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The `mcb_filter` rows were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy's synthesis did not finish in this version (see known issues). `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
+In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (21 stages, +618.5 ps on this version). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The `mcb_filter` rows were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy alone was not synthesized as a unit on this version, and its figures come from the top below. `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
-A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 115 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock:
+A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 135 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock, `make synth SYN_TOP=mcb_bridge_2s`:
 
-| Top | Cells | Area | RAM macros | Setup WNS and TNS | Hold WNS | Make target |
+| Top | Cells | Area | RAM macros | Register-to-register WNS | Setup WNS and TNS, all endpoints | Hold WNS |
 |---|---|---|---|---|---|---|
-| 2S | 844,997 (95,968 registers and macros) | 219,539 um2 | 256 x fakeram7_256x34, 59 x fakeram7_64x28, 33 x fakeram7_128x64 | -91.6 ps, -8,165 ps over 262 endpoints | +54.9 ps | `make synth SYN_TOP=mcb_bridge_2s` |
-| 4S | not finished | | | | | `make synth` |
+| 2S, this version | 963,031 (102,824 registers and macros) | 237,904 um2 | 256 x fakeram7_256x34, 103 x fakeram7_64x28, 33 x fakeram7_128x64 | -79.3 ps | -81,485.3 ps, -87,930.5 ps over 265 endpoints | +54.9 ps |
+| 2S, the version before the closed filter set and the WriteBack recheck change | 956,165 (102,427 registers and macros) | 237,016 um2 | as above | -68.4 ps | -79,241.5 ps, -82,062.3 ps over 169 endpoints | +54.9 ps |
+| 4S | not finished | | | | | |
 
-The 2S row was timed with a minimum output delay of 50 ps and without recovery and removal. The 4S run was stopped unfinished after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped. Its two further links add 44 modules to the 2S top's 116.
+The worst setup path of both 2S runs is the synchronized reset to `apb_pready` (2 stages): before placement the reset's inverter drives 14,199 loads unbuffered, so its 64 ns delay is an artifact that placement's buffering removes, and the same net gives the indicative recovery figure (-86,626.7 ps on this version). The register-to-register figures miss 400 MHz. Their worst three paths are:
 
-The 2S row is for the RTL before the filter's input slots and the tracker's registered same-line check, which cut the path family below. A run of this version's 2S top was stopped unfinished after 2 hours on a loaded machine (Yosys in its 39th of about 116 ABC runs), so its timing is not known. The earlier run missed 400 MHz on these worst three paths:
+| Version | Slack | Stages | Start | End |
+|---|---|---|---|---|
+| this | -79.3 ps | 46 | `u_bridge.u_fabric.u_die_in/u_error/early_release_q[1]` | `u_bridge.u_tracker/u_rsnp/u_state/u_lb_pick/pick_index[3]` |
+| this | -79.0 ps | 46 | `u_bridge.u_fabric.u_die_in/u_error/early_release_q[1]` | `u_bridge.u_tracker/u_rsnp/u_state/u_lb_pick/pick_index[1]` |
+| before | -68.4 ps | 51 | `u_bridge.u_proxy/u_accept/s1_line_q[29]` | `u_bridge.u_proxy/u_state/ent_victim_sent_q[4]` |
+| before | -68.0 ps | 51 | `u_bridge.u_proxy/u_accept/s1_line_q[29]` | `u_bridge.u_proxy/u_state/ent_victim_sent_q[20]` |
 
-| Slack | Stages | Start | End |
-|---|---|---|---|
-| -91.6 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[105]` |
-| -91.5 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[121]` |
-| -87.1 ps | 57 | `u_bridge/u_snoop/u_retry_pick/pick_index[0]` | `u_bridge/u_proxy/u_state/req_flag_q[107]` |
+The path of this version runs from the fabric port's error unit through its die input (0.65 ns) into the tracker, through the WriteBack unit (1.97 ns) to the rotating line-buffer pick of the remote-snoop table, the family of the tracker's worst unit path from `trk_dat_in_txnid`. The path of the version before runs from the proxy's activation line through the grant table's line compare (`grant_hold`, 0.90 ns) and the activation decision into the request pick of the issue stage (2.21 ns) and the entry flags. The proxy changes of this version touch the second path only by one more term of the activation decision, and the two runs map the same units differently, so the difference between their worst paths is not attributed to that change. The earlier run of an older version missed by 91.6 ps on a path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots have since cut.
 
-Every one of the 262 failing endpoints starts at the snoop engine's retry pick and ends in the proxy's entry state (224 at `req_flag_q`, 38 at `ent_victim_sent_q`). The path crosses three units in one cycle. The retry pick selects the lookup address `se_lk_addr` in the snoop engine (0.78 ns), the filter compares it and drives `flt_req_ready` (0.50 ns), and the proxy's issue stage takes its request pick (`u_issue/u_req_pick`), whose `load_index` selects the entry flags that are written (1.30 ns). No unit run sees this path, because each unit times its own ports against the 500 ps port delay.
-
-Cells of the 2S top by unit: proxy 334,659, tracker 131,639, link 126,969, filter 106,271, snoop engine 103,277, fabric port 26,068, APB registers 11,753, routes 4,350. The largest parts of the proxy are its state (60,345), issue (59,618) and fields (53,970). The run took 1 h 11 min on a machine loaded with other jobs: Yosys ran for 1 h 04 min (59 CPU-minutes, 41 of them in 116 sequential ABC runs) with a peak of 3.8 GB, and OpenSTA and the report took 6 min.
+Cells of the 2S top by unit on this version: proxy 375,100, tracker 168,938, link 150,008, snoop engine 115,997, filter 106,785, fabric port 28,805, APB registers 13,739, routes 3,652. The largest parts of the proxy are its issue stage (78,865), state (61,676), fields (61,241) and activation stage (44,146, 36,214 before the closed filter set). Yosys took 43 min and OpenSTA 2 min on a machine loaded with other jobs (33 min and 3 min for the version before). The 4S run was stopped unfinished on an earlier version after 36 min (25 CPU-minutes of Yosys at 6.8 GB), in ABC mapping with 28 of its about 160 modules mapped, and was not run again.
 
 Protocol models, `make model` (rumur, two threads, 300 s limit per run). Both models now release every hold by the event that ends it, as the RTL does, so a missed wake-up shows as a deadlock, and a copy of each with one wake-up removed was reported as a deadlock. `protocol_3s_backinv` was cut so that its third socket only reads line 1 shared (its header says what that leaves out). This run was made with the machine loaded by other jobs (load average 24 to 31):
 
@@ -228,7 +228,7 @@ The link proof reaches a replayed delivery at step 20, a second replay request f
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its timing at 400 MHz is not shown to be met, the die request bound is not kept for requests whose filter allocation waits in a set that more requests need than its ways can serve, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top misses 400 MHz by 79.3 ps before placement, the die request bound is not kept for requests whose filter allocation waits in a set that more requests need than its ways can serve, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
 
 Failing tests:
 
@@ -243,7 +243,7 @@ Targets and checks not met or not measured:
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
 
 - Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
-- 400 MHz on the 2S top: not measured on this version. The earlier run missed by 91.6 ps on the path from the snoop engine's retry pick through `flt_req_ready` into the proxy's request pick, which the filter's input slots now cut. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
 - Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
