@@ -6,7 +6,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 DV_DIR = Path(__file__).resolve().parents[1]
 for _path in (str(DV_DIR), str(DV_DIR / "tests")):
@@ -15,11 +14,11 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
-from test_bridge_2s_crowded_wait import back_invalidations  # noqa: E402
+from test_bridge_2s_crowded_wait import back_invalidations, clean_unique_at_victim  # noqa: E402
 from test_bridge_2s_crowded_writebacks import RequestWaits  # noqa: E402
 from test_bridge_2s_fairness import request_bound  # noqa: E402
 from tlm.bench2s import FILTER_SETS, home_line  # noqa: E402
-from tlm.refmodel import READS, E, I, M, S  # noqa: E402
+from tlm.refmodel import READS, E, I, S  # noqa: E402
 from tlm.stress import random_traffic  # noqa: E402
 
 HOME, REQUESTER = 0, 1
@@ -100,33 +99,14 @@ class Steppers:
 async def cross_clean_uniques(bench, owner, target, count, traffic):
     """Send up to count CleanUniques of target while traffic runs, each as the home bridge back-invalidates it.
 
-    The CleanUnique crosses the SnpBackInv, so at the home it waits behind the back-invalidation and
-    then needs a way of its own in the crowded set. A read shares the target again whenever the
-    requester does not hold it shared. Returns the edges at which the CleanUniques were sent.
+    Returns the edges at which the CleanUniques were sent.
     """
-    home = bench.world.homes[HOME]
     issued = []
-    seen = len(back_invalidations(bench, target))
-    while len(issued) < count and not traffic.done():
-        await RisingEdge(bench.clk)
-        if owner.busy(target):
-            continue
-        state = owner.state.get(target, I)
-        sent = len(back_invalidations(bench, target))
-        if state == S and sent > seen:
-            home.line_latency[target] = GRANT_LATENCY
-            owner.operate("clean_unique", target)
-            issued.append(bench.edge_now())
-            bench.info(f"socket {REQUESTER}: CleanUnique {len(issued)} of line {target:#x} issued at edge "
-                       f"{issued[-1]}, as the home bridge sends its SnpBackInv")
-            await bench.wait_until(lambda: not owner.busy(target), STREAM_EDGES + DRAIN_EDGES,
-                                   f"CleanUnique {len(issued)} of line {target:#x}")
-            home.line_latency.pop(target, None)
-            seen = len(back_invalidations(bench, target))
-            continue
-        seen = sent
-        if state != S:
-            owner.operate({I: "read_shared", M: "write_back"}.get(state, "evict"), target)
+    while len(issued) < count:
+        edge = await clean_unique_at_victim(bench, owner, target, None, STREAM_EDGES + DRAIN_EDGES, traffic)
+        if edge is None:
+            break
+        issued.append(edge)
     return issued
 
 

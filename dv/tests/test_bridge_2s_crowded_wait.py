@@ -88,17 +88,20 @@ def back_invalidations(bench, line):
             if header.opcode == fl.OP_SNP_BACK_INV and header.addr >> LINE_SHIFT == line]
 
 
-async def clean_unique_at_victim(bench, agent, line, limit):
+async def clean_unique_at_victim(bench, agent, line, limit, answer_limit=None, traffic=None):
     """Send the CleanUnique of a shared line as the home bridge sends its back-invalidation.
 
     The CleanUnique crosses the SnpBackInv, so at the home it waits behind the back-invalidation and
     then needs a way of its own in the crowded set. A read shares the line again whenever the
-    requester does not hold it shared.
+    requester does not hold it shared. With a limit of None the crossing is awaited for as long as
+    traffic runs. Returns the edge the CleanUnique was sent at, or None when traffic ended first.
     """
     home = bench.world.homes[HOME]
     start = bench.edge_now()
     seen = len(back_invalidations(bench, line))
-    while bench.edge_now() - start < limit:
+    while limit is None or bench.edge_now() - start < limit:
+        if traffic is not None and traffic.done():
+            return None
         await RisingEdge(bench.clk)
         if agent.busy(line):
             continue
@@ -107,11 +110,13 @@ async def clean_unique_at_victim(bench, agent, line, limit):
         if state == S and sent > seen:
             home.line_latency[line] = GRANT_LATENCY
             agent.operate("clean_unique", line)
-            bench.info(f"socket {REQUESTER}: CleanUnique of line {line:#x} issued at edge {bench.edge_now()}, as the "
+            issued = bench.edge_now()
+            bench.info(f"socket {REQUESTER}: CleanUnique of line {line:#x} issued at edge {issued}, as the "
                        f"home bridge sends its SnpBackInv")
-            await bench.wait_until(lambda: not agent.busy(line), limit, f"the CleanUnique of line {line:#x}")
+            await bench.wait_until(lambda: not agent.busy(line), answer_limit or limit,
+                                   f"the CleanUnique of line {line:#x}")
             home.line_latency.pop(line, None)
-            return
+            return issued
         seen = sent
         if state != S:
             agent.operate({I: "read_shared", M: "write_back"}.get(state, "evict"), line)
