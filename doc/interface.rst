@@ -979,7 +979,9 @@ every new one, completes on the die with ``err`` = 1. With every die ready input
 high, the first outstanding transaction completes no later than 3 rising edges
 after the first idle flit of the DOWN link is sampled at ``phy_tx_flit``, and
 the others follow one a cycle. A new request completes 5 rising edges after its
-``die_req_in`` transfer. A read gets
+``die_req_in`` transfer when its die output carries nothing else, and one edge
+later for each message of another source that the output merge sends first. A
+read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
 Evict gets Comp (state I). A WriteBack whose beat carries ``dirty`` = 0
@@ -1012,8 +1014,8 @@ the links that are UP. The die REQ channel is in order and has no retry, so a
 request that the bridge cannot take waits at the REQ input with every request
 behind it. A request for a link that is UP is therefore taken unless a request
 ahead of it on ``die_req_in`` waits for a link that is not UP, either as a
-request past the 32 or as a request for the line of a tracker entry that
-waits for that link (see `Meetings on one line or one resource`_).
+request past the 32 or as a same-line request past the 8 slots of the
+same-line store (see `Meetings on one line or one resource`_).
 
 Coherence protocol
 ==================
