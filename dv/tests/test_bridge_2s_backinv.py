@@ -14,16 +14,12 @@ from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, home_snoop_answer,  # noqa: E402
                             link_headers, modify, new_bench, peer, start_probe)
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import FILTER_SETS, SOCKETS, Bench, home_line  # noqa: E402
+from tlm.bench2s import FILTER_SETS, SOCKETS, Bench, home_line, set_lines  # noqa: E402
 from test_bridge_2s_victims import wake_probe  # noqa: E402
 from tlm.refmodel import (COMP_DATA, LINE_SHIFT, READ_UNIQUE, SNP_BACK_INV, SNP_RESP,  # noqa: E402
                           SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, E, I, M)
 
 SNOOP_MISS_BOUND = 4
-
-
-def set_lines(home, index, count=17):
-    return [home_line(home, index + FILTER_SETS * k) for k in range(count)]
 
 
 def backinvs(bench, home):
@@ -47,7 +43,7 @@ async def fill(bench, requester, members, grab="read_shared"):
 async def test_backinv_grant_unacked(dut):
     half_delay = 8
     requester, home = 1, 0
-    members = set_lines(home, 0x155)
+    members = set_lines(home, 0x155, 17)
     kicks = [home_line(requester, 0x500 + k) for k in range(40)]
     bench = Bench(dut, half_delay)
     await bench.start()
@@ -163,7 +159,7 @@ async def test_backinv_races_owner(dut):
 # Every way busy
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_backinv_busy_set(dut):
-    lines = {home: set_lines(home, 0x1C3) for home in SOCKETS}
+    lines = {home: set_lines(home, 0x1C3, 17) for home in SOCKETS}
     bench = await new_bench(dut, half_delay=4, stall=0.0, gap=0.0, lines=lines)
     world = bench.world
     bench.probing = True
@@ -210,7 +206,7 @@ async def test_backinv_busy_set(dut):
 # Back-invalidation holds on local snoops
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_backinv_holds_filter_miss(dut):
-    lines = {home: set_lines(home, 0x2D1) + [home_line(home, 0x2D2 + k) for k in range(8)] for home in SOCKETS}
+    lines = {home: set_lines(home, 0x2D1, 17) + [home_line(home, 0x2D2 + k) for k in range(8)] for home in SOCKETS}
     bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0, lines=lines)
     world = bench.world
     await bench.wait_filter_cleared()
@@ -265,7 +261,7 @@ async def test_backinv_holds_filter_miss(dut):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_backinv_waits_for_local_snoop(dut):
-    lines = {home: set_lines(home, 0x3E7) for home in SOCKETS}
+    lines = {home: set_lines(home, 0x3E7, 17) for home in SOCKETS}
     bench = await new_bench(dut, half_delay=8, stall=0.0, gap=0.0, lines=lines)
     world = bench.world
     bench.probing = True

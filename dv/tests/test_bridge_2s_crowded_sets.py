@@ -15,11 +15,9 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from test_bridge_2s_crowded_wait import back_invalidations, clean_unique_at_victim  # noqa: E402
-from test_bridge_2s_crowded_writebacks import RequestWaits  # noqa: E402
-from test_bridge_2s_fairness import request_bound  # noqa: E402
-from tlm.bench2s import FILTER_SETS, home_line  # noqa: E402
+from tlm.bench2s import FILTER_SETS, home_line, set_lines  # noqa: E402
 from tlm.refmodel import READS, E, I, S  # noqa: E402
-from tlm.stress import random_traffic  # noqa: E402
+from tlm.stress import RequestWaits, random_traffic, request_bound  # noqa: E402
 
 HOME, REQUESTER = 0, 1
 HALF_DELAY = 1
@@ -44,10 +42,6 @@ SECOND_SET = FIRST_SET ^ (FILTER_SETS >> 1)
 SET_LINES = 40
 SET_CROSSINGS = 3
 SET_SEEDS = (5, 6, 7)
-
-
-def set_lines(index, count):
-    return [home_line(HOME, index + FILTER_SETS * k) for k in range(count)]
 
 
 def set_name(line):
@@ -120,7 +114,7 @@ async def test_crowded_stream_waits(dut):
     of the requester, whatever its line, must be answered within the die request bound, counted with
     the longer answer time. The longest wait of each request kind is reported.
     """
-    members = set_lines(STREAM_SET, STREAM_LINES)
+    members = set_lines(HOME, STREAM_SET, STREAM_LINES)
     target, stream = members[0], members[1:]
     lines = {HOME: members, REQUESTER: [home_line(REQUESTER, 0x10)]}
     seed = int(os.environ.get("MCB_SEED", STREAM_SEEDS[0]))
@@ -176,7 +170,7 @@ async def test_two_crowded_sets(dut):
     A request of the second set meets nothing on its line, so it may wait only for the link and for
     its own round trip, and a read also for its victim's back-invalidation.
     """
-    first, second = set_lines(FIRST_SET, SET_LINES), set_lines(SECOND_SET, SET_LINES)
+    first, second = set_lines(HOME, FIRST_SET, SET_LINES), set_lines(HOME, SECOND_SET, SET_LINES)
     target, stream = first[0], first[1:]
     lines = {HOME: first + second, REQUESTER: [home_line(REQUESTER, 0x10)]}
     seed = int(os.environ.get("MCB_SEED", SET_SEEDS[0]))

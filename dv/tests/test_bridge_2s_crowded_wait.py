@@ -14,11 +14,10 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
-from test_bridge_2s_fairness import request_bound  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS, home_line  # noqa: E402
 from tlm.refmodel import CLEAN_UNIQUE, COMP, COMP_DATA, LINE_SHIFT, REQ_NAMES, I, M, S  # noqa: E402
-from tlm.stress import TransactionAges, random_traffic  # noqa: E402
+from tlm.stress import TransactionAges, random_traffic, request_bound  # noqa: E402
 
 HOME, REQUESTER = 0, 1
 SET_INDEX = 0x2C7

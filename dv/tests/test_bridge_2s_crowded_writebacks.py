@@ -16,10 +16,9 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 from simbuild import bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from test_bridge_2s_crowded_wait import LineWatch  # noqa: E402
-from test_bridge_2s_fairness import request_bound  # noqa: E402
 from tlm.bench2s import FILTER_SETS, home_line  # noqa: E402
-from tlm.refmodel import COMP, COMP_DATA, REQ_NAMES, SNP_BACK_INV, WRITE_BACK, E, I, M, S  # noqa: E402
-from tlm.stress import random_traffic  # noqa: E402
+from tlm.refmodel import SNP_BACK_INV, WRITE_BACK, E, I, M, S  # noqa: E402
+from tlm.stress import RequestWaits, random_traffic, request_bound  # noqa: E402
 
 HOME, REQUESTER = 0, 1
 SET_INDEX = 0x3A1
@@ -35,72 +34,6 @@ ROUND_LIMIT = 3000
 WINDOW = 100
 # Stream seeds, one case each
 SEEDS = (11, 12, 13)
-
-
-class RequestWaits:
-    """Every die request of one socket from its req_in transfer to its Comp or CompData.
-
-    Requests that took longer than bound(op) edges are kept, and judge() fails them in the order of
-    their transfers, so a long run still reports its longest waits. With a bound of None the waits
-    are only recorded. lines limits the record to some lines, and the longest wait is kept for every
-    group (group(line), for example a filter set) and request kind.
-    """
-
-    def __init__(self, bench, socket, bound, group=lambda line: "all", lines=None, figure="the die request bound"):
-        self.bench = bench
-        self.socket = socket
-        self.bound = (lambda op: bound) if isinstance(bound, int) else bound
-        self.group = group
-        self.lines = set(lines) if lines is not None else None
-        self.figure = figure
-        self.open = {}
-        self.longest = {}
-        self.late = []
-        self.completed = Counter()
-        bench.listeners.append(self.observe)
-
-    def observe(self, edge, socket, channel, msg):
-        if socket != self.socket:
-            return
-        if channel == "req_in":
-            if self.lines is None or msg.line in self.lines:
-                self.open[msg.txnid] = (edge, msg)
-            return
-        if (channel, msg.op) not in (("dat_out", COMP_DATA), ("rsp_out", COMP)) or msg.txnid not in self.open:
-            return
-        start, request = self.open.pop(msg.txnid)
-        wait = edge - start
-        key = (self.group(request.line), REQ_NAMES[request.op])
-        self.completed[key[0]] += 1
-        if wait > self.longest.get(key, (0,))[0]:
-            self.longest[key] = (wait, request.line, msg.txnid, start)
-        if self.bound is not None and wait > self.bound(request.op):
-            self.late.append((start, request, msg.txnid, wait))
-
-    def judge(self):
-        """Fail every request that took longer than its bound or is still open past it."""
-        now = self.bench.edge_now()
-        overdue = [(start, request, txnid, None) for txnid, (start, request) in self.open.items()
-                   if self.bound is not None and now - start > self.bound(request.op)]
-        for start, request, txnid, wait in sorted(self.late + overdue, key=lambda item: item[0]):
-            if wait is None:
-                taken = f"is still open after {now - start} edges"
-            else:
-                taken = f"was answered after {wait} edges"
-            self.bench.fail(f"{REQ_NAMES[request.op]} of line {request.line:#x} (txnid {txnid}) accepted at edge "
-                            f"{start} {taken}, longer than {self.bound(request.op)} edges, {self.figure}")
-        return len(self.late) + len(overdue)
-
-    def worst(self, group=None):
-        waits = [value for key, value in self.longest.items() if group in (None, key[0])]
-        return max(waits, default=(0, None, None, None))
-
-    def report(self):
-        return "; ".join(f"{group} {kind} {wait} edges (line {line:#x}, txnid {txnid}, accepted at edge {start})"
-                         for (group, kind), (wait, line, txnid, start) in sorted(self.longest.items()))
-
-    def stop(self):
-        self.bench.listeners.remove(self.observe)
 
 
 class WritebackStepper:

@@ -19,16 +19,12 @@ from test_bridge_2s import new_bench  # noqa: E402
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import SOCKETS, home_line  # noqa: E402
 from tlm.refmodel import COMP, COMP_ACK, COMP_DATA, EVICT, REQ_NAMES, SNP_RESP, SNP_RESP_DATA, WRITE_BACK  # noqa: E402
+from tlm.stress import request_bound  # noqa: E402
 
 TRACKER_ENTRIES = 128
 REQ_CREDITS = 128
 HALF_DELAY = 8
 HOME_LATENCY = 200
-
-
-def request_bound(loop, home):
-    """Die request latency bound under load, from the Performance section of the interface specification."""
-    return 5 * (loop + home + 48) + 640
 
 
 class LatencyLog:

@@ -14,14 +14,13 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
 from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import (cab_writebacks_of, finish, first, handshakes, home_snoop_answer, link_headers,  # noqa: E402
                             modify, new_bench, peer, start_probe)
-from test_bridge_2s_fairness import request_bound  # noqa: E402
 from test_bridge_2s_release import SNOOP_RELEASE_BOUND  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import FILTER_SETS, SOCKETS, home_line  # noqa: E402
+from tlm.bench2s import FILTER_SETS, SOCKETS, home_line, set_lines  # noqa: E402
 from tlm.coverage import CoverProbe, find_scope  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, I, M, S  # noqa: E402
-from tlm.stress import TransactionAges, random_traffic  # noqa: E402
+from tlm.stress import TransactionAges, random_traffic, request_bound  # noqa: E402
 
 ROUNDS = 20
 WAKES = ("busy_wake_due", "take_wake_due")
@@ -29,10 +28,6 @@ WAKES = ("busy_wake_due", "take_wake_due")
 ALIVE = "se_snp_in_valid"
 TAKE_COUNT = "take_count_q"
 TAKES = 12
-
-
-def set_lines(home, index, count):
-    return [home_line(home, index + FILTER_SETS * k) for k in range(count)]
 
 
 def wake_probe(bench):

@@ -41,6 +41,22 @@ def home_line(home, index):
     return (HOME_RANGES[home][0] >> LINE_SHIFT) + index
 
 
+def set_lines(home, index, count, ranges=HOME_RANGES):
+    """count lines of one home in filter set index, FILTER_SETS lines apart, from the home's ranges in order."""
+    found = []
+    for base, limit, owner in ranges:
+        if owner != home:
+            continue
+        first, last = base >> LINE_SHIFT, limit >> LINE_SHIFT
+        line = first + (index - first) % FILTER_SETS
+        while line <= last and len(found) < count:
+            found.append(line)
+            line += FILTER_SETS
+    if len(found) < count:
+        raise ValueError(f"the ranges of home {home} hold {len(found)} lines of set {index:#x}, {count} asked for")
+    return found
+
+
 def hole_line(index):
     return (HOLE_BASE >> LINE_SHIFT) + index
 
