@@ -14,7 +14,7 @@ if str(DV_DIR) not in sys.path:
 
 from simbuild import bridge_2s_cases  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench2s import CSR, FILTER_SETS, SOCKETS, Bench, World, hole_line, home_line  # noqa: E402
+from tlm.bench2s import CSR, FILTER_SETS, HOME_RANGES, SOCKETS, Bench, World, hole_line, home_line  # noqa: E402
 from tlm.refmodel import (CLEAN_UNIQUE, COMP, COMP_ACK, COMP_DATA, ERR_DBID, EVICT, LINE_SHIFT,  # noqa: E402
                           READ_SHARED, READ_UNIQUE, REQ_NAMES, SNP_BACK_INV, SNP_NAMES, SNP_RESP, SNP_RESP_DATA,
                           SNP_SHARED, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M, S)
@@ -27,8 +27,8 @@ THROUGHPUT_TARGET = 0.72
 COUNTER_DECODE = CSR["CSR_CNT_BASE"] + 4 * (4 * CSR["CNT_DECODE"] + 0)
 
 
-async def new_bench(dut, half_delay=4, seed=1, **world):
-    bench = Bench(dut, half_delay)
+async def new_bench(dut, half_delay=4, seed=1, ranges=HOME_RANGES, **world):
+    bench = Bench(dut, half_delay, ranges)
     await bench.start()
     bench.info(f"bring-up with L = {2 * half_delay}, seed {seed}")
     await bench.bring_up(world_options=world, seed=seed)

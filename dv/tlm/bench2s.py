@@ -22,6 +22,8 @@ SOCKETS = (0, 1)
 # Each range spans 64 lines of every filter set, so a test can fill one set from one home.
 HOME_RANGES = ((0x100_0000, 0x1FF_FFC0, 0), (0x300_0000, 0x3FF_FFC0, 1))
 HOLE_BASE = 0x200_0000
+# A second range of home 0 that a test can add, so that one filter set can hold 128 lines of one home
+SECOND_RANGE_0 = (0x400_0000, 0x4FF_FFC0, 0)
 FILTER_SETS = DEFS["FILTER_SETS_FULL"]
 FILTER_CLEAR_EDGES = FILTER_SETS // 4
 # apb_pready is high from the third rising edge after rst_n rises
@@ -631,12 +633,13 @@ class World:
 class Bench:
     """Two bridge instances joined by the PHY model, with APB, reset and link checks."""
 
-    def __init__(self, dut, half_delay=4):
+    def __init__(self, dut, half_delay=4, ranges=HOME_RANGES):
         self.dut = dut
         self.clk = dut.clk
         self.log = dut._log
         self.ports = {socket: Ports(dut, f"s{socket}_") for socket in SOCKETS}
-        self.address_map = AddressMap(HOME_RANGES)
+        self.ranges = tuple(ranges)
+        self.address_map = AddressMap(self.ranges)
         self.errors = []
         self.probing = False
         self.events = []
@@ -829,7 +832,7 @@ class Bench:
     async def program(self, socket, enable=True):
         apb = self.apb[socket]
         await apb.write(CSR["CSR_SOCKET"], socket)
-        for index, (base, limit, home) in enumerate(HOME_RANGES):
+        for index, (base, limit, home) in enumerate(self.ranges):
             offset = CSR["CSR_RANGE_BASE"] + CSR["CSR_RANGE_STRIDE"] * index
             await apb.write(offset + CSR["RANGE_BASE_LO"], base & 0xFFFF_FFC0)
             await apb.write(offset + CSR["RANGE_BASE_HI"], (base >> 32) & 0xFFFF)

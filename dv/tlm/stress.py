@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from .bench2s import CSR
-from .refmodel import COMP, COMP_ACK, COMP_DATA, REQ_NAMES, SNP_RESP, SNP_RESP_DATA, I, M
+from .refmodel import COMP, COMP_ACK, COMP_DATA, REQ_NAMES, SNP_RESP, SNP_RESP_DATA, E, I, M, S
 from .replay import ReplayMeter
 
 CRC_ERRORS = 1 << CSR["ERR_CRC"]
@@ -233,6 +233,48 @@ async def random_traffic(bench, agents, rng, edges, rate, what, report=2500, ext
             more = f", {extra()}" if extra else ""
             bench.info(f"{what}: {now} edges, {world.completed()} die requests completed{more}")
 
+
+
+class OpenRequests:
+    """One die that keeps a request open on every line it can, offering at most one new request a cycle.
+
+    Each step sends one request for a line of lines that has none of its own: ReadShared, ReadUnique
+    or CleanUnique for a line in I, ReadUnique, CleanUnique or Evict for a line in S, and Evict or a
+    WriteBack for a line in E or M, stored to first unless it is evicted. A step is skipped while a
+    request still waits for die_req_in, so the die never queues more than one. A line whose snoop
+    answer is still on its way counts as busy, as its agent cannot send yet. At most one request per
+    line keeps the die within its tracker's entries and REQ credits whenever lines holds no more
+    lines than that.
+    """
+
+    CHOICES = {I: ("read_shared", "read_unique", "clean_unique"), S: ("read_unique", "clean_unique", "evict"),
+               E: ("evict", "write_back"), M: ("write_back",)}
+
+    def __init__(self, world, socket, lines, rng):
+        self.world = world
+        self.socket = socket
+        self.lines = list(lines)
+        self.rng = rng
+        self.driver = world.env.drivers[(socket, "req_in")]
+        self.sent = Counter()
+
+    def random_step(self):
+        if self.driver.queue:
+            return
+        world = self.world
+        free = [line for line in self.lines if not world.agent(self.socket, line).busy(line)]
+        if not free:
+            return
+        line = self.rng.choice(free)
+        agent = world.agent(self.socket, line)
+        name = self.rng.choice(self.CHOICES[agent.state.get(line, I)])
+        if name == "write_back":
+            agent.store(line)
+        agent.operate(name, line)
+        self.sent[name] += 1
+
+    def open_lines(self):
+        return sum(1 for line in self.lines if self.world.agent(self.socket, line).pending.get(line) is not None)
 
 
 # Link loss
