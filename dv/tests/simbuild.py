@@ -308,11 +308,12 @@ def bridge_2s():
                  probes=BRIDGE_2S_PROBES)
 
 
-# Snoop-engine checker signals that the wake-up cases count, and the back-invalidation checker's counts of
-# back-invalidations taken after a clear of their victim
+# Snoop-engine checker signals that the wake-up cases count, the back-invalidation checker's counts of
+# back-invalidations taken after a clear of their victim, and the closed-set checker's held entries and wakes
 BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
                          for signal in ("busy_wake_due", "take_wake_due", "se_snp_in_valid", "take_count_q")) + (
-    ("mcb_bridge_backinv_sva", "cleared_takes_q"), ("mcb_bridge_backinv_sva", "cleared_offers_q"))
+    ("mcb_bridge_backinv_sva", "cleared_takes_q"), ("mcb_bridge_backinv_sva", "cleared_offers_q")) + tuple(
+    ("mcb_in_proxy_accept_sva", signal) for signal in ("ent_set_wait", "set_wake"))
 
 
 # Filter size of the shared builds. Stress cases keep back-invalidations running by putting their
