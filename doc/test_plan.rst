@@ -81,7 +81,10 @@ failing test names the rule that broke.
    * - ``cab``
      - CA-B requests are ReadShared, ReadUnique or WriteBack for local lines,
        with free IDs, reads only while a remote read is outstanding, and no
-       WriteBack while a remote socket owns the line.
+       WriteBack while a remote socket owns the line. No WriteBack is
+       presented once a local-home snoop taken after CA-B's last E or M
+       grant of the line has been answered, unless a link of that home is
+       lost.
    * - ``snoop``, ``protocol``, ``mesh``, ``home``, ``store``
      - Answers and IDs match their requests, and the agents and home obey
        their own rules.
@@ -1078,6 +1081,11 @@ Reference model
        ``test_refmodel.py::test_beat_state_ignored``
      - The model is fed handshakes by hand, and each test checks that one
        rule is raised with its kind, or that a legal sequence is accepted.
+   * - ``test_refmodel.py::test_cab_writeback_before_local_snoop``,
+       ``test_refmodel.py::test_cab_writeback_after_local_snoop``
+     - A CA-B WriteBack presented before a local-home snoop of its line is
+       accepted. One presented after the snoop's answer, with no E or M
+       grant to CA-B in between, raises ``cab``.
    * - ``test_refmodel.py::test_read_shared_forwarded_from_open_writeback``,
        ``test_refmodel.py::test_read_shared_granted_m_after_writeback_completes``
      - In 4S a ReadShared may be granted M with the dirty line while another

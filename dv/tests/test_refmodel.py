@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from dv.tlm import scenarios  # noqa: E402
 from dv.tlm.ideal import IdealSystem  # noqa: E402
 from dv.tlm.refmodel import (COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,  # noqa: E402
-                             SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M, S,
+                             SNP_BACK_INV, SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, WRITE_DATA, E, I, M, S,
                              CoherenceError, Msg,
                              RangeMap, RefModel)
 
@@ -70,10 +70,7 @@ FAULTS = [
     (4, "present_stale", ROOMY, 1, {"data", "cab", "single_writer"}),
 ]
 # Faults that their seed no longer provokes, with the reason
-MISSED = {
-    ("present_stale", 2): "a WriteBack whose beat has dirty = 0 no longer reaches the home, and on seed 1 no stale "
-                          "WriteBack with old data is left",
-}
+MISSED = {}
 
 
 def fault_case(row):
@@ -171,6 +168,47 @@ def test_read_shared_granted_m_after_writeback_completes():
         model.observe(1, "dat_out", Msg(COMP_DATA, txnid=3, dbid=1, state=M, data=0x55))
     report(f"caught {caught.value}")
     assert caught.value.kind == "grant"
+
+
+def cab_writeback_open_4s():
+    """A 4S model in which home 0 granted CA-B line 5 in E for socket 2, which wrote it and sent a WriteBack."""
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    model.observe(2, "req_in", Msg(READ_UNIQUE, addr=5 << 6, txnid=1))
+    model.observe(0, "req_out", Msg(READ_UNIQUE, addr=5 << 6, txnid=3))
+    model.observe(0, "dat_in", Msg(COMP_DATA, txnid=3, dbid=9, state=E))
+    model.observe(0, "rsp_out", Msg(COMP_ACK, txnid=9))
+    model.observe(2, "dat_out", Msg(COMP_DATA, txnid=1, dbid=0, state=E))
+    model.observe(2, "rsp_in", Msg(COMP_ACK, txnid=0))
+    model.store(2, 5, 0x55)
+    model.observe(2, "req_in", Msg(WRITE_BACK, addr=5 << 6, txnid=2))
+    model.observe(2, "dat_in", Msg(WRITE_DATA, txnid=2, dirty=1, data=0x55))
+    return model
+
+
+def test_cab_writeback_before_local_snoop():
+    model = cab_writeback_open_4s()
+
+    # Present the WriteBack, then answer the local snoop after the home's Comp
+    model.observe(0, "req_out", Msg(WRITE_BACK, addr=5 << 6, txnid=4))
+    model.observe(0, "dat_out", Msg(WRITE_DATA, txnid=4, dirty=1, data=0x55))
+    model.home_write(0, 5, 0x55)
+    model.observe(0, "rsp_in", Msg(COMP, txnid=4))
+    model.observe(0, "snp_in", Msg(SNP_UNIQUE, addr=5 << 6, txnid=7))
+    model.observe(0, "rsp_out", Msg(SNP_RESP, txnid=7, state=I))
+    model.observe(2, "rsp_out", Msg(COMP, txnid=2))
+    model.check_quiescent()
+
+
+def test_cab_writeback_after_local_snoop():
+    model = cab_writeback_open_4s()
+
+    # Answer the local snoop with the WriteBack's data, then present the WriteBack
+    model.observe(0, "snp_in", Msg(SNP_BACK_INV, addr=5 << 6, txnid=7))
+    model.observe(0, "dat_out", Msg(SNP_RESP_DATA, txnid=7, state=I, dirty=1, data=0x55))
+    with pytest.raises(CoherenceError) as caught:
+        model.observe(0, "req_out", Msg(WRITE_BACK, addr=5 << 6, txnid=4))
+    report(f"caught {caught.value}")
+    assert caught.value.kind == "cab"
 
 
 def test_clean_grant_of_dirty_line():

@@ -118,6 +118,10 @@ class RefModel:
         self.cab_requests = {}
         self.cab_acks = {}
         self.home_snoops = {}
+        # (home, line) of CA-B's ownership at the local home: the handshake number of its last unique grant, or
+        # None once a local-home snoop taken after that grant was answered
+        self.cab_unique = {}
+        self.handshakes = 0
         self.lost = set()
         # Reads of a reset die that were open at its reset. Its peer home finishes any that reached it.
         self.orphan_reads = []
@@ -153,6 +157,7 @@ class RefModel:
         if handler is None:
             self._fail("opcode", f"socket {socket} {channel} carries opcode {msg.op}")
         self.stats[f"{channel}.{msg.op}"] += 1
+        self.handshakes += 1
         handler(socket, msg)
 
     def preload(self, line, value):
@@ -360,6 +365,16 @@ class RefModel:
             self._orphan_read(home, msg.op, line)
         self.cab_requests[(home, msg.txnid)] = [msg.op, line, False]
         self.stats[f"cab.{REQ_NAMES[msg.op]}"] += 1
+        if msg.op == WRITE_BACK:
+            self._cab_writeback_owned(home, line)
+
+    def _cab_writeback_owned(self, home, line):
+        # A local-home snoop taken after CA-B's last unique grant leaves no remote socket in M once answered,
+        # because a waiting WriteBack then either answered it from the proxy or is stale. Lost links are exempt.
+        if self.cab_unique.get((home, line), 0) is not None or any(home in pair for pair in self.lost):
+            return
+        self._fail("cab", f"bridge {home} presents a WriteBack of line {line:#x} after a local-home snoop of the "
+                          f"line was answered, with no unique grant to CA-B since")
 
     def _orphan_read(self, home, op, line):
         # Match each read of a reset die once, as the home presents it
@@ -390,6 +405,10 @@ class RefModel:
         if msg.data != self.golden.get(entry[1], 0):
             self._fail("home", f"local home of {home} returns stale data for line {entry[1]:#x}")
         self.cab_acks[(home, msg.dbid)] = entry[1]
+        if msg.state in (E, M):
+            self.cab_unique[(home, entry[1])] = self.handshakes
+        else:
+            self.cab_unique.pop((home, entry[1]), None)
 
     def _cab_comp(self, home, msg):
         entry = self.cab_requests.pop((home, msg.txnid), None)
@@ -403,17 +422,21 @@ class RefModel:
     def _home_snoop(self, home, msg):
         if (home, msg.txnid) in self.home_snoops:
             self._fail("home", f"local home of {home} reuses snoop txnid {msg.txnid}")
-        self.home_snoops[(home, msg.txnid)] = (msg.op, msg.line)
+        self.home_snoops[(home, msg.txnid)] = (msg.op, msg.line, self.handshakes)
 
     def _home_snoop_answer(self, home, msg, has_data):
         entry = self.home_snoops.pop((home, msg.txnid), None)
         if entry is None:
             self._fail("snoop", f"bridge {home} snoop response txnid {msg.txnid} matches no local-home snoop")
-        op, line = entry
+        op, line, taken = entry
         holders = {t: state for t in range(self.sockets)
                    if (state := self.view.get((t, line), I)) != I and frozenset((t, home)) not in self.lost}
-        if op == SNP_UNIQUE and (holders or msg.state != I):
-            self._fail("inclusion", f"bridge {home} answers SnpUnique line {line:#x} while remote holders are {self._names(holders)}")
+        granted = self.cab_unique.get((home, line))
+        if not msg.err and granted is not None and taken > granted:
+            self.cab_unique[(home, line)] = None
+        if op in (SNP_UNIQUE, SNP_BACK_INV) and (holders or msg.state != I):
+            self._fail("inclusion", f"bridge {home} answers {SNP_NAMES[op]} line {line:#x} while remote holders are "
+                                    f"{self._names(holders)}")
         if op == SNP_SHARED and any(state in (E, M) for state in holders.values()):
             self._fail("inclusion", f"bridge {home} answers SnpShared line {line:#x} while remote holders are {self._names(holders)}")
         if op == SNP_SHARED and holders and msg.state == I:
