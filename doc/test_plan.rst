@@ -663,6 +663,20 @@ Corner cases of the requirements
        answered from the stale WriteBack's buffer, and no CA-B WriteBack
        follows.
      - wb_stale
+   * - ``test_bridge_4s_wb_snoop_order.py`` (six cases)
+     - Home 0 holds two WriteBacks of line X. Socket 3's is live and waits
+       unpresented behind socket 2's ReadShared, which is offered on
+       ``die_req_out`` with ``die_req_out_ready`` low. Socket 1's is stale,
+       because socket 3 took X from socket 1's writeback buffer while that
+       WriteBack waited for REQ credit. The local home's SnpBackInv or
+       SnpUnique of X must be answered SnpRespData (I, ``dirty`` = 1) with
+       socket 3's value and no snoop on any link, both WriteBacks get Comp,
+       no CA-B WriteBack of X is offered, and every later read returns the
+       value that the home core writes after the snoop. Socket 2's reads of
+       other lines steer the proxy entries, so the live and stale
+       WriteBacks take entries 127 and 0, 10 and 11, or 126 and 127, each
+       with both snoops.
+     - wb_answered_from_proxy, wb_stale
    * - ``test_bridge_4s_wb_once.py`` (13 cases)
      - The cases of ``test_bridge_2s_wb_once.py`` between home socket 1 and
        owner socket 2, and four with the snoop a forwarding SnpUnique for a
