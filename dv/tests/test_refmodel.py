@@ -251,6 +251,40 @@ def test_error_completion_only_after_link_down():
     model.check_quiescent()
 
 
+def test_error_completion_after_forwarder_lost():
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
+
+    # Socket 3 never held the line, so losing it gives socket 1's read no error completion
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=4))
+    model.link_down(1, 3)
+    with pytest.raises(CoherenceError, match="completed with error"):
+        model.observe(1, "dat_out", Msg(COMP_DATA, txnid=4, dbid=1, state=I, err=1))
+
+    # Socket 2 holds the line in E and may forward it, so its lost link to socket 1 ends the read with err
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=4))
+    model.link_down(1, 2)
+    model.observe(1, "dat_out", Msg(COMP_DATA, txnid=4, dbid=1, state=I, err=1))
+    model.observe(1, "rsp_in", Msg(COMP_ACK, txnid=1))
+    report(f"error completion after the forwarder's link was lost: {dict(model.stats)}")
+    assert model.stats["error_completion"] == 1
+
+
+def test_home_phase_after_forward_is_caught():
+    model = RefModel(4, RangeMap([(0, (1 << 20) - 1, 0)]))
+    grant(model, 2, 5, 1, READ_UNIQUE, E, 0)
+
+    # Socket 1's read is answered by socket 2's forward, so a later CA-B read of the line serves no read
+    model.observe(1, "req_in", Msg(READ_SHARED, addr=5 << 6, txnid=4))
+    model.observe(2, "snp_out", Msg(SNP_UNIQUE, addr=5 << 6, txnid=2))
+    model.observe(2, "dat_in", Msg(SNP_RESP_DATA, txnid=2, state=I, data=0))
+    model.observe(1, "dat_out", Msg(COMP_DATA, txnid=4, dbid=1, state=E, data=0))
+    with pytest.raises(CoherenceError, match="no remote read outstanding"):
+        model.observe(0, "req_out", Msg(READ_SHARED, addr=5 << 6, txnid=9))
+
+
 def test_decode_error_completion():
     model = model_2s()
     model.observe(1, "req_in", Msg(READ_SHARED, addr=1 << 40, txnid=2))
@@ -431,6 +465,56 @@ steps:
   - {at: 800, socket: 0, op: read_shared, line: [0, 3]}
 expect:
   - {socket: 0, line: [0, 3], state: [S, E]}
+""",
+    """
+name: lost_forwarder_counts_as_forwarded_4s
+build: 4S
+description: >
+  Socket 2 holds the line in E and forwards it to socket 1's ReadShared, and is lost while its SnpResp
+  waits. The home grants socket 1 by Comp with no home phase, and the home core's read, whose SnpShared
+  waited behind the remote phase, completes.
+steps:
+  - {at: 0, socket: 2, op: read_unique, line: [0, 0]}
+  - {at: 400, op: stall, from: 2, to: 0, class: rsp, cycles: 2000}
+  - {at: 400, socket: 1, op: read_shared, line: [0, 0]}
+  - {at: 530, socket: 0, op: read_shared, line: [0, 0]}
+  - {at: 700, op: lose, socket: 2}
+expect:
+  - {socket: 1, line: [0, 0], state: S}
+  - {socket: 0, line: [0, 0], state: S}
+""",
+    """
+name: lost_forwarder_answering_i_is_caught
+build: 4S
+faults: [lost_forwarder_answers_i]
+description: >
+  As lost_forwarder_counts_as_forwarded_4s, with the lost forwarder counted as having answered I. The
+  home phase then presents a CA-B read for a read that already has the forwarded line.
+steps:
+  - {at: 0, socket: 2, op: read_unique, line: [0, 0]}
+  - {at: 400, op: stall, from: 2, to: 0, class: rsp, cycles: 2000}
+  - {at: 400, socket: 1, op: read_shared, line: [0, 0]}
+  - {at: 530, socket: 0, op: read_shared, line: [0, 0]}
+  - {at: 700, op: lose, socket: 2}
+expect:
+  - {violation: cab}
+""",
+    """
+name: lost_forwarder_before_its_data_4s
+build: 4S
+description: >
+  Socket 2 is lost with both its forwarded CompData and its SnpResp still waiting. The home's Comp names
+  socket 2, so socket 1's read completes with err = 1 and the home core's read completes.
+steps:
+  - {at: 0, socket: 2, op: read_unique, line: [0, 0]}
+  - {at: 400, op: stall, from: 2, to: 0, class: rsp, cycles: 2000}
+  - {at: 400, op: stall, from: 2, to: 1, class: dat, cycles: 2000}
+  - {at: 400, socket: 1, op: read_shared, line: [0, 0]}
+  - {at: 530, socket: 0, op: read_shared, line: [0, 0]}
+  - {at: 700, op: lose, socket: 2}
+expect:
+  - {socket: 1, line: [0, 0], state: I}
+  - {socket: 0, line: [0, 0], state: E}
 """,
     """
 name: exclusive_grant_to_two_sockets_is_caught

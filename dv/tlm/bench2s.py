@@ -11,8 +11,8 @@ from cocotb.utils import get_sim_time
 from . import flit as fl
 from .agents import FIELDS, TXNIDS, CachingAgent, CocotbEnv, LocalHome
 from .phy import PhyChannel
-from .refmodel import (COMP, COMP_ACK, COMP_DATA, DEFS, ERR_DBID, LINE_SHIFT, READ_SHARED, READS, SNP_RESP, SNP_RESP_DATA,
-                       SNP_SHARED, WRITE_DATA, CoherenceError, I, M, Msg, RangeMap, RefModel, load_localparams)
+from .refmodel import (COMP, COMP_ACK, COMP_DATA, DEFS, ERR_DBID, LINE_SHIFT, READ_SHARED, SNP_RESP, SNP_RESP_DATA,
+                       SNP_SHARED, WRITE_DATA, CoherenceError, I, Msg, RangeMap, RefModel, load_localparams)
 
 CSR = load_localparams("mcb_csr_map.vh")
 PERIOD_PS = 2500
@@ -563,31 +563,7 @@ class World:
         self.env.stop_socket(socket)
         gone = {id(agent) for agent in self.dies[socket].agents} | {id(self.homes[socket])}
         self.env.timers = [timer for timer in self.env.timers if not reaches(timer[1], gone)]
-        model = self.model
-        lost = set()
-        for key, request in list(model.requests.items()):
-            if request.socket == socket:
-                if request.wb_value is not None:
-                    lost.add(request.line)
-                # Keep open reads for the peer home, which finishes those sent before the reset
-                if request.kind in READS and not request.decode_error:
-                    model.orphan_reads.append(request)
-                del model.requests[key]
-        for table in (model.acks, model.die_snoops, model.cab_requests, model.cab_acks, model.home_snoops):
-            for key in [key for key in table if key[0] == socket]:
-                del table[key]
-        for (holder, line), state in list(model.view.items()):
-            if holder == socket:
-                if state == M:
-                    lost.add(line)
-                model.view[(holder, line)] = I
-        for line in list(model.local):
-            if model.home_of(line) == socket:
-                model.local[line] = I
-        for other in range(model.sockets):
-            if other != socket:
-                model.link_down(socket, other)
-        return lost
+        return self.model.reset_socket(socket)
 
     def settle_lost(self, lost_lines=(), homes=None):
         """Take memory as the golden value of every line that a lost link or a reset die may have lost.

@@ -87,6 +87,8 @@ class TrackerEntry:
     got_data: bool = False
     got_comp: bool = False
     acked: bool = False
+    forwarder: object = None
+    failed: bool = False
     held: list = field(default_factory=list)
 
 
@@ -211,6 +213,9 @@ class IdealBridge:
             return self.send_die("rsp_out", Msg(COMP, txnid=msg.txnid, dbid=ERR_DBID, err=1))
         entry = self.entries[entry_id]
         entry.data = msg.data
+        if entry.failed:
+            self.send_die("rsp_out", Msg(COMP, txnid=entry.txnid, dbid=entry_id, state=I, err=1))
+            return self.retire(entry_id)
         # A beat with dirty clear follows a snoop answer that gave the data, so the WriteBack ends here
         if not msg.dirty:
             self.send_die("rsp_out", Msg(COMP, txnid=entry.txnid, dbid=entry_id, state=I))
@@ -232,10 +237,30 @@ class IdealBridge:
             self.send_die("dat_out", Msg(COMP_DATA, txnid=entry.txnid, dbid=entry_id, state=state, data=msg.data))
         if msg.op == "Comp" or not msg.fwd:
             entry.got_comp, entry.home_dbid = True, msg.dbid
+        if msg.op == "Comp" and msg.fwd:
+            entry.forwarder = msg.fwd_socket
+        if entry.got_comp and not entry.got_data and entry.forwarder in self.system.lost:
+            return self.fail_entry(entry_id)
         self.try_retire(entry_id)
 
+    def fail_entry(self, entry_id):
+        """Complete an entry whose link is DOWN with err = 1."""
+        entry = self.entries[entry_id]
+        entry.failed = True
+        if entry.kind in READS:
+            self.send_die("dat_out", Msg(COMP_DATA, txnid=entry.txnid, dbid=entry_id, state=I, err=1))
+        elif entry.kind == EVICT or entry.data is not None:
+            self.send_die("rsp_out", Msg(COMP, txnid=entry.txnid, dbid=entry_id, state=I, err=1))
+            self.retire(entry_id)
+
     def die_comp_ack(self, msg):
-        self.entries[msg.txnid].acked = True
+        entry = self.entries[msg.txnid]
+        # A read ended by its lost forwarder still owes the home its CompAck, which frees the grant
+        if entry.failed:
+            if entry.got_comp and entry.home not in self.system.lost:
+                self.send_link(entry.home, LinkMsg("CompAck", entry.line, entry.home_dbid, src=self.socket))
+            return self.retire(msg.txnid)
+        entry.acked = True
         self.try_retire(msg.txnid)
 
     def try_retire(self, entry_id):
@@ -430,17 +455,18 @@ class IdealBridge:
 
     def shared_answered(self, txn, answers):
         self.drop_absent(txn.line, answers)
-        if any(answer.fwd for answer in answers.values()):
-            return self.grant(txn, S, None)
+        forwarders = [socket for socket, answer in answers.items() if answer.fwd]
+        if forwarders:
+            return self.grant(txn, S, None, forwarders[0])
         self.decide(txn)
 
     def unique_answered(self, txn, answers):
         self.drop_absent(txn.line, answers)
-        forwarded = any(answer.fwd for answer in answers.values())
+        forwarders = [socket for socket, answer in answers.items() if answer.fwd]
         dirty = any(answer.dirty for answer in answers.values())
         home_data = [answer.data for answer in answers.values() if answer.op == "SnpRespData"]
-        if forwarded:
-            self.grant(txn, M if dirty else E, None)
+        if forwarders:
+            self.grant(txn, M if dirty else E, None, forwarders[0])
         elif home_data:
             self.grant(txn, M, home_data[0])
         else:
@@ -458,17 +484,21 @@ class IdealBridge:
         self.send_die("rsp_out", Msg(COMP_ACK, txnid=msg.dbid))
         self.grant(txn, S if txn.op == "ReadShared" else msg.state, msg.data)
 
-    def grant(self, txn, state, data):
+    def grant(self, txn, state, data, forwarder=None):
         grant_id = self.next_grant
         self.next_grant = (self.next_grant + 1) % DEFS["GRANT_ENTRIES"]
         self.grants[grant_id] = (txn.line, txn.src)
         self.granted.add((txn.line, txn.src))
         self.filter[txn.line]["unique"] = state in (E, M)
         if data is None:
-            self.send_link(txn.src, LinkMsg("Comp", txn.line, txn.txnid, grant_id, state=state))
+            self.send_link(txn.src, LinkMsg("Comp", txn.line, txn.txnid, grant_id, state=state, fwd=1,
+                                            fwd_socket=forwarder))
         else:
             self.send_link(txn.src, LinkMsg("CompData", txn.line, txn.txnid, grant_id, state=state, data=data))
         self.finish(txn)
+        # A lost requester never acknowledges its grant
+        if txn.src in self.system.lost:
+            self.grant_ack(LinkMsg("CompAck", txn.line, grant_id))
 
     def grant_ack(self, msg):
         line, socket = self.grants.pop(msg.txnid)
@@ -481,7 +511,8 @@ class IdealBridge:
     def gather(self, line, targets, op, forward_to, owner, done):
         snoop_id = self.next_snoop
         self.next_snoop += 1
-        context = {"targets": set(targets), "answers": {}, "done": done, "line": line}
+        context = {"targets": set(targets), "answers": {}, "done": done, "line": line, "op": op,
+                   "forward": sorted(targets)[0] if forward_to is not None and targets else None}
         self.gathers[snoop_id] = context
         if not targets:
             return self.complete_gather(snoop_id)
@@ -494,6 +525,8 @@ class IdealBridge:
 
     def send_snoop(self, target, msg):
         key = (msg.line, target)
+        if target in self.system.lost:
+            return self.gather_answer(target, self.lost_answer(msg.txnid, target))
         if key in self.granted and "no_grant_hold" not in self.faults:
             self.grant_waiters[key].append(lambda: self.send_snoop(target, msg))
         else:
@@ -508,6 +541,31 @@ class IdealBridge:
     def complete_gather(self, snoop_id):
         context = self.gathers.pop(snoop_id)
         context["done"](context["answers"])
+
+    def lost_answer(self, snoop_id, socket):
+        """The answer a lost socket counts as having given: forwarded if it was asked to forward, else I."""
+        context = self.gathers[snoop_id]
+        if context["forward"] == socket and "lost_forwarder_answers_i" not in self.faults:
+            return LinkMsg("SnpResp", context["line"], snoop_id, state=I, fwd=1,
+                           dirty=int(context["op"] == "SnpUnique"), src=socket)
+        return LinkMsg("SnpResp", context["line"], snoop_id, state=I, src=socket)
+
+    # Link-down
+    def peer_lost(self, peer):
+        """Take the link to peer DOWN: end what needs it, drop the peer's presence and count its answers."""
+        for entry_id, entry in list(self.entries.items()):
+            if entry.failed:
+                continue
+            if entry.home == peer or (entry.got_comp and not entry.got_data and entry.forwarder == peer):
+                self.fail_entry(entry_id)
+        for record in self.filter.values():
+            record["present"].discard(peer)
+        for grant_id, (line, socket) in list(self.grants.items()):
+            if socket == peer:
+                self.grant_ack(LinkMsg("CompAck", line, grant_id))
+        for snoop_id, context in list(self.gathers.items()):
+            if peer in context["targets"] and peer not in context["answers"]:
+                self.gather_answer(peer, self.lost_answer(snoop_id, peer))
 
     # Snoop engine for local-home snoops
     def local_snoop(self, msg):
@@ -575,6 +633,8 @@ class IdealSystem:
         self.filter_sets = filter_sets
         self.filter_ways = filter_ways
         self.faults = set(faults)
+        self.lost = set()
+        self.lost_lines = set()
         span = 1 << 20
         self.home_of = RangeMap([(home * span, (home + 1) * span - 1, home) for home in range(sockets)])
         self.model = RefModel(sockets, self.home_of, filter_sets, filter_ways)
@@ -623,10 +683,13 @@ class IdealSystem:
     die_send = send
 
     def link_send(self, src, dest, msg):
-        self.link_channels[(src, dest, LINK_CLASS[msg.op])].send(msg)
+        if not {src, dest} & self.lost:
+            self.link_channels[(src, dest, LINK_CLASS[msg.op])].send(msg)
 
     def _die_deliver(self, socket, channel):
         def deliver(msg, on_accept):
+            if socket in self.lost:
+                return
             self.model.observe(socket, channel, msg)
             if on_accept:
                 on_accept()
@@ -637,14 +700,26 @@ class IdealSystem:
         return deliver
 
     def _link_deliver(self, src, dest):
-        return lambda msg, on_accept: self.bridges[dest].link_in(src, msg)
+        def deliver(msg, on_accept):
+            # Flits still on the wire when a socket is lost never arrive
+            if not {src, dest} & self.lost:
+                self.bridges[dest].link_in(src, msg)
+        return deliver
+
+    def lose(self, socket):
+        """Reset one socket's bridge and die alone, so that every peer takes its link to it DOWN."""
+        self.lost.add(socket)
+        self.lost_lines |= self.model.reset_socket(socket)
+        for bridge in self.bridges:
+            if bridge.socket != socket:
+                bridge.peer_lost(socket)
 
     # Running
     def run_random(self, operations, rate=0.2):
         issued = 0
         while issued < operations:
-            for agent in self.agents.values():
-                if self.rng.random() < rate:
+            for socket, agent in self.agents.items():
+                if socket not in self.lost and self.rng.random() < rate:
                     agent.random_step()
                     issued += 1
             self.sim.run(until=self.sim.now + 1)
@@ -652,7 +727,12 @@ class IdealSystem:
 
     def drain(self):
         self.sim.run()
-        self.model.check_quiescent()
+        # A line whose only up-to-date copy was in a lost die keeps the value at its home
+        model = self.model
+        for line in self.lost_lines:
+            if not any(state == M for (socket, held), state in model.view.items() if held == line):
+                model.golden[line] = model.memory.get(line, 0)
+        model.check_quiescent()
 
     def stall(self, src, dest, name, cycles):
         channel = self.link_channels[(src, dest, name)]

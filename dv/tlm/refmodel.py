@@ -2,7 +2,7 @@
 
 import re
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 from pathlib import Path
 
 INCLUDE_DIR = Path(__file__).resolve().parents[2] / "rtl" / "include"
@@ -86,6 +86,8 @@ class Request:
     data_seen: bool = False
     wb_value: object = None
     done: bool = False
+    # Sockets that may be asked to forward the line to this read (4S)
+    sources: set = field(default_factory=set)
 
 
 class RangeMap:
@@ -188,6 +190,37 @@ class RefModel:
     def link_down(self, first, second):
         self.lost.add(frozenset((first, second)))
 
+    def reset_socket(self, socket):
+        """Forget what a die reset with its bridge held, and take every link of that socket DOWN.
+
+        The die's open reads move to the orphan reads, so that a peer home can still present each
+        of them once to its local home. Returns the lines whose only up-to-date copy was in that die.
+        """
+        lost = set()
+        for key, request in list(self.requests.items()):
+            if request.socket == socket:
+                if request.wb_value is not None:
+                    lost.add(request.line)
+                # Keep open reads for the peer home, which finishes those sent before the reset
+                if request.kind in READS and not request.decode_error:
+                    self.orphan_reads.append(request)
+                del self.requests[key]
+        for table in (self.acks, self.die_snoops, self.cab_requests, self.cab_acks, self.home_snoops):
+            for key in [key for key in table if key[0] == socket]:
+                del table[key]
+        for (holder, line), state in list(self.view.items()):
+            if holder == socket:
+                if state == M:
+                    lost.add(line)
+                self.view[(holder, line)] = I
+        for line in list(self.local):
+            if self.home_of(line) == socket:
+                self.local[line] = I
+        for other in range(self.sockets):
+            if other != socket:
+                self.link_down(socket, other)
+        return lost
+
     def check_quiescent(self):
         tables = {"requests": self.requests, "acks": self.acks, "die snoops": self.die_snoops,
                   "CA-B requests": self.cab_requests, "CA-B acks": self.cab_acks,
@@ -230,6 +263,13 @@ class RefModel:
             request.others_unique = any(self.view.get((t, line), I) in (E, M) for t in range(self.sockets) if t != socket) \
                 or any(other.kind == WRITE_BACK and other.wb_value is not None and other.line == line
                        and other.socket != socket for other in self.requests.values())
+            if msg.op in READS:
+                request.sources = {t for t in range(self.sockets) if t != socket and self.view.get((t, line), I) != I}
+                request.sources |= {other.socket for other in self.requests.values()
+                                    if other.line == line and other.socket != socket}
+            for other in self.requests.values():
+                if other.line == line and other.socket != socket and other.kind in READS:
+                    other.sources.add(socket)
         self.requests[(socket, msg.txnid)] = request
         self.log(f"socket {socket} {REQ_NAMES[msg.op]} line {line:#x} txnid {msg.txnid}")
 
@@ -315,6 +355,9 @@ class RefModel:
                 self._fail("response", f"socket {request.socket} line {request.line:#x} decodes to no remote home but completed without error")
             return False
         lost = request.home is not None and frozenset((request.socket, request.home)) in self.lost
+        # A read whose forwarder is lost completes with err once its own link to that socket is DOWN
+        if self.sockets > 2 and request.kind in READS:
+            lost = lost or any(frozenset((request.socket, source)) in self.lost for source in request.sources)
         if not (request.decode_error or lost):
             self._fail("response", f"socket {request.socket} {REQ_NAMES[request.kind]} line {request.line:#x} completed with error")
         if msg.data or msg.state != I or (request.decode_error and msg.dbid != ERR_DBID):

@@ -34,7 +34,7 @@ class Scenario:
     @property
     def executable(self):
         """True when every step and expectation uses the machine-readable form below."""
-        return all(isinstance(step, dict) and step.get("op") in OPERATIONS + ("stall", "wait")
+        return all(isinstance(step, dict) and step.get("op") in OPERATIONS + ("stall", "wait", "lose")
                    for step in self.steps) and all(
             isinstance(item, dict) and ({"state", "violation"} & set(item)) for item in self.expect)
 
@@ -65,7 +65,7 @@ def line_of(system, reference):
 
 
 def run(scenario, system):
-    """Play a scenario on a system with .sim, .agents, .stall and .drain; return the violation or None."""
+    """Play a scenario on a system with .sim, .agents, .stall, .lose and .drain; return the violation or None."""
     if not scenario.executable:
         raise ScenarioError(f"{scenario.name}: steps are not in the executable form")
     steps = sorted(enumerate(scenario.steps), key=lambda item: (item[1].get("at", 0), item[0]))
@@ -76,6 +76,8 @@ def run(scenario, system):
                 system.sim.run(until=system.sim.now + step["cycles"])
             elif step["op"] == "stall":
                 system.stall(step["from"], step["to"], step["class"], step["cycles"])
+            elif step["op"] == "lose":
+                system.lose(step["socket"])
             else:
                 agent = system.agents[step["socket"]]
                 line = line_of(system, step["line"])
