@@ -280,6 +280,7 @@ Mutants and other weaknesses:
 - The link layer logs at most one protocol error and one credit error per flit, even when one flit overruns several buffers or classes.
 - The transmitter's rule that a snoop never goes in a flit ahead of an earlier RSP message is tested in the link pair only. No top-level case holds a link's RSP credit long enough for a home's Comp to wait at the transmitter, and the formal link proof does not include the transmit checker's `a_snoop_behind_rsp`.
 - The reference model accepts a CA-B read at a home while a remote read of its line is open, and it does not count how often each read is presented, so a read presented twice is not caught. The open reads of a die that is reset alone stay in the model, and each can be presented once after the reset, because the model does not see whether its REQ flit left before the reset.
+- The port-level reference model sees a remote phase only through the die ports. When a forwarder is lost before its forwarded CompData leaves, a home phase that wrongly runs for the read still looks legal at the ports, so only the link-level checks of `test_bridge_4s_lost_forwarder.py` catch it. The model also accepts an error completion of a 4S read after the loss of any socket that held or requested the line while the read was open, not only of the socket named as its forwarder.
 - The reference model's fault case `test_refmodel.py::test_fault_is_caught[present_stale-2s]` no longer catches its fault on seed 1 and is kept as an expected failure. A WriteBack whose beat has `dirty` = 0 is completed at the requesting bridge, so fewer stale WriteBacks reach the home, and on that seed none of them carries data older than memory. The 4S case still catches it.
 - A die that answered a remote snoop with its WriteBack's data keeps answering later snoops of the line SnpResp I until the WriteBack completes (mesh rule 6). The bridge relies on this for a WriteBack it does not yet hold, and no bridge check detects a die that answers with the data twice.
 - The die request bound 5 (L + H + 48) + 640, the target of the performance table, is not met for every request of a crowded filter set. A request held on a closed set, or whose allocation is answered RETRY, waits for ways while more allocations of its set need them than its 16 ways turn over in a round trip. The specification bounds a refused allocation's wait by T_alloc = (w + 1) T_F + ⌈n / 16⌉ (B + T_F) (see Back-invalidation in `doc/interface.rst`), with one try T_F = 255 F + 3 and a way's hold B = 2 (L + H + 48) + T_F in 2S, and a held request by its set's opening and then its own allocation. These figures are far above the waits measured, and no test drives a try to T_F. The longest die request measured in a crowded set is 2,378 cycles against 1,160 (`test_crowded_set_open_lines`, seed 3, L = 16, H = 40), and the cases of `test_bridge_2s_crowded_wait.py`, `test_bridge_2s_crowded_sets.py` and `test_bridge_2s_crowded_writebacks.py` stay within 5 (L + H + 48) + 640. The closed-set flags have no formal proof. In `test_crowded_clean_unique`, `a_closed_set_holds` fires when the set hold is planted out and `a_held_has_opening` when the wake at the opening is, while `a_free_no_flags` and the other closed-set assertions have not been shown to fire on a planted fault. `a_wake_sets_woken` fires on the correct behaviour of `test_held_writeback_taken_at_22` (see Failing tests).
