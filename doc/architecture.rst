@@ -968,8 +968,13 @@ combined answer once the filter's update slot has taken the update. The update
 clears the sockets that answered I, except the requester of an active read of
 the line whose grant is not yet decided, which the proxy CAM reports per link
 (``prx_cam_home``). The entry leaves gathering in the cycle of its last
-answer. An unpresented WriteBack in the proxy can be taken as the snoop's
-data.
+answer. A socket whose link is DOWN (``down_q``) counts as answered, and its
+pending bit is kept. A remote phase whose forwarder was sent its snoop and is
+still pending when gathering ends records that socket as having forwarded,
+with dirty data, so the proxy sends Q a Comp that names it (M after a
+SnpUnique) and runs no home phase. Dirty data from another socket overrides
+this, because the forwarder then held no copy. An unpresented WriteBack in the
+proxy can be taken as the snoop's data.
 
 Memories
 ========

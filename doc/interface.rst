@@ -996,8 +996,11 @@ answered with ``err`` = 1. The lost socket counts as having answered I, and
 other present sockets are snooped as usual. A snoop that is already waiting
 for the lost socket's answer, or held for its CompAck, completes the same way
 when the link goes DOWN, and a back-invalidation counts the lost socket as
-having answered I. Answers that still arrive from the lost socket are dropped
-without an error report.
+having answered I. A remote phase (4S) counts it as having answered I too,
+unless it was sent a forwarding snoop (SnpShared or SnpUnique with fwd = 1)
+whose answer had not arrived. Such a socket counts as having forwarded the line
+to the requester, because the line may already be there. Answers that still
+arrive from the lost socket are dropped without an error report.
 
 The filter drops the lost socket's presence everywhere, one set after another.
 A line counts as possibly held by the lost socket while its presence bit is
@@ -1145,11 +1148,17 @@ has not downgraded CA-B since. The decision reads it after the RELEASE of every
 earlier transaction on the line, because that RELEASE is answered before the
 earlier entry frees.
 
-The remote phase ends when every snooped socket has answered. Its outcome is
-one of these.
+The remote phase ends when every snooped socket has answered or been lost.
+Its outcome is one of these.
 
-* A holder forwarded the line to Q. The home sends Q a Comp with the granted
-  state and runs no home phase.
+* A holder forwarded the line to Q, or was asked to forward and was lost
+  before its answer arrived while no dirty data reached the home (see
+  `What the die sees on link-down`_). The home sends Q a Comp with fwd = 1
+  that names that holder in fwd socket, and runs no home phase. The Comp
+  grants S after a forwarding SnpShared. After a forwarding SnpUnique it
+  grants M if the holder answered dirty, and E if it answered clean. A lost
+  holder counts as dirty, because the home cannot know whether its line was
+  dirty and M never loses data.
 * Dirty data reached the home from a holder that did not forward. The home
   sends Q CompData (M) with that data and runs no home phase.
 * No data went to Q. The home phase runs, presenting ReadShared for a
@@ -1209,8 +1218,8 @@ follows it only from the socket that its fwd socket names. Such a Comp is a
 protocol error only if it names Q, the home or a socket without a link.
 A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
-and waits for the data while that link is up, whatever the state of the other
-links.
+or at once if that link is already DOWN when the Comp arrives. It waits for
+the data while that link is up, whatever the state of the other links.
 
 A snooped socket whose link to Q is DISABLED or in INIT when the snoop
 arrives answers as if fwd were 0, so the forwarder never waits for a third

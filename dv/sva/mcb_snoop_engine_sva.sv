@@ -81,7 +81,14 @@ module mcb_snoop_engine_sva #(
     input logic                        se_dat_out_err,
     input logic [ $clog2(ENTRIES)-1:0] dat_out_idx,
     input logic                        snd_load,
-    input logic [       NUM_LINKS-1:0] snd_bit
+    input logic [       NUM_LINKS-1:0] snd_bit,
+    input logic [                 1:0] cfg_socket_id,
+    input logic                        snp_fwd,
+    input logic [ $clog2(ENTRIES)-1:0] done_idx,
+    input logic                        se_done_fwd_sent,
+    input logic [                 1:0] se_done_fwd_socket,
+    input logic                        se_done_dirty,
+    input logic                        se_done_data_valid
 );
 
   localparam int LocalMax = ENTRIES - RESERVED;
@@ -173,6 +180,43 @@ module mcb_snoop_engine_sva #(
       end
     end
   end
+
+  // Follow each remote phase's forwarding snoop until its answer, and mark the phases whose
+  // forwarder was lost before answering
+  logic [ENTRIES-1:0][NUM_LINKS-1:0] fwd_out_q;
+  logic [ENTRIES-1:0] fwd_lost_q;
+  logic [ENTRIES-1:0][1:0] fwd_lost_link_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_out_q <= '0;
+      fwd_lost_q <= '0;
+      fwd_lost_link_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        for (int l = 0; l < NUM_LINKS; l++) begin
+          if (fwd_out_q[e][l] && down_seen_q[l]) begin
+            fwd_lost_q[e] <= 1'b1;
+            fwd_lost_link_q[e] <= 2'(l);
+          end
+          if (ltx_snp_valid && ltx_snp_ready && snp_fwd && int'(snp_idx) == e &&
+              int'(ltx_snp_link) == l)
+            fwd_out_q[e][l] <= 1'b1;
+          else if (!down_seen_q[l] &&
+                   ((lrx_rsp_valid && int'(lrx_rsp_idx) == e && int'(lrx_rsp_link) == l) ||
+                    (lrx_dat_fire && int'(lrx_dat_idx) == e && int'(lrx_dat_link) == l)))
+            fwd_out_q[e][l] <= 1'b0;
+        end
+      end
+      if (local_fire || proxy_fire) begin
+        fwd_out_q[free_pick_idx] <= '0;
+        fwd_lost_q[free_pick_idx] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [1:0] link_socket(input logic [1:0] link, input logic [1:0] self);
+    return (link < self) ? link : link + 2'd1;
+  endfunction
 
   // Count live local entries
   int local_live;
@@ -334,6 +378,15 @@ module mcb_snoop_engine_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seen && retry_pick_valid |-> retry_line_q == ent_line[retry_pick_idx*42+:42]);
 
+  // A remote phase whose forwarder was lost before answering ends as forwarded by that socket,
+  // with dirty data, so it never runs a home phase. Dirty data that reached the home from another
+  // socket goes to the requester instead.
+  a_lost_forwarder_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_done_valid && fwd_lost_q[done_idx] |->
+      (se_done_data_valid ? !se_done_fwd_sent : (se_done_fwd_sent && se_done_dirty &&
+      (se_done_fwd_socket == link_socket(fwd_lost_link_q[done_idx], cfg_socket_id)))));
+
   // Completions are for proxy requests only
   a_done_proxy :
   assert property (@(posedge clk) disable iff (!rst_n) seen && se_done_valid |-> !fb_local);
@@ -431,5 +484,12 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .se_dat_out_err(se_dat_out_err),
     .dat_out_idx(d_idx_q),
     .snd_load(snd_load),
-    .snd_bit(snd_bit)
+    .snd_bit(snd_bit),
+    .cfg_socket_id(cfg_socket_id),
+    .snp_fwd(ltx_snp_hdr[MCB_HDR_FWD_BIT]),
+    .done_idx(fb_idx_q),
+    .se_done_fwd_sent(se_done_fwd_sent),
+    .se_done_fwd_socket(se_done_fwd_socket),
+    .se_done_dirty(se_done_dirty),
+    .se_done_data_valid(se_done_data_valid)
 );

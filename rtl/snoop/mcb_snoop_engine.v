@@ -276,8 +276,9 @@ module mcb_snoop_engine #(
   wire retire_pick_valid;
   wire [IdxW-1:0] retire_pick_idx;
 
-  // Link-down state. A lost socket counts as answered I, so snoops leave it out and no hold
-  // waits for it. A new loss wakes every snoop held for a CompAck, which may be the lost one's.
+  // Link-down state. A lost socket counts as answered I, or as forwarded when it was sent a
+  // forwarding snoop, so snoops leave it out and no hold waits for it. A new loss wakes every
+  // snoop held for a CompAck, which may be the lost one's.
   reg [PW-1:0] down_q;
   wire down_rise = (link_down & ~down_q) != {PW{1'b0}};
 

@@ -153,6 +153,7 @@ module mcb_snoop_engine_table #(
   localparam [2:0] HoldWrite = 3'd5;
 
   // Proxy request kinds
+  localparam [1:0] KindSharedFwd = 2'd1;
   localparam [1:0] KindUnique = 2'd2;
   localparam [1:0] KindUniqueFwd = 2'd3;
 
@@ -264,9 +265,21 @@ module mcb_snoop_engine_table #(
       // answer, so a finished back-invalidation releases its held snoops a cycle sooner
       wire [PW-1:0] answered_bits = (hit_ans_rsp ? ans_rsp_bit : {PW{1'b0}}) |
           (hit_ans_dat ? ans_dat_bit : {PW{1'b0}});
-      wire [PW-1:0] pending_left = pending_q & ~down_q & ~answered_bits;
+      wire [PW-1:0] pending_left = pending_q & ~answered_bits;
       wire gathered = (state_q == StOut) && ((send_left_q & ~down_q) == {PW{1'b0}}) &&
-          (pending_left == {PW{1'b0}});
+          ((pending_left & ~down_q) == {PW{1'b0}});
+
+      // A forwarder lost after its snoop went out and before its answer counts as having
+      // forwarded, because the line may already be at the requester. Its data counts as dirty,
+      // so a forwarding SnpUnique grants M. Dirty data from another socket means that the
+      // forwarder held no copy, so that data goes to the requester instead.
+      wire dirty_in = dirty_q || (hit_ans_dat && ans_dat_write && ans_dat_dirty);
+      wire fwd_kind = !local_q && ((op_q == KindSharedFwd) || (op_q == KindUniqueFwd));
+      wire [PW-1:0] fwd_bit = fwd_kind ? (targets_q & ~(targets_q - {{(PW - 1) {1'b0}}, 1'b1})) :
+          {PW{1'b0}};
+      wire [PW-1:0] fwd_lost = (gathered && !dirty_in) ?
+          (fwd_bit & pending_left & ~send_left_q & down_q) : {PW{1'b0}};
+      wire [PW-1:0] fwd_answered = (hit_ans_rsp && ans_rsp_fwd) ? ans_rsp_bit : {PW{1'b0}};
 
       // A local snoop still waiting for a lost socket is answered with err
       wire lost_wait = local_q && (state_q == StOut) &&
@@ -347,9 +360,14 @@ module mcb_snoop_engine_table #(
                 ((hit_ans_dat && ans_dat_kept) ? ans_dat_bit : {PW{1'b0}});
             any_dirty_q <= any_dirty_q || (hit_ans_rsp && ans_rsp_dirty) ||
                 (hit_ans_dat && ans_dat_dirty);
-            fwd_from_q <= fwd_from_q | ((hit_ans_rsp && ans_rsp_fwd) ? ans_rsp_bit : {PW{1'b0}});
             data_q <= data_q || (hit_ans_dat && ans_dat_write);
             dirty_q <= dirty_q || (hit_ans_dat && ans_dat_write && ans_dat_dirty);
+          end
+          if (hit_ans_rsp || (fwd_lost != {PW{1'b0}})) begin
+            fwd_from_q <= fwd_from_q | fwd_answered | fwd_lost;
+          end
+          if (fwd_lost != {PW{1'b0}}) begin
+            any_dirty_q <= 1'b1;
           end
 
           if (gathered) begin
