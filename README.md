@@ -180,6 +180,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_filter_top`, 256 sets, with the waiting update applied to every proxy answer in the compare stage | 77,934 | 88 x fakeram7_64x28 | +961.9 ps (hold +47.7 ps) |
 | `mcb_out_tracker_wait`, the same-line store with the 128-entry line compare | 15,741 | 0 | +1110.8 ps (hold +35.3 ps) |
 | `mcb_snoop_engine_table`, with the clears of leaving snoops applied to back-invalidations | 58,336 (58,392 before) | 0 | +1098.7 ps (+1079.6 ps before) |
+| `mcb_snoop_engine_table`, 4S (`MCB_TOP_PARAMS="NUM_LINKS 3"`), with a lost forwarder counted as having forwarded | 71,064 | 0 | +1171.5 ps (hold +37.1 ps) |
 | `mcb_in_proxy_fields`, with the victim presence kept current | 61,321 (54,263 before) | 0 | +1559.3 ps (+1661.6 ps before) |
 | `mcb_fifo`, 548 bits, 4 deep (the proxy's CompData queue, `MCB_TOP_PARAMS="WIDTH 548 DEPTH 4"`) | 8,466 (11,338 with the shifted store) | 0 | +1700.8 ps (+1651.0 ps before) |
 
