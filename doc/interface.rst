@@ -1094,7 +1094,9 @@ For a read, a CompData with fwd = 0 is the whole answer. A CompData with
 fwd = 1 (4S) needs the home's Comp as well, and the two may arrive in either
 order. A forwarded CompData carries S after a forwarding SnpShared, and M or E
 after a forwarding SnpUnique (M when the forwarded data was dirty), and the
-home's Comp grants the same state.
+home's Comp grants the same state. A home whose forwarder was lost before its
+answer arrived grants M after a forwarding SnpUnique, whatever the forwarded
+CompData carried (see `Inbound requests at the home bridge`_).
 
 Inbound requests at the home bridge
 -----------------------------------
