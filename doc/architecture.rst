@@ -974,7 +974,10 @@ still pending when gathering ends records that socket as having forwarded,
 with dirty data, so the proxy sends Q a Comp that names it (M after a
 SnpUnique) and runs no home phase. Dirty data from another socket overrides
 this, because the forwarder then held no copy. An unpresented WriteBack in the
-proxy can be taken as the snoop's data.
+proxy can be taken as the snoop's data. The proxy CAM reports the unpresented
+WriteBacks of the line per sender link (``prx_cam_wb`` and
+``prx_cam_wb_entry``), at most one per link, and the snoop takes the one whose
+sender the filter shows present.
 
 Memories
 ========

@@ -1473,11 +1473,12 @@ not reserved, looks up the filter and the proxy, and is handled as follows.
   4-cycle target applies to snoops that no hold delays.
 * Sockets are present. The bridge sends the snoop (SnpShared for SnpShared,
   SnpUnique for SnpUnique and SnpBackInv) to every present socket, unless a
-  hold below applies. It gathers one answer per socket, clears the presence of
-  sockets that answered I, and sends the local home one combined answer. The
-  kept state is S if any socket kept S, else I. The answer is SnpRespData if
-  any socket returned data, with ``dirty`` = 1 if any data was dirty, and
-  SnpResp otherwise.
+  hold below applies or a present socket's WriteBack waits unpresented in the
+  proxy, which answers the snoop (see `Holds on one line`_). It gathers one
+  answer per socket, clears the presence of sockets that answered I, and
+  sends the local home one combined answer. The kept state is S if any socket
+  kept S, else I. The answer is SnpRespData if any socket returned data, with
+  ``dirty`` = 1 if any data was dirty, and SnpResp otherwise.
 * A SnpShared downgrades CA-B, so U is cleared.
 
 A back-invalidation of the line whose victim was chosen before the snoop's
@@ -1548,10 +1549,14 @@ local home never waits for it, because it has not been presented.
        looks L up again. A back-invalidation of L whose victim was chosen
        before this answer no longer targets the sender, wherever it waits,
        because the sender's writeback buffer still holds the old data until
-       that Comp arrives.
-   * - Local-home snoop while a proxy WriteBack for L waits unpresented and
-       its sender is no longer present
-     - The WriteBack is ignored and the present sockets are snooped. The
+       that Comp arrives. In 4S other WriteBacks of L, active or waiting
+       behind an active entry, can wait unpresented at the same time. Their
+       senders are no longer present, because the transaction that gave this
+       sender the line left every other holder in I, so they are ignored
+       whatever their entry numbers and later complete as stale.
+   * - Local-home snoop while proxy WriteBacks for L wait unpresented and
+       none of their senders is still present
+     - The WriteBacks are ignored and the present sockets are snooped. Each
        WriteBack later completes as stale.
    * - Remote request for L while a local-home snoop for L is in the snoop
        table

@@ -811,9 +811,8 @@ module mcb_bridge #(
   wire [                   47:0] se_cam_addr;
   wire                           prx_cam_busy;
   wire [         PRESENCE_W-1:0] prx_cam_home;
-  wire                           prx_cam_wb;
-  wire [                    6:0] prx_cam_wb_entry;
-  wire [                    1:0] prx_cam_wb_link;
+  wire [         PRESENCE_W-1:0] prx_cam_wb;
+  wire [       PRESENCE_W*7-1:0] prx_cam_wb_entry;
   wire [         PRESENCE_W-1:0] prx_cam_grant;
   wire                           prx_cam_wb_home;
   wire                           prx_cam_write;
@@ -1075,7 +1074,6 @@ module mcb_bridge #(
       .prx_cam_home           (prx_cam_home),
       .prx_cam_wb             (prx_cam_wb),
       .prx_cam_wb_entry       (prx_cam_wb_entry),
-      .prx_cam_wb_link        (prx_cam_wb_link),
       .prx_cam_grant          (prx_cam_grant),
       .prx_cam_wb_home        (prx_cam_wb_home),
       .prx_cam_write          (prx_cam_write),
@@ -1213,7 +1211,6 @@ module mcb_bridge #(
       .prx_cam_home        (prx_cam_home),
       .prx_cam_wb          (prx_cam_wb),
       .prx_cam_wb_entry    (prx_cam_wb_entry),
-      .prx_cam_wb_link     (prx_cam_wb_link),
       .prx_cam_grant       (prx_cam_grant),
       .prx_cam_wb_home     (prx_cam_wb_home),
       .prx_cam_write       (prx_cam_write),

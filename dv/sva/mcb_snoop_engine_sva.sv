@@ -29,6 +29,8 @@ module mcb_snoop_engine_sva #(
     input logic                        fast_s3,
     input logic                        line_busy,
     input logic                        prx_cam_wb_home,
+    input logic                        take_pass,
+    input logic [       NUM_LINKS-1:0] take_senders,
     input logic                        flt_lk_hit,
     input logic [       NUM_LINKS-1:0] flt_lk_presence,
     input logic [       ENTRIES*4-1:0] ent_state,
@@ -310,6 +312,12 @@ module mcb_snoop_engine_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seen && ltx_snp_valid && snp_back_inv |-> (cleared_q[snp_idx] & snp_link_bit) == '0);
 
+  // At most one present sender has an unpresented WriteBack of the line, so the pick by link
+  // number is exact
+  a_take_one_sender :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && s3_valid_q && s3_local_q && take_pass |-> $onehot0(take_senders));
+
   // Taken WriteBacks stay within their queue
   // A taken WriteBack leaves no other present socket that owes a CompAck unsnooped
   a_take_no_grant :
@@ -432,6 +440,8 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .fast_s3(fast_s3),
     .line_busy(busy_s3),
     .prx_cam_wb_home(prx_cam_wb_home),
+    .take_pass(pass_s3),
+    .take_senders(wb_present_s3),
     .flt_lk_hit(flt_lk_hit),
     .flt_lk_presence(flt_lk_presence),
     .ent_state(ent_state),

@@ -28,43 +28,38 @@ module mcb_in_proxy_cam #(
     output wire                          offer_lookup_hit,
     output wire                          prx_cam_busy,
     output reg  [        PRESENCE_W-1:0] prx_cam_home,
-    output reg                           prx_cam_wb,
-    output reg  [                   6:0] prx_cam_wb_entry,
-    output reg  [                   1:0] prx_cam_wb_link,
+    output reg  [        PRESENCE_W-1:0] prx_cam_wb,
+    output reg  [      PRESENCE_W*7-1:0] prx_cam_wb_entry,
     output reg                           prx_cam_wb_home,
     output reg                           prx_cam_write,
     output reg  [        PRESENCE_W-1:0] prx_cam_write_clear,
     output reg  [        PRESENCE_W-1:0] prx_cam_grant
 );
 
-  localparam integer IndexW = $clog2(ENTRIES);
+  reg                        valid_s1;
+  reg     [            41:0] line_s1;
+  reg                        valid_s2;
+  reg     [            41:0] line_s2;
+  reg                        valid_s3;
+  reg     [            41:0] line_s3;
 
-  reg                      valid_s1;
-  reg     [          41:0] line_s1;
-  reg                      valid_s2;
-  reg     [          41:0] line_s2;
-  reg                      valid_s3;
-  reg     [          41:0] line_s3;
+  reg                        busy_s1;
+  reg                        busy_q;
+  reg     [  PRESENCE_W-1:0] home_s1;
+  reg     [  PRESENCE_W-1:0] wb_s1;
+  reg     [PRESENCE_W*7-1:0] wb_entry_s1;
+  reg                        wb_home_s1;
+  reg                        write_s1;
+  reg     [  PRESENCE_W-1:0] write_clear_s1;
+  reg     [  PRESENCE_W-1:0] grant_s1;
 
-  reg                      busy_s1;
-  reg                      busy_q;
-  reg     [PRESENCE_W-1:0] home_s1;
-  reg                      wb_s1;
-  reg     [    IndexW-1:0] wb_entry_s1;
-  reg     [           1:0] wb_link_s1;
-  reg                      wb_home_s1;
-  reg                      write_s1;
-  reg     [PRESENCE_W-1:0] write_clear_s1;
-  reg     [PRESENCE_W-1:0] grant_s1;
-
-  // Only the low seven bits reach the port
+  // Line offset bits are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [    IndexW+6:0] wb_entry_wide = {7'd0, wb_entry_s1};
-  wire                     unused_offset = &{1'b0, se_cam_addr[5:0]};
+  wire                       unused_offset = &{1'b0, se_cam_addr[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer                  i;
-  integer                  k;
+  integer                    i;
+  integer                    k;
 
   // Register the lookup address, and keep it until a take it allows could arrive
   always @(posedge clk or negedge rst_n) begin
@@ -91,13 +86,16 @@ module mcb_in_proxy_cam #(
   assign offer_lookup_hit = (valid_s1 && (line_s1 == offer_line)) ||
       (valid_s2 && (line_s2 == offer_line)) || (valid_s3 && (line_s3 == offer_line));
 
-  // Compare against every entry and every grant
+  // Compare against every entry and every grant. The unpresented WriteBacks are reported per
+  // sender link, and the snoop engine takes the one whose sender the filter shows present. A
+  // link has at most one, because its requesting bridge keeps one request per line until the
+  // home's Comp, and the WriteBack stops counting before that Comp is sent. The lowest entry
+  // number therefore only breaks a tie that cannot occur.
   always @(*) begin
     busy_s1 = victim_new_valid && (victim_new_line == line_s1);
     home_s1 = {PRESENCE_W{1'b0}};
-    wb_s1 = 1'b0;
-    wb_entry_s1 = {IndexW{1'b0}};
-    wb_link_s1 = 2'd0;
+    wb_s1 = {PRESENCE_W{1'b0}};
+    wb_entry_s1 = {(PRESENCE_W * 7) {1'b0}};
     wb_home_s1 = 1'b0;
     write_s1 = 1'b0;
     write_clear_s1 = {PRESENCE_W{1'b0}};
@@ -108,16 +106,15 @@ module mcb_in_proxy_cam #(
           if (ent_home[i] && (ent_link[2*i+:2] == k[1:0])) begin
             home_s1[k] = 1'b1;
           end
+          if (ent_wb_wait[i] && (ent_link[2*i+:2] == k[1:0])) begin
+            wb_s1[k] = 1'b1;
+            wb_entry_s1[7*k+:7] = i[6:0];
+          end
         end
         wb_home_s1 = wb_home_s1 || ent_wb_home[i];
         write_s1   = write_s1 || ent_write_wait[i];
         if (ent_write_wait[i]) begin
           write_clear_s1 = write_clear_s1 | ent_write_clear[PRESENCE_W*i+:PRESENCE_W];
-        end
-        if (ent_wb_wait[i]) begin
-          wb_s1 = 1'b1;
-          wb_entry_s1 = i[IndexW-1:0];
-          wb_link_s1 = ent_link[2*i+:2];
         end
       end
       if (ent_victim_line[42*i+:42] == line_s1) begin
@@ -143,9 +140,8 @@ module mcb_in_proxy_cam #(
     if (!rst_n) begin
       busy_q <= 1'b0;
       prx_cam_home <= {PRESENCE_W{1'b0}};
-      prx_cam_wb <= 1'b0;
-      prx_cam_wb_entry <= 7'd0;
-      prx_cam_wb_link <= 2'd0;
+      prx_cam_wb <= {PRESENCE_W{1'b0}};
+      prx_cam_wb_entry <= {(PRESENCE_W * 7) {1'b0}};
       prx_cam_wb_home <= 1'b0;
       prx_cam_write <= 1'b0;
       prx_cam_write_clear <= {PRESENCE_W{1'b0}};
@@ -153,9 +149,8 @@ module mcb_in_proxy_cam #(
     end else begin
       busy_q <= valid_s1 && busy_s1;
       prx_cam_home <= valid_s1 ? home_s1 : {PRESENCE_W{1'b0}};
-      prx_cam_wb <= valid_s1 && wb_s1;
-      prx_cam_wb_entry <= wb_entry_wide[6:0];
-      prx_cam_wb_link <= wb_link_s1;
+      prx_cam_wb <= valid_s1 ? wb_s1 : {PRESENCE_W{1'b0}};
+      prx_cam_wb_entry <= wb_entry_s1;
       prx_cam_wb_home <= valid_s1 && wb_home_s1;
       prx_cam_write <= valid_s1 && write_s1;
       prx_cam_write_clear <= valid_s1 ? write_clear_s1 : {PRESENCE_W{1'b0}};

@@ -92,17 +92,16 @@ module mcb_snoop_engine #(
     output wire [511:0] se_done_data,
 
     // Proxy lookup
-    output wire                  se_cam_valid,
-    output wire [          47:0] se_cam_addr,
-    input  wire                  prx_cam_busy,
-    input  wire [PRESENCE_W-1:0] prx_cam_home,
-    input  wire                  prx_cam_wb,
-    input  wire [           6:0] prx_cam_wb_entry,
-    input  wire [           1:0] prx_cam_wb_link,
-    input  wire [PRESENCE_W-1:0] prx_cam_grant,
-    input  wire                  prx_cam_wb_home,
-    input  wire                  prx_cam_write,
-    input  wire [PRESENCE_W-1:0] prx_cam_write_clear,
+    output wire                    se_cam_valid,
+    output wire [            47:0] se_cam_addr,
+    input  wire                    prx_cam_busy,
+    input  wire [  PRESENCE_W-1:0] prx_cam_home,
+    input  wire [  PRESENCE_W-1:0] prx_cam_wb,
+    input  wire [PRESENCE_W*7-1:0] prx_cam_wb_entry,
+    input  wire [  PRESENCE_W-1:0] prx_cam_grant,
+    input  wire                    prx_cam_wb_home,
+    input  wire                    prx_cam_write,
+    input  wire [  PRESENCE_W-1:0] prx_cam_write_clear,
 
     // Unpresented WriteBack taken by a local snoop
     output wire         se_wb_take_valid,
@@ -180,13 +179,11 @@ module mcb_snoop_engine #(
   localparam integer IdxW = $clog2(ENTRIES);
   localparam integer LineW = MCB_LINE_ADDR_W;
   localparam integer OffsetW = MCB_LINE_OFFSET_W;
-  localparam integer LinkW = 2;
   localparam integer CountW = $clog2(ENTRIES) + 1;
   localparam integer TakePtrW = $clog2(TAKE_DEPTH);
   localparam integer TakeCountW = $clog2(TAKE_DEPTH) + 1;
   localparam integer LocalMaxInt = ENTRIES - RESERVED;
   localparam [CountW-1:0] LocalMax = LocalMaxInt[CountW-1:0];
-  localparam [LinkW:0] LinkLimit = NUM_LINKS[LinkW:0];
   localparam [TakeCountW-1:0] TakeFull = TAKE_DEPTH[TakeCountW-1:0];
 
   // Entry states
@@ -214,13 +211,6 @@ module mcb_snoop_engine #(
     input [IdxW-1:0] idx;
     begin
       entry_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << idx;
-    end
-  endfunction
-
-  function [PW-1:0] link_bit;
-    input [LinkW-1:0] link;
-    begin
-      link_bit = {{(PW - 1) {1'b0}}, 1'b1} << link;
     end
   endfunction
 
@@ -469,9 +459,11 @@ module mcb_snoop_engine #(
   // victim's presence has moved from the filter to the back-invalidation, which waits for it
   wire keep_s3 = s3_ordered_q && busy_s3;
   wire [PW-1:0] presence_s3 = keep_s3 ? targets_s3 : flt_lk_hit ? flt_lk_presence : {PW{1'b0}};
-  wire [PW-1:0] wb_bit_s3 = ({1'b0, prx_cam_wb_link} < LinkLimit) ? link_bit(
-      prx_cam_wb_link
-  ) : {PW{1'b0}};
+  // Take the WriteBack whose sender is still present. The transaction that gave that sender the
+  // line left every other sender in I, and a lookup that passes its holds no longer shows them,
+  // so the lowest link only breaks a tie that cannot occur.
+  wire [PW-1:0] wb_present_s3 = prx_cam_wb & presence_s3;
+  wire [PW-1:0] wb_bit_s3 = wb_present_s3 & (~wb_present_s3 + {{(PW - 1) {1'b0}}, 1'b1});
   wire take_room_s3 = (take_count_q != TakeFull);
 
   // Local-home snoop outcomes, holds first
@@ -487,7 +479,7 @@ module mcb_snoop_engine #(
   wire hold_wb_s3 = !hold_busy_s3 && !prx_cam_write && prx_cam_wb_home;
   wire pass_s3 = !hold_busy_s3 && !prx_cam_write && !prx_cam_wb_home;
   wire miss_s3 = pass_s3 && (presence_s3 == {PW{1'b0}});
-  wire take_match_s3 = prx_cam_wb && ((presence_s3 & wb_bit_s3) != {PW{1'b0}});
+  wire take_match_s3 = (wb_present_s3 != {PW{1'b0}});
   // A WriteBack is taken only once no other present socket owes a CompAck for the line
   wire grant_other_s3 = (prx_cam_grant & presence_s3 & ~wb_bit_s3 & ~down_q) != {PW{1'b0}};
   wire take_s3 = pass_s3 && !miss_s3 && take_match_s3 && !grant_other_s3 && take_room_s3;
@@ -571,6 +563,16 @@ module mcb_snoop_engine #(
   // WriteBack take towards the proxy
   reg take_out_valid_q;
   reg [6:0] take_out_entry_q;
+  wire [6:0] take_entry_s3;
+
+  mcb_onehot_mux #(
+      .N    (PW),
+      .WIDTH(7)
+  ) u_take_entry (
+      .select  (wb_bit_s3),
+      .in_data (prx_cam_wb_entry),
+      .out_data(take_entry_s3)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,7 +580,7 @@ module mcb_snoop_engine #(
       take_out_entry_q <= 7'd0;
     end else begin
       take_out_valid_q <= local_s3 && take_s3;
-      take_out_entry_q <= prx_cam_wb_entry;
+      take_out_entry_q <= take_entry_s3;
     end
   end
 
