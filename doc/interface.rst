@@ -981,7 +981,10 @@ after the first idle flit of the DOWN link is sampled at ``phy_tx_flit``, and
 the others follow one a cycle. A new request completes 5 rising edges after its
 ``die_req_in`` transfer when its die output carries nothing else, and one edge
 later for each message of another source that the output merge sends first. A
-read gets
+WriteBack counts from the later of that transfer and its WriteData beat, a
+request held in the same-line store from the cycle it takes its tracker entry,
+and the tracker's own completions ahead of it on the output add an edge each
+too. A read gets
 CompData of zeros with state I, and the requester's CompAck is accepted. A
 WriteBack gets Comp (state I) once its WriteData beat has been taken, and an
 Evict gets Comp (state I). A WriteBack whose beat carries ``dirty`` = 0
