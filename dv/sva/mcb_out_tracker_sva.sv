@@ -92,6 +92,7 @@ module mcb_out_tracker_sva #(
     input logic [$clog2(ENTRIES)-1:0] ldat_idx,
     input logic [                1:0] lrx_dat_link,
     input logic                       comp_read,
+    input logic                       comp_lost,
     input logic [$clog2(ENTRIES)-1:0] lrsp_idx,
     input logic [                1:0] comp_fwd_link,
     input logic                       down_take,
@@ -204,6 +205,7 @@ module mcb_out_tracker_sva #(
   // forwarder's link named by the home's Comp, or before the Comp every link.
   logic [ENTRIES-1:0] owed;
   logic [ENTRIES-1:0] comp_seen;
+  logic [ENTRIES-1:0] lost_seen;
   logic [        1:0] fwd_link_seen[ENTRIES];
 
   // Whether any link's issue queue sends this entry's request
@@ -232,12 +234,15 @@ module mcb_out_tracker_sva #(
     if (!rst_n) begin
       owed <= '0;
       comp_seen <= '0;
+      lost_seen <= '0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_fire && (int'(free_idx) == e)) begin
           comp_seen[e] <= 1'b0;
+          lost_seen[e] <= 1'b0;
         end else if (comp_read && (int'(lrsp_idx) == e)) begin
           comp_seen[e] <= 1'b1;
+          lost_seen[e] <= comp_lost;
           fwd_link_seen[e] <= comp_fwd_link;
         end
         if (issue_sent_to(issue_sent, issue_idx, e) && ent_read[e]) begin
@@ -256,14 +261,14 @@ module mcb_out_tracker_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !owed[free_idx]);
 
   // After the home's Comp, take data only from the named forwarder, and complete by link-down
-  // only when that forwarder's link is DOWN
+  // only when that forwarder's link is DOWN or the Comp marked the forwarder lost
   a_fwd_data_from_named_socket :
   assert property (@(posedge clk) disable iff (!rst_n)
       ldat_fire && comp_seen[ldat_idx] |-> lrx_dat_link == fwd_link_seen[ldat_idx]);
   a_comp_read_down_by_forwarder :
   assert property (@(posedge clk) disable iff (!rst_n)
       down_take && ent_read[down_idx] && comp_seen[down_idx] && !ent_data[down_idx] |->
-      is_down(link_down, fwd_link_seen[down_idx]));
+      is_down(link_down, fwd_link_seen[down_idx]) || lost_seen[down_idx]);
 
   // Hold link and die outputs until taken
   generate
@@ -534,6 +539,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ldat_idx(ldat_idx),
     .lrx_dat_link(lrx_dat_link),
     .comp_read(comp_read),
+    .comp_lost(comp_lost),
     .lrsp_idx(lrsp_idx),
     .comp_fwd_link(comp_fwd_link),
     .down_take(u_comp.down_take),

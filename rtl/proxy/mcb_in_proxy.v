@@ -666,6 +666,7 @@ module mcb_in_proxy #(
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_socket_id        (cfg_socket_id),
+      .link_down            (link_down),
       .ent_line             (ent_line),
       .ent_victim_line      (ent_victim_line),
       .ent_link             (ent_link),
@@ -1056,12 +1057,11 @@ module mcb_in_proxy #(
       .err_link             (err_link)
   );
 
-  // Inputs this build does not use: link-down completion, and the remote-phase answers (4S).
-  // The entry counts, the retry handshake and the entry flags listed here are read by the checker.
+  // Inputs this build does not use: the remote-phase answers (4S). The entry counts, the retry
+  // handshake and the entry flags listed here are read by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{
     1'b0,
-    link_down,
     flt_rsp_victim_addr[5:0],
     flt_check_tag[7],
     lrx_ack_hdr,

@@ -7,6 +7,7 @@ module mcb_in_proxy_issue #(
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire [                   1:0] cfg_socket_id,
+    input  wire [        PRESENCE_W-1:0] link_down,
     // Entry fields
     input  wire [        ENTRIES*42-1:0] ent_line,
     input  wire [        ENTRIES*42-1:0] ent_victim_line,
@@ -127,6 +128,8 @@ module mcb_in_proxy_issue #(
   wire [           1:0] state_of        [0:ENTRIES-1];
   wire [           1:0] fop_of          [0:ENTRIES-1];
   wire [PRESENCE_W-1:0] victim_pres_of  [0:ENTRIES-1];
+  wire [           1:0] fwd_link_of     [0:ENTRIES-1];
+  wire                  fwd_down_of     [0:ENTRIES-1];
 
   // Picks
   wire                  req_valid;
@@ -179,6 +182,9 @@ module mcb_in_proxy_issue #(
       assign state_of[g]       = ent_state[2*g+:2];
       assign fop_of[g]         = ent_fop[2*g+:2];
       assign victim_pres_of[g] = ent_victim_pres[PRESENCE_W*g+:PRESENCE_W];
+      assign fwd_link_of[g]    = (ent_remote_fwd_socket[2*g+:2] < cfg_socket_id) ?
+          ent_remote_fwd_socket[2*g+:2] : (ent_remote_fwd_socket[2*g+:2] - 2'd1);
+      assign fwd_down_of[g]    = |(link_down & link_bit(fwd_link_of[g]));
     end
   endgenerate
 
@@ -427,9 +433,11 @@ module mcb_in_proxy_issue #(
       ltx_rsp_valid <= rsp_valid;
       if (rsp_valid) begin
         ltx_rsp_hdr  <= response_hdr(MCB_LOP_COMP, 1'b0, MCB_STATE_I, txnid_of[rsp_index], 10'd0);
-        // Grant of a read whose line was forwarded (4S)
+        // Grant of a read whose line was forwarded (4S). The Comp carries err when the home's link
+        // to the forwarder is DOWN, because the line may then never reach the requester.
         if (ent_read[rsp_index]) begin
           ltx_rsp_hdr <= forward_comp_hdr(
+              fwd_down_of[rsp_index],
               state_of[rsp_index],
               txnid_of[rsp_index],
               ent_grant_dbid[10*rsp_index+:10],
@@ -479,10 +487,10 @@ module mcb_in_proxy_issue #(
   `include "mcb_in_proxy_hdr.vh"
 
   // Comp after a forward (4S), naming the forwarding socket
-  function automatic [127:0] forward_comp_hdr(input [1:0] state, input [9:0] txnid, input [9:0] dbid,
-                                              input [1:0] forwarder);
+  function automatic [127:0] forward_comp_hdr(input err, input [1:0] state, input [9:0] txnid,
+                                              input [9:0] dbid, input [1:0] forwarder);
     begin
-      forward_comp_hdr = response_hdr(MCB_LOP_COMP, 1'b0, state, txnid, dbid);
+      forward_comp_hdr = response_hdr(MCB_LOP_COMP, err, state, txnid, dbid);
       forward_comp_hdr[MCB_HDR_FWD_BIT] = 1'b1;
       forward_comp_hdr[MCB_HDR_FWD_SOCKET_LSB+:MCB_SOCKET_W] = forwarder;
     end

@@ -167,6 +167,7 @@ module mcb_out_tracker #(
   reg [        ENTRIES-1:0] ent_ack_q;
   reg [        ENTRIES-1:0] ent_answered_q;
   reg [        ENTRIES-1:0] ent_hold_q;
+  reg [        ENTRIES-1:0] ent_lost_q;
   reg [        ENTRIES-1:0] ent_issue_q;
   reg [ ENTRIES*LINE_W-1:0] ent_line_q;
   reg [                2:0] ent_op_q       [0:ENTRIES-1];
@@ -379,9 +380,12 @@ module mcb_out_tracker #(
   );
 
   // Link-down completion needs
-  // A read that has the home's Comp needs only the forwarder's link, which the Comp names.
+  // A read that has the home's Comp needs only the forwarder's link, which the Comp names. A Comp
+  // that marks its forwarder lost ends the read at once, although the forwarder may still send
+  // the line, so the entry is kept out of use until that line arrives or the link to it goes DOWN.
   reg [ENTRIES-1:0] down_need;
   reg [ENTRIES-1:0] stray_risk;
+  reg [ENTRIES-1:0] lost_risk;
 
   always @* begin : down_scan
     integer e;
@@ -389,11 +393,13 @@ module mcb_out_tracker #(
       down_need[e] = ent_valid_q[e] && ent_read[e] && !ent_comp_q[e] && ent_down[e] &&
           (!ent_data_q[e] || ent_fwd_q[e]);
       down_need[e] = down_need[e] || (ent_valid_q[e] && ent_read[e] && ent_comp_q[e] &&
-          !ent_data_q[e] && ent_fwd_down[e]);
+          !ent_data_q[e] && (ent_fwd_down[e] || ent_lost_q[e]));
       down_need[e] = down_need[e] || (ent_valid_q[e] && !ent_read[e] && !ent_comp_q[e] &&
           ent_down[e] && (ent_evict[e] || ent_wd_q[e]));
       stray_risk[e] = ent_read[e] && ent_sent_q[e] && !ent_data_q[e] && !ent_comp_q[e] &&
           !ent_rest_down[e];
+      lost_risk[e] = ent_read[e] && ent_comp_q[e] && !ent_data_q[e] && ent_lost_q[e] &&
+          !ent_fwd_down[e];
     end
   end
 
@@ -416,6 +422,7 @@ module mcb_out_tracker #(
   wire                  ldat_fwd;
   wire                  ldat_stray;
   wire                  comp_read;
+  wire                  comp_lost;
   wire                  comp_wbev;
   wire [           1:0] comp_fwd_link;
   wire [        EW-1:0] lrsp_idx;
@@ -497,6 +504,7 @@ module mcb_out_tracker #(
       .ldat_fwd          (ldat_fwd),
       .ldat_stray        (ldat_stray),
       .comp_read         (comp_read),
+      .comp_lost         (comp_lost),
       .comp_fwd_link     (comp_fwd_link),
       .comp_wbev         (comp_wbev),
       .lrsp_idx          (lrsp_idx),
@@ -525,6 +533,7 @@ module mcb_out_tracker #(
       ent_ack_q   <= {ENTRIES{1'b0}};
       ent_answered_q <= {ENTRIES{1'b0}};
       ent_hold_q  <= {ENTRIES{1'b0}};
+      ent_lost_q  <= {ENTRIES{1'b0}};
       ent_issue_q <= {ENTRIES{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
@@ -536,6 +545,7 @@ module mcb_out_tracker #(
           ent_comp_q[e]  <= 1'b0;
           ent_fwd_q[e]   <= 1'b0;
           ent_ack_q[e]   <= 1'b0;
+          ent_lost_q[e]  <= 1'b0;
           ent_answered_q[e] <= alloc_given;
           ent_issue_q[e] <= !req_is_wb && !issue_queued;
         end else begin
@@ -558,6 +568,9 @@ module mcb_out_tracker #(
           if ((comp_read || comp_wbev) && (lrsp_idx == e[EW-1:0])) begin
             ent_comp_q[e] <= 1'b1;
           end
+          if (comp_lost && (lrsp_idx == e[EW-1:0])) begin
+            ent_lost_q[e] <= 1'b1;
+          end
           if (down_comp && (down_idx == e[EW-1:0])) begin
             ent_comp_q[e] <= 1'b1;
           end
@@ -572,11 +585,12 @@ module mcb_out_tracker #(
             ent_data_q[e] <= 1'b1;
             ent_fwd_q[e]  <= 1'b0;
           end
-          // Keep a read completed before any answer out of the free pool while a holder can
+          // Keep a read completed before its line out of the free pool while a holder can
           // still forward the line to it
-          if (down_data && (down_idx == e[EW-1:0]) && stray_risk[e]) begin
+          if (down_data && (down_idx == e[EW-1:0]) && (stray_risk[e] || lost_risk[e])) begin
             ent_hold_q[e] <= 1'b1;
-          end else if ((ldat_stray && (ldat_idx == e[EW-1:0])) || ent_rest_down[e]) begin
+          end else if ((ldat_stray && (ldat_idx == e[EW-1:0])) || ent_rest_down[e] ||
+                       (ent_lost_q[e] && ent_fwd_down[e])) begin
             ent_hold_q[e] <= 1'b0;
           end
           if ((retire_valid[0] && (ack_idx == e[EW-1:0])) ||

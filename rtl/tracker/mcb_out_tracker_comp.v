@@ -86,6 +86,7 @@ module mcb_out_tracker_comp #(
     output wire                  ldat_fwd,
     output wire                  ldat_stray,
     output wire                  comp_read,
+    output wire                  comp_lost,
     output wire [           1:0] comp_fwd_link,
     output wire                  comp_wbev,
     output wire [        EW-1:0] lrsp_idx,
@@ -470,6 +471,9 @@ module mcb_out_tracker_comp #(
   wire [     EW-1:0] owe_comp_idx;
   wire [ENTRIES-1:0] owe_comp_sel;
   wire               lrsp_err = lrx_rsp_hdr[MCB_HDR_ERR_BIT];
+
+  // A read's Comp with fwd and err names a forwarder that the home has lost
+  assign comp_lost = comp_read && lrx_rsp_hdr[MCB_HDR_FWD_BIT] && lrsp_err;
 
   // Send a new Comp straight on only when no kept Comp waits
   assign owe_comp_take = owe_comp_valid && cmp_in_ready;
