@@ -29,6 +29,7 @@ class LinkMsg:
     fwd: int = 0
     src: int = 0
     fwd_socket: int = 0
+    err: int = 0
     data: object = None
 
 
@@ -88,6 +89,7 @@ class TrackerEntry:
     got_comp: bool = False
     acked: bool = False
     forwarder: object = None
+    forwarder_lost: bool = False
     failed: bool = False
     held: list = field(default_factory=list)
 
@@ -227,7 +229,10 @@ class IdealBridge:
 
     def tracker_response(self, msg):
         entry_id = msg.txnid
-        entry = self.entries[entry_id]
+        entry = self.entries.get(entry_id)
+        # A forward for a read already ended with err is discarded
+        if msg.op == "CompData" and msg.fwd and (entry is None or entry.failed):
+            return
         if entry.kind in (WRITE_BACK, EVICT):
             self.send_die("rsp_out", Msg(COMP, txnid=entry.txnid, dbid=entry_id, state=I))
             return self.retire(entry_id)
@@ -238,8 +243,9 @@ class IdealBridge:
         if msg.op == "Comp" or not msg.fwd:
             entry.got_comp, entry.home_dbid = True, msg.dbid
         if msg.op == "Comp" and msg.fwd:
-            entry.forwarder = msg.fwd_socket
-        if entry.got_comp and not entry.got_data and entry.forwarder in self.system.lost:
+            entry.forwarder, entry.forwarder_lost = msg.fwd_socket, bool(msg.err)
+        # A Comp that marks its forwarder lost ends a read still without data at once
+        if entry.got_comp and not entry.got_data and (entry.forwarder_lost or entry.forwarder in self.system.lost):
             return self.fail_entry(entry_id)
         self.try_retire(entry_id)
 
@@ -491,8 +497,9 @@ class IdealBridge:
         self.granted.add((txn.line, txn.src))
         self.filter[txn.line]["unique"] = state in (E, M)
         if data is None:
+            # The Comp carries err when the home has lost the forwarder
             self.send_link(txn.src, LinkMsg("Comp", txn.line, txn.txnid, grant_id, state=state, fwd=1,
-                                            fwd_socket=forwarder))
+                                            fwd_socket=forwarder, err=int(forwarder in self.system.lost)))
         else:
             self.send_link(txn.src, LinkMsg("CompData", txn.line, txn.txnid, grant_id, state=state, data=data))
         self.finish(txn)

@@ -355,9 +355,11 @@ class RefModel:
                 self._fail("response", f"socket {request.socket} line {request.line:#x} decodes to no remote home but completed without error")
             return False
         lost = request.home is not None and frozenset((request.socket, request.home)) in self.lost
-        # A read whose forwarder is lost completes with err once its own link to that socket is DOWN
+        # A read whose forwarder is lost completes with err once its own link or its home's link to that socket
+        # is DOWN
         if self.sockets > 2 and request.kind in READS:
-            lost = lost or any(frozenset((request.socket, source)) in self.lost for source in request.sources)
+            lost = lost or any(frozenset((request.socket, source)) in self.lost
+                               or frozenset((request.home, source)) in self.lost for source in request.sources)
         if not (request.decode_error or lost):
             self._fail("response", f"socket {request.socket} {REQ_NAMES[request.kind]} line {request.line:#x} completed with error")
         if msg.data or msg.state != I or (request.decode_error and msg.dbid != ERR_DBID):
