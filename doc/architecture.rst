@@ -972,7 +972,11 @@ answer. A socket whose link is DOWN (``down_q``) counts as answered, and its
 pending bit is kept. A remote phase whose forwarder was sent its snoop and is
 still pending when gathering ends records that socket as having forwarded,
 with dirty data, so the proxy sends Q a Comp that names it (M after a
-SnpUnique) and runs no home phase. Dirty data from another socket overrides
+SnpUnique) and runs no home phase. The proxy's Comp stage sets ``err`` from
+the named socket's ``link_down`` bit, and Q's tracker then completes a read
+that still lacks its data and keeps the entry held (``ent_lost_q``,
+``ent_hold_q``) until the forward arrives or its own link to that socket goes
+DOWN. Dirty data from another socket overrides
 this, because the forwarder then held no copy. An unpresented WriteBack in the
 proxy can be taken as the snoop's data. The proxy CAM reports the unpresented
 WriteBacks of the line per sender link (``prx_cam_wb`` and

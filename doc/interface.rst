@@ -1095,11 +1095,13 @@ answers each request as follows.
 
 For a read, a CompData with fwd = 0 is the whole answer. A CompData with
 fwd = 1 (4S) needs the home's Comp as well, and the two may arrive in either
-order. A forwarded CompData carries S after a forwarding SnpShared, and M or E
-after a forwarding SnpUnique (M when the forwarded data was dirty), and the
-home's Comp grants the same state. A home whose forwarder was lost before its
-answer arrived grants M after a forwarding SnpUnique, whatever the forwarded
-CompData carried (see `Inbound requests at the home bridge`_).
+order. The die gets the state that the forwarded CompData carries, which is S
+after a forwarding SnpShared, and M or E after a forwarding SnpUnique (M when
+the forwarded data was dirty). The home's Comp grants that same state only when
+the forwarder's answer reached the home. A home whose forwarder was lost before
+its answer arrived grants M after a forwarding SnpUnique, whatever the
+forwarded CompData carried (see `Inbound requests at the home bridge`_), and
+the bridge does not pass the Comp's state to the die.
 
 Inbound requests at the home bridge
 -----------------------------------
@@ -1226,6 +1228,14 @@ not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
 or at once if that link is already DOWN when the Comp arrives. It waits for
 the data while that link is up, whatever the state of the other links.
 
+The home sets ``err`` in its Comp when its own link to the socket that the
+Comp names is DOWN as the Comp is sent, which is always the case for a
+forwarder lost before its answer. Such a forwarder may never have received
+the snoop, so a read that has no data yet completes with ``err`` = 1 as soon
+as a Comp with fwd = 1 and ``err`` = 1 arrives. A read that already has its
+forwarded CompData completes as after any forward, and the die gets that
+CompData with ``err`` = 0. Q sends its CompAck to the home in both cases.
+
 A snooped socket whose link to Q is DISABLED or in INIT when the snoop
 arrives answers as if fwd were 0, so the forwarder never waits for a third
 link. Its answer to the home is SnpResp or SnpRespData with fwd = 0, and the
@@ -1237,10 +1247,13 @@ A read that has neither its data nor the Comp when the home's link goes DOWN
 completes with ``err`` = 1 at once, although a holder may still forward the
 line to it. If the request had been sent on the link, its tracker entry is not
 reused until a forwarded CompData for it arrives, which is then discarded, or
-until every link is DOWN. A tracker entry is therefore never reused while
-CompData for its previous read can still arrive on a link that is up. The
-entries held this way are at most the reads outstanding on the lost link, and
-they stay held until reset if no forward was under way.
+until every link is DOWN. A read that a Comp with ``err`` = 1 completed is
+held the same way, until a forwarded CompData for it arrives or its link to
+the socket that the Comp named goes DOWN. A tracker entry is therefore never
+reused while CompData for its previous read can still arrive on a link that is
+up. The entries held this way are at most the reads outstanding on the lost
+link and the reads completed by such a Comp, and they stay held until reset if
+no forward was under way.
 
 WriteBack and Evict
 -------------------
