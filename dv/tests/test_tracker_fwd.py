@@ -36,7 +36,8 @@ STATE_S = 1
 STATE_M = 3
 
 TESTS = ["test_fwd_data_first", "test_comp_first", "test_owner_link_down", "test_owner_down_before_comp",
-         "test_other_links_down", "test_entry_reuse_race", "test_writeback_rate"]
+         "test_other_links_down", "test_entry_reuse_race", "test_writeback_rate", "test_lost_comp_after_data",
+         "test_lost_comp_held_until_data", "test_lost_comp_held_until_down"]
 
 
 def link_socket(link):
@@ -154,10 +155,10 @@ class Tracker:
         await self.offer("lrx_dat_valid", "lrx_dat_ready", {
             "lrx_dat_hdr": header.encode(), "lrx_dat_data": data, "lrx_dat_link": link})
 
-    async def link_comp(self, entry, state, dbid, forwarder=OWNER_LINK):
-        """The home's Comp after a forward, naming the forwarding socket."""
+    async def link_comp(self, entry, state, dbid, forwarder=OWNER_LINK, err=0):
+        """The home's Comp after a forward, naming the forwarding socket; err marks the forwarder lost."""
         header = fl.Header(opcode=fl.OP_COMP, state=state, fwd=1, src=link_socket(HOME_LINK),
-                           fwd_socket=link_socket(forwarder), txnid=entry, dbid=dbid)
+                           fwd_socket=link_socket(forwarder), txnid=entry, dbid=dbid, err=err)
         await self.offer("lrx_rsp_valid", "lrx_rsp_ready", {
             "lrx_rsp_hdr": header.encode(), "lrx_rsp_link": HOME_LINK})
 
@@ -377,6 +378,82 @@ async def test_entry_reuse_race(dut):
             break
     else:
         raise AssertionError(f"entry {entry} was not reused after its late forward arrived")
+    bench.expect_no_errors()
+
+
+@cocotb.test()
+async def test_lost_comp_after_data(dut):
+    """A Comp with err after the forwarded CompData: the read completes as after any forward."""
+    bench = Tracker(dut)
+    await bench.start()
+    line = 0x8901
+    entry = await bench.read(0x74, line)
+    await bench.link_data(entry, STATE_S, pattern(7), OWNER_LINK)
+    await bench.expect_die_data(0x74, STATE_S, 0, pattern(7), entry)
+    await bench.link_comp(entry, STATE_S, 0x7F, err=1)
+    await bench.cycles(10)
+    assert not bench.die_data, f"the die got a second CompData after the Comp with err: {bench.die_data}"
+    await bench.die_ack(entry)
+    await bench.expect_ack(0x7F)
+    assert not await bench.line_held(line), "the entry did not retire on the die's CompAck"
+    bench.expect_no_errors()
+
+
+async def lost_comp_first(bench, txnid, line, dbid):
+    """A Comp with err before any data ends the read at once, and the die's CompAck reaches the home."""
+    entry = await bench.read(txnid, line)
+    await bench.link_comp(entry, STATE_S, dbid, err=1)
+    await bench.expect_die_data(txnid, STATE_I, 1, 0, entry)
+    await bench.die_ack(entry)
+    await bench.expect_ack(dbid)
+    assert not await bench.line_held(line), "the entry still holds its line after the die's CompAck"
+    return entry
+
+
+async def reads_skip(bench, entry, base):
+    """Run more reads than there are entries; none may take the held entry."""
+    used = []
+    for k in range(ENTRIES + 8):
+        used.append(await read_from_home(bench, base + k, (base << 4) + k, base + k))
+    assert entry not in used, f"entry {entry} was reused while a forwarded CompData for it could still arrive"
+    assert len(set(used)) == ENTRIES - 1, f"{len(set(used))} entries used, expected every other entry"
+    bench.log(f"{len(used)} reads used {len(set(used))} entries, none of them entry {entry}")
+
+
+async def reused(bench, entry, base):
+    for k in range(ENTRIES):
+        if await read_from_home(bench, base + k, (base << 4) + k, base + k) == entry:
+            bench.log(f"entry {entry} reused after {k + 1} reads")
+            return
+    raise AssertionError(f"entry {entry} was not reused after its hold ended")
+
+
+@cocotb.test()
+async def test_lost_comp_held_until_data(dut):
+    """A Comp with err before the data: the entry is held until the late forward arrives and is discarded."""
+    bench = Tracker(dut)
+    await bench.start()
+    entry = await lost_comp_first(bench, 0x85, 0x9012, 0x1A)
+    await reads_skip(bench, entry, 0x100)
+    bench.log("the late forwarded CompData arrives while the forwarder's link is up")
+    await bench.link_data(entry, STATE_S, pattern(8), OWNER_LINK)
+    await bench.cycles(20)
+    assert not bench.die_data, f"a late forwarded CompData reached the die: {bench.die_data}"
+    await reused(bench, entry, 0x200)
+    bench.expect_no_errors()
+
+
+@cocotb.test()
+async def test_lost_comp_held_until_down(dut):
+    """A Comp with err before the data: the entry is held until the link to the named socket goes DOWN."""
+    bench = Tracker(dut)
+    await bench.start()
+    entry = await lost_comp_first(bench, 0x96, 0xA123, 0x2B)
+    await reads_skip(bench, entry, 0x100)
+    bench.log(f"link {OWNER_LINK} of the named socket DOWN")
+    bench.dut.link_down.value = 1 << OWNER_LINK
+    await bench.cycles(4)
+    await reused(bench, entry, 0x200)
     bench.expect_no_errors()
 
 
