@@ -16,6 +16,7 @@ from test_bridge_4s_protocol import cab_reads, die_events, kicker, name, sent  #
 from tlm import flit as fl  # noqa: E402
 from tlm.bench4s import CSR, LINKS, Bench4, home_line, link_of  # noqa: E402
 from tlm.refmodel import COMP_DATA, SNP_RESP, SNP_RESP_DATA, WRITE_DATA, CoherenceError, E, I, M, S  # noqa: E402
+from tlm.stress import set_replay  # noqa: E402
 
 HOME, READER, FORWARDER, OTHER = 0, 1, 2, 3
 SURVIVORS = (HOME, READER, OTHER)
@@ -67,15 +68,17 @@ class Shape:
         self.answered = answered
         self.snoop = fl.OP_SNP_SHARED if hold == "read_shared" else fl.OP_SNP_UNIQUE
         self.forwarded_state = S if hold == "read_shared" else M if writeback else E
-        # After a lost forwarder the home's Comp grants S after SnpShared and M after SnpUnique
+        # After a lost forwarder the home's Comp grants S after SnpShared and M after SnpUnique, with err
         self.comp_state = S if self.snoop == fl.OP_SNP_SHARED else M
+        self.comp_err = 1
         if answered:
             self.comp_state = self.forwarded_state
+            self.comp_err = 0
 
 
-async def bounded(bench, predicate, start, what):
+async def bounded(bench, predicate, start, what, since="the reset"):
     """Wait until predicate holds, failing once BOUND edges have passed since edge start."""
-    await bench.wait_until(predicate, max(1, start + BOUND - bench.edge_now()), f"{what} within {BOUND} edges of the reset")
+    await bench.wait_until(predicate, max(1, start + BOUND - bench.edge_now()), f"{what} within {BOUND} edges of {since}")
     return bench.edge_now()
 
 
@@ -189,11 +192,11 @@ def check_read(bench, shape, start, tracker, forwarded):
         bench.fail(f"{label}: home {HOME} sent socket {READER} CompData {name(home_data[0][1].state)} at edge "
                    f"{home_data[0][0]} after socket {FORWARDER} was asked to forward ({given})")
     comps = [(stamp, h) for stamp, h in sent(bench, HOME, READER, (fl.OP_COMP,), after=start) if h.txnid == tracker]
-    wanted = (1, FORWARDER, shape.comp_state)
-    if len(comps) != 1 or (comps[0][1].fwd, comps[0][1].fwd_socket, comps[0][1].state) != wanted:
-        bench.fail(f"{label}: home {HOME} sent socket {READER} Comp as (fwd, fwd socket, state) "
-                   f"{[(h.fwd, h.fwd_socket, name(h.state)) for _, h in comps]}, one with (1, {FORWARDER}, "
-                   f"{name(shape.comp_state)}) expected")
+    wanted = (1, FORWARDER, shape.comp_state, shape.comp_err)
+    if len(comps) != 1 or (comps[0][1].fwd, comps[0][1].fwd_socket, comps[0][1].state, comps[0][1].err) != wanted:
+        bench.fail(f"{label}: home {HOME} sent socket {READER} Comp as (fwd, fwd socket, state, err) "
+                   f"{[(h.fwd, h.fwd_socket, name(h.state), h.err) for _, h in comps]}, one with (1, {FORWARDER}, "
+                   f"{name(shape.comp_state)}, {shape.comp_err}) expected")
         return None
     acks = [h.txnid for _, h in sent(bench, READER, HOME, (fl.OP_COMP_ACK,), after=start)]
     if acks != [comps[0][1].dbid]:
@@ -406,7 +409,132 @@ async def test_reset_time_sweep(dut):
     bench.check("test_reset_time_sweep")
 
 
-TEST_NAMES = list(SHAPES) + ["test_reset_time_sweep"]
+# Replay settings that take the cut link between the home and the forwarder DOWN soon
+REPLAY_TIMER, REPLAY_LIMIT = 200, 2
+
+
+async def forwarder_link_lost(bench, answer_sent):
+    """Lose only the link between the home and a forwarder that sends the reader nothing.
+
+    The forwarder holds the line in S. With answer_sent clear, every flit between the home and the
+    forwarder is dropped from before the reader's ReadShared, so the forwarding SnpShared never
+    arrives. With answer_sent set, the forwarder's die evicts the line first and only the flits from
+    the forwarder to the home are dropped, so the snoop arrives, the forwarder answers SnpResp I with
+    fwd = 0 and no data, and that answer is lost. Either way the home's link to the forwarder goes DOWN
+    at its replay limit while the reader's link to the forwarder stays UP. The home counts the
+    forwarder as having forwarded, so its Comp names the forwarder with err = 1, and the reader's read
+    must complete with err = 1 within the bound instead of waiting for data that never comes.
+    """
+    label = "forwarder answered I, answer lost" if answer_sent else "forwarding snoop lost"
+    await bench.bring_up(world_options={"lines": {HOME: [LINE]}, "stall": 0.0, "gap": 0.0,
+                                        "home_latency": HOME_LATENCY})
+    bench.watchdog = 4 * BOUND
+    await bench.wait_filter_cleared()
+    await set_replay(bench, (HOME, FORWARDER), REPLAY_TIMER, REPLAY_LIMIT)
+    world = bench.world
+    await bench.operate(FORWARDER, "read_shared", LINE)
+    await bench.cycles(4 * HALF_DELAY + 40)
+    bench.info(f"{label}: socket {FORWARDER} holds line {LINE:#x} in {name(bench.state_of(FORWARDER, LINE))}")
+
+    # Cut the link, both ways or only towards the home. The watches of the cut link record its
+    # headers until the loss is declared, once the flits that the case needs have been sent.
+    start_probe(bench)
+    for watch in bench.watches:
+        if (watch.sender, watch.receiver) == (FORWARDER, HOME) or (not answer_sent and
+                                                                   (watch.sender, watch.receiver) == (HOME, FORWARDER)):
+            watch.channel.drop_probability = 1.0
+    cut = bench.edge_now()
+    bench.info(f"{label}: flits from socket {FORWARDER} to home {HOME}{'' if answer_sent else ' and back'} dropped "
+               f"from edge {cut}")
+    if answer_sent:
+        world.agent(FORWARDER, LINE).operate("evict", LINE)
+        await bench.wait_until(lambda: sent(bench, FORWARDER, HOME, (fl.OP_EVICT,), LINE), 200,
+                               f"socket {FORWARDER}'s Evict of line {LINE:#x}")
+
+    # Start the read; the home snoops the forwarder, which the filter still shows present
+    start = bench.edge_now()
+    bench.info(f"{label}: socket {READER} ReadShared of line {LINE:#x} at edge {start}")
+    world.agent(READER, LINE).operate("read_shared", LINE)
+    await bench.wait_until(lambda: sent(bench, HOME, FORWARDER, (fl.OP_SNP_SHARED,), LINE, after=start), 400,
+                           f"the home's SnpShared of line {LINE:#x} to socket {FORWARDER}")
+    snooped = sent(bench, HOME, FORWARDER, (fl.OP_SNP_SHARED,), LINE, after=start)[0]
+    if not snooped[1].fwd or snooped[1].fwd_socket != READER:
+        bench.fail(f"{label}: the home's SnpShared carries fwd {snooped[1].fwd} fwd socket {snooped[1].fwd_socket}, "
+                   f"a forward to socket {READER} expected (setup failed)")
+    bench.check(label)
+    tracker = snooped[1].dbid
+    if answer_sent:
+        await bench.wait_until(lambda: sent(bench, FORWARDER, HOME, ANSWERS, after=start), 400,
+                               f"socket {FORWARDER}'s answer to the SnpShared")
+        answer = sent(bench, FORWARDER, HOME, ANSWERS, after=start)[0][1]
+        if answer.opcode != fl.OP_SNP_RESP or answer.fwd or answer.state != I:
+            bench.fail(f"{label}: socket {FORWARDER} answered opcode {answer.opcode} fwd {answer.fwd} state "
+                       f"{name(answer.state)}, SnpResp I with fwd = 0 expected (setup failed)")
+        bench.check(label)
+    forwarded = [h for _, h in sent(bench, FORWARDER, READER, (fl.OP_COMP_DATA,), after=start)]
+    if forwarded:
+        bench.fail(f"{label}: socket {FORWARDER} forwarded CompData to socket {READER} (setup failed)")
+    bench.lose_link(HOME, FORWARDER)
+    bench.info(f"{label}: link between home {HOME} and socket {FORWARDER} declared lost at edge {bench.edge_now()}")
+
+    # The home sees its link to the forwarder DOWN, then the read must end within the bound
+    down = await wait_down(bench, HOME, cut)
+    if down is None:
+        bench.check(label)
+    done = await bounded(bench, lambda: not world.agent(READER, LINE).busy(LINE)
+                         and sent(bench, READER, HOME, (fl.OP_COMP_ACK,), after=start), down,
+                         f"socket {READER}'s ReadShared of line {LINE:#x} and its CompAck to the home",
+                         since="the home's link DOWN")
+    await bench.cycles(4 * HALF_DELAY + 40)
+    bench.info(f"{label}: home's link DOWN seen at edge {down}, read done at edge {done}")
+
+    # The Comp names the forwarder with err, and the read completes with err and no data
+    data = die_events(bench, READER, "dat_out", lambda m: m.op == COMP_DATA, start)
+    if len(data) != 1 or not data[0][3].err or data[0][3].state != I or data[0][3].data:
+        bench.fail(f"{label}: socket {READER}'s die received {[(m.err, name(m.state)) for _, _, _, m in data]} "
+                   f"as (err, state), one CompData of zeros with err 1 and I expected")
+    comps = [h for _, h in sent(bench, HOME, READER, (fl.OP_COMP,), after=start) if h.txnid == tracker]
+    fields = [(h.fwd, h.fwd_socket, name(h.state), h.err) for h in comps]
+    if fields != [(1, FORWARDER, "S", 1)]:
+        bench.fail(f"{label}: home {HOME} sent socket {READER} Comp as (fwd, fwd socket, state, err) {fields}, "
+                   f"one with (1, {FORWARDER}, S, 1) expected")
+    home_data = [h for _, h in sent(bench, HOME, READER, (fl.OP_COMP_DATA,), after=start) if h.txnid == tracker]
+    if home_data or cab_reads(bench, HOME, LINE, after=start):
+        bench.fail(f"{label}: home {HOME} ran a home phase after counting socket {FORWARDER} as forwarder")
+    acks = [h.txnid for _, h in sent(bench, READER, HOME, (fl.OP_COMP_ACK,), after=start)]
+    if not comps or acks != [comps[0].dbid]:
+        bench.fail(f"{label}: socket {READER} sent the home CompAck with txnid {acks}, one with the Comp's dbid "
+                   f"expected")
+    bench.check(label)
+
+    # Same-line requests behind the read go on, and the links other than the cut one stay UP
+    await bench.operate(READER, "read_shared", LINE, limit=BOUND)
+    if world.agent(READER, LINE).data.get(LINE) != world.model.golden.get(LINE):
+        bench.fail(f"{label}: socket {READER} read line {LINE:#x} again and got a value other than the last written")
+    await bench.operate(OTHER, "read_unique", LINE, limit=BOUND)
+    for socket, other in ((READER, FORWARDER), (READER, HOME), (HOME, OTHER)):
+        status = await bench.link_status(socket)
+        if not status & up_bit(socket, other):
+            bench.fail(f"{label}: socket {socket} LINK_STATUS {status:#x}, its link to socket {other} should be UP")
+    bench.check(label)
+    bench.info(f"{label}: done")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_forwarding_snoop_lost(dut):
+    """The forwarding SnpShared never reaches the forwarder, and only the home's link to it goes DOWN."""
+    bench = await new_bench(dut)
+    await forwarder_link_lost(bench, answer_sent=False)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_forwarder_answer_lost(dut):
+    """The forwarder, which evicted the line, answers SnpResp I without forwarding, and the answer is lost."""
+    bench = await new_bench(dut)
+    await forwarder_link_lost(bench, answer_sent=True)
+
+
+TEST_NAMES = list(SHAPES) + ["test_reset_time_sweep", "test_forwarding_snoop_lost", "test_forwarder_answer_lost"]
 
 # One pytest case per cocotb test, each run from the shared 4S build
 test_bridge_4s_lost_forwarder = bridge_4s_cases(__name__, TEST_NAMES)
