@@ -1225,8 +1225,9 @@ follows it only from the socket that its fwd socket names. Such a Comp is a
 protocol error only if it names Q, the home or a socket without a link.
 A read that has the Comp but
 not the data completes with ``err`` = 1 when the forwarder's link goes DOWN,
-or at once if that link is already DOWN when the Comp arrives. It waits for
-the data while that link is up, whatever the state of the other links.
+or at once if that link is already DOWN when the Comp arrives. After a Comp
+with ``err`` = 0 it waits for the data while that link is up, whatever the
+state of the other links.
 
 The home sets ``err`` in its Comp when its own link to the socket that the
 Comp names is DOWN as the Comp is sent, which is always the case for a
