@@ -865,32 +865,50 @@ sweep.
    * - Stage
      - Work
    * - Issue
-     - A request is admitted when its bank is not taken by a lookup and no
-       write to its set is in flight or buffered.
+     - A request is admitted when its bank is not taken by a lookup and the
+       write buffer has room for every write in flight.
    * - Address
      - ``mcb_filter_bank`` registers the bank's RAM address, chip enable and
        write enable after arbitration, one copy per RAM slice so that each
-       register drives 32 macros, and the set is read.
+       register drives 32 macros, and the set is read. The set is compared
+       with the compare stage, the write stage and the write buffer, and the
+       bypass choice is registered.
    * - Compare
-     - ``mcb_filter_rmw`` compares the 16 tags, chooses a victim by
-       pseudo-LRU among ways that are neither busy nor reserved, and builds
-       the new word. The answer to the proxy is registered here, three cycles
-       after the issue.
+     - ``mcb_filter_rmw`` takes the set word from the bypass or the RAM,
+       compares the 16 tags, chooses a victim by pseudo-LRU among ways that
+       are neither busy nor reserved, and builds the new word. The answer to
+       the proxy is registered here, three cycles after the issue.
    * - Write
      - The new word is written if the bank is free, and otherwise moves to the
        five-entry write buffer, which drains into free bank cycles.
 
-Because a request to a set with a write in flight waits, every read sees the
-last write without a bypass. Busy ways are not stored in the RAM. They are
-marks in a 256-entry flop table indexed by the proxy's tag, each holding a set
-and a way, and ``mcb_filter_marks`` compares every mark with the issue set in
-parallel with the RAM read. A read that needs no change to the set word frees
-its mark through the free port, so a 2S read costs one filter operation. An
-UPDATE with ``flt_req_mark`` marks the way it hits unless the way has no
-presence, because such a way is cleared by the UPDATE. One with
-``flt_req_unmark`` ends its tag's mark like a RELEASE. An allocation that meets
-``prx_victim_block`` in the compare stage takes a hit or a free way, and is
-otherwise answered RETRY.
+Requests to one set can follow each other in consecutive cycles. The RAM read
+misses every write of the set that is not yet in the RAM when the read acts,
+so the address stage finds the newer word. The operation now in the compare
+stage will be in the write stage one cycle later, and its word is taken from
+there. Otherwise the word now in the write stage, or else the buffered word,
+is registered for the compare stage. The write buffer holds at most one entry
+per set. A blocked write of a buffered set replaces that entry's word, and a
+write that gets its bank drops it, because either word was computed from the
+buffered one. The bypass selects are registered, so the bypass adds one
+multiplexer level between the RAM output and ``mcb_filter_rmw``.
+
+The pseudo-LRU tree is part of the set word, so it is forwarded with the ways.
+The compare stage also shows the proxy the clears of the snoop-engine update
+issued behind its request, which is found by a compare registered when that
+update is issued.
+
+Busy ways are not stored in the RAM. They are marks in a 256-entry flop table
+indexed by the proxy's tag, each holding a set and a way, and
+``mcb_filter_marks`` compares every mark with the issue set in parallel with
+the RAM read. A mark that the operation in the compare stage takes in the same
+set is added one cycle later from registers. A read that needs no change to
+the set word frees its mark through the free port, so a 2S read costs one
+filter operation. An UPDATE with ``flt_req_mark`` marks the way it hits unless
+the way has no presence, because such a way is cleared by the UPDATE. One with
+``flt_req_unmark`` ends its tag's mark like a RELEASE. An allocation that
+meets ``prx_victim_block`` in the compare stage takes a hit or a free way, and
+is otherwise answered RETRY.
 
 A snoop lookup has priority at its bank and never waits. It reads in the first
 cycle, compares in the second and takes the newest contents from the write

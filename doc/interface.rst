@@ -2324,8 +2324,7 @@ round-robin order, and the count starts again.
      - always
    * - From the cycle it is offered to the cycle it is taken
      - 8 cycles
-     - no write to its set pending, room in the write buffer and no other
-       requester waiting
+     - room in the write buffer and no other requester waiting
    * - From the cycle it is offered to the cycle it is taken
      - 53 cycles
      - a lookup in every cycle that the pause allows and no other requester
@@ -2334,9 +2333,8 @@ round-robin order, and the count starts again.
      - 161 cycles
      - a lookup in every cycle that the pause allows
 
-In its lookup-free cycle the chosen requester is taken unless a write to its
-own set is still pending or the five-entry write buffer has no room for its
-write. It then keeps priority over the other two requesters until it is taken,
+In its lookup-free cycle the chosen requester is taken unless the five-entry
+write buffer has no room for its write. It then keeps priority over the other two requesters until it is taken,
 and each later lookup-free cycle lets every bank take one pending write. No
 more than five writes can be pending, so the requester is taken in the sixth
 lookup-free cycle at the latest. Lookup-free cycles come every 9 cycles under
@@ -2349,6 +2347,11 @@ FILTER_SETS / 4 cycles, because no requester is taken during it.
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
 only while a requester waits.
 
+A write still in flight to a requester's set does not hold the requester back,
+because the filter forwards the newest word of the set to the next
+read-modify-write. With no lookup at their bank, the operations of one set are
+taken at least every other cycle.
+
 The proxy port (``flt_req``) and the snoop engine's update port (``se_up``)
 each have a one-entry input slot in the filter. ``se_up_ready`` is high
 whenever its slot is empty, and ``flt_req_ready`` whenever its own slot and
@@ -2359,15 +2362,14 @@ request 3 cycles after it is issued, which is 3 cycles after the handshake
 when the slot is empty.
 
 Every proxy request is answered as if a snoop-engine update of its line that
-the update port has already taken had been issued first. The filter compares
-the update at its update port (waiting in the slot, or offered in that cycle)
-with the answered line and with the victim of an allocation in the compare
-stage, the cycle before the answer. The answer's presence and U, and the
-victim's presence and U, then leave out what the update clears. A proxy
-answer in cycle *n* therefore shows every update taken by cycle *n* - 1. An
-update of the line cannot be issued between a proxy request's issue and its
-answer, because the set stays busy until then, and the update's own write
-still follows the request's write. Because the proxy port waits for the
+the update port has already taken had been issued first. In the compare stage,
+the cycle before the answer, the filter compares two updates with the answered
+line and with the victim of an allocation: the update issued in the cycle after
+the request, now in the address stage, and the update at its update port
+(waiting in the slot, or offered in that cycle). The answer's presence and U,
+and the victim's presence and U, then leave out what these updates clear. A
+proxy answer in cycle *n* therefore shows every update taken by cycle *n* - 1.
+The updates' own writes still follow the request's write. Because the proxy port waits for the
 update slot, a proxy request handed over after the update slot was filled is
 issued after the update.
 

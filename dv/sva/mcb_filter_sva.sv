@@ -37,11 +37,12 @@ module mcb_filter_sva #(
     input logic init_q,
     input logic lk_active,
     input logic lk_valid_s2,
+    input logic [$clog2(SETS)-1:0] lk_set_s2,
+    input logic [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] lk_word_s2,
     input logic [WAYS-1:0] lk_match_s2,
     input logic [2:0] req_valid,
     input logic [2:0] grant,
     input logic a_valid,
-    input logic [$clog2(SETS)-1:0] a_set,
     input logic c_valid,
     input logic c_respond,
     input logic [7:0] c_id,
@@ -51,6 +52,7 @@ module mcb_filter_sva #(
     input logic c_no_victim,
     input logic c_present,
     input logic [$clog2(SETS)-1:0] c_set,
+    input logic [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+48-6-$clog2(SETS))+WAYS-2:0] c_word,
     input logic [1:0] c_status,
     input logic [WAYS-1:0] c_match,
     input logic [WAYS-1:0] c_eligible,
@@ -249,28 +251,12 @@ module mcb_filter_sva #(
   a_wb_count :
   assert property (@(posedge clk) disable iff (!checking) wb_count == 4'($countones(wb_valid)));
 
-  // At most one write in flight per set
-  a_set_c_w :
-  assert property (@(posedge clk) disable iff (!checking) c_valid && w_valid |-> c_set != w_set);
-  a_set_a_c :
-  assert property (@(posedge clk) disable iff (!checking) a_valid && c_valid |-> a_set != c_set);
-  a_set_a_w :
-  assert property (@(posedge clk) disable iff (!checking) a_valid && w_valid |-> a_set != w_set);
-
+  // The write buffer holds at most one entry per set
   genvar slot;
   genvar other;
   generate
     for (slot = 0; slot < WbDepth; slot = slot + 1) begin : g_slot
       wire [SetW-1:0] set = wb_set[slot*SetW+:SetW];
-      a_set_a_wb :
-      assert property (@(posedge clk) disable iff (!checking)
-          a_valid && wb_valid[slot] |-> a_set != set);
-      a_set_c_wb :
-      assert property (@(posedge clk) disable iff (!checking)
-          c_valid && wb_valid[slot] |-> c_set != set);
-      a_set_w_wb :
-      assert property (@(posedge clk) disable iff (!checking)
-          w_valid && wb_valid[slot] |-> w_set != set);
       for (other = slot + 1; other < WbDepth; other = other + 1) begin : g_other
         a_set_wb_wb :
         assert property (@(posedge clk) disable iff (!checking)
@@ -278,6 +264,27 @@ module mcb_filter_sva #(
       end
     end
   endgenerate
+
+  // Reference contents of every set, from the words the write stage has finished. The compare
+  // stage and every lookup must see the newest word of their set, the write stage's included.
+  localparam int WordW = WAYS * EntryW + WAYS - 1;
+  logic [WordW-1:0] written[SETS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int set = 0; set < SETS; set++) written[set] <= '0;
+    end else if (w_valid) begin
+      written[w_set] <= w_word;
+    end
+  end
+
+  wire [WordW-1:0] c_newest = (w_valid && w_set == c_set) ? w_word : written[c_set];
+  wire [WordW-1:0] lk_newest = (w_valid && w_set == lk_set_s2) ? w_word : written[lk_set_s2];
+
+  a_compare_newest :
+  assert property (@(posedge clk) disable iff (!checking) c_valid |-> c_word == c_newest);
+  a_lookup_newest :
+  assert property (@(posedge clk) disable iff (!checking) lk_valid_s2 |-> lk_word_s2 == lk_newest);
 
   // One way per line in every set read and every lookup
   a_one_match :
@@ -478,11 +485,12 @@ bind mcb_filter mcb_filter_sva #(
     .init_q            (init_q),
     .lk_active         (lk_active),
     .lk_valid_s2       (lk_valid_s2),
+    .lk_set_s2         (lk_set_s2),
+    .lk_word_s2        (lk_word_s2),
     .lk_match_s2       (lk_match_s2),
     .req_valid         (req_valid),
     .grant             (grant),
     .a_valid           (a_valid),
-    .a_set             (a_set),
     .c_valid           (c_valid),
     .c_respond         (c_respond),
     .c_id              (c_id),
@@ -492,6 +500,7 @@ bind mcb_filter mcb_filter_sva #(
     .c_no_victim       (prx_victim_block),
     .c_present         (c_presence != '0),
     .c_set             (c_set),
+    .c_word            (c_word),
     .c_status          (c_status),
     .c_match           (u_rmw.match),
     .c_eligible        (u_rmw.eligible),

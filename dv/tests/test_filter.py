@@ -54,6 +54,10 @@ LOOKUP_WAIT_MAX = 8
 WRITE_BUFFER_DEPTH = 5
 BANKS = 4
 
+# Interface specification, filter operations of one set: cycles between two taken back to back
+# with no lookup
+SAME_SET_GAP_MAX = 2
+
 
 class FilterCheckError(AssertionError):
     pass
@@ -168,6 +172,7 @@ class FilterBench:
         self.cycle = 0
         self.cycle_limit = 20000
         self.veto_tags = set()
+        self.proxy_accepted_last = None
         self.veto_next = 0
         self.ready_cycle = None
         self.latency = None
@@ -191,6 +196,7 @@ class FilterBench:
         self.proxy_current = None
         self.up_current = None
         self.up_offered_last = None
+        self.up_accepts = deque()
         self.proxy_rate = 1.0
         self.up_rate = 1.0
         self.lookup_queue = deque()
@@ -276,6 +282,8 @@ class FilterBench:
             self.unhold(tag)
         elif tag is None:
             tag = self.random.randrange(TAGS)
+        if mark:
+            self.tag_alloc[tag] = item
         item.tag = tag
         self.proxy_queue.append(item)
         return item
@@ -394,9 +402,13 @@ class FilterBench:
         self.pin["prx_victim_block"].write(self.veto_next)
 
         await ReadOnly()
-        # Veto the named tags' ALLOCs as the proxy does, one cycle after the address stage
-        self.veto_next = int(self.pin["flt_check_valid"].read() == 1 and
-                             self.pin["flt_check_tag"].read() in self.veto_tags)
+        # Veto the named tags' ALLOCs, and an ALLOC that asks for it, as the proxy does, one cycle
+        # after the address stage
+        checked = self.proxy_accepted_last
+        self.veto_next = int(self.pin["flt_check_valid"].read() == 1 and (
+            self.pin["flt_check_tag"].read() in self.veto_tags or
+            (checked is not None and checked.no_victim and checked.tag == self.pin["flt_check_tag"].read())))
+        self.proxy_accepted_last = None
         ready = self.pin["flt_req_ready"].read()
         up_ready = self.pin["se_up_ready"].read()
         pause = self.pin["flt_lk_pause"].read()
@@ -413,7 +425,7 @@ class FilterBench:
         if accepted_proxy and accepted_up and self.index_of(self.proxy_current.line) == self.index_of(self.up_current.line):
             self.fail(
                 f"{self.proxy_current.describe()} and {self.up_current.describe()} offered together",
-                "one of them stalled, because both read-modify-write one set",
+                "one of them stalled, because the filter issues one operation a cycle",
                 "both accepted in the same cycle",
             )
         self._trace(cycle, accepted_proxy, accepted_up, lookup_line, freed)
@@ -423,6 +435,7 @@ class FilterBench:
                    for accepted, item in ((accepted_proxy, self.proxy_current), (accepted_up, self.up_current))):
                 self.stats["frees_with_same_set_handshake"] += 1
         if accepted_proxy:
+            self.proxy_accepted_last = self.proxy_current
             self._handshake(self.proxy_current, cycle)
             self._release_pinned(self.proxy_current)
             self.proxy_current = None
@@ -499,7 +512,8 @@ class FilterBench:
             pin["se_up_u_value"].write(item.unique_value)
 
     def _free_safe(self, tag, cycle):
-        # Skip a free in the compare cycle of an operation on the marked set, where either order is legal
+        # Skip a free of a mark still being taken, or in the compare cycle of an operation on the
+        # marked set, where either order is legal
         item = self.tag_alloc.get(tag)
         if item is not None and item.status is None:
             return False
@@ -604,12 +618,6 @@ class FilterBench:
             gap = cycle - previous[0]
             if gap < 8:
                 self.same_set_gaps[gap] += 1
-            if item.port == "proxy" and gap < 2:
-                self.fail(
-                    f"{previous[1].describe()} then {item.describe()} in set {index}",
-                    "the second stalled (flt_req_ready low) while the first read-modify-write is in flight",
-                    f"accepted {gap} cycle after the first",
-                )
         self.last_accept[index] = (cycle, item)
         self.recent.append((cycle, index, item.line))
         while self.recent and self.recent[0][0] < cycle - 8:
@@ -618,6 +626,9 @@ class FilterBench:
         if item.port == "proxy":
             self.outstanding.append(item)
         else:
+            self.up_accepts.append((cycle, item))
+            while self.up_accepts and self.up_accepts[0][0] < cycle - 8:
+                self.up_accepts.popleft()
             self._apply_ready(index)
 
     # Proxy responses
@@ -644,8 +655,11 @@ class FilterBench:
         elif latency != self.latency:
             self.fail(item.describe(), f"response {self.latency} cycles after the handshake", f"{latency} cycles")
         item.decided = cycle
-        # An update offered in the compare cycle is shown in the answer as if issued first
-        item.held = self.up_offered_last
+        # Updates taken after the request and before its compare cycle, and the one offered in
+        # the compare cycle, are shown in the answer as if issued first
+        item.held = [update for accepted, update in self.up_accepts if item.handshake < accepted < cycle - 1]
+        if self.up_offered_last is not None:
+            item.held.append(self.up_offered_last)
         item.status = pin["flt_rsp_status"].read()
         item.presence = pin["flt_rsp_presence"].read()
         item.unique = pin["flt_rsp_u"].read()
@@ -759,14 +773,16 @@ class FilterBench:
             self.stats["invalidated"] += 1
 
     def _shown(self, item, line, status, presence, unique):
-        # Leave out the clears of an update of the line still offered in the compare cycle
-        held = item.held
-        if held is None or held.line != line:
-            return status, presence, unique
-        self.stats["answers_with_offered_update"] += 1
-        presence &= ~held.clear_mask & self.presence_mask
-        if held.unique_write and not held.unique_value:
-            unique = 0
+        # Leave out the clears of the updates of the line taken after the request
+        for held in item.held or ():
+            if held.line != line:
+                continue
+            self.stats["answers_with_offered_update"] += 1
+            if held.handshake is not None and held.handshake < item.decided - 1:
+                self.stats["answers_with_issued_update"] += 1
+            presence &= ~held.clear_mask & self.presence_mask
+            if held.unique_write and not held.unique_value:
+                unique = 0
         return status, presence, unique
 
     # Snoop lookups: compared against every set state the timing allows
@@ -1817,7 +1833,7 @@ async def test_lookup_bypass(dut):
         await bench.drain()
         if block % 10 == 0:
             bench.info(f"block {block}: {bench.stats['lookups']} lookups, {bench.stats['lookups_under_rmw']} under read-modify-write")
-    bench.info("one set only: every operation stalls behind the last")
+    bench.info("one set only, operations back to back")
     single = {3 % bench.sets: pools[3 % bench.sets]}
     for _ in range(200):
         traffic_op(bench, single, hot_chance=1.0)
@@ -2098,6 +2114,84 @@ async def random_mixed(dut, seed, cycles):
                   "lookups_under_rmw": 200, "se_up": 200, "frees_clearing": 100})
 
 
+def same_set_op(bench, index, pool, marked):
+    """One proxy operation of one set: ALLOC, UPDATE, RELEASE, a marking or an unmarking UPDATE."""
+    model = bench.model
+    ways = list(model.set_of(index).ways.values())
+    roll = bench.random.random()
+    if roll < 0.12 and ways:
+        line = bench.random.choice(ways).line
+        tag = bench.take_tag()
+        bench.hold(tag, line)
+        marked.append(tag)
+        return bench.request(UPDATE, line, set_mask=0, tag=tag, mark=1)
+    if roll < 0.22 and marked:
+        tag = marked.pop(bench.random.randrange(len(marked)))
+        line = bench.tag_line.get(tag, bench.random.choice(pool))
+        item = bench.request(UPDATE, line, clear_mask=any_mask(bench, True), set_mask=0, tag=tag, unmark=1)
+        bench.unhold(tag)
+        return item
+    if roll < 0.27:
+        return bench.request(ALLOC, bench.random.choice(pool), set_mask=any_mask(bench), no_victim=1)
+    return traffic_op(bench, {index: pool}, hot_chance=1.0, frees=0.1)
+
+
+@cocotb.test()
+async def test_same_set_back_to_back(dut):
+    """Operations of one set back to back, alone and between snoop-engine updates and lookups."""
+    bench = FilterBench(dut, seed=191)
+    await bench.start()
+    index = 9 % bench.sets
+    pool = bench.fresh_lines(index, 24)
+    marked = []
+    longest_gap = 0
+    taken = 0
+    span = 0
+
+    for block in range(6):
+        bench.handshakes.clear()
+        for _ in range(60):
+            same_set_op(bench, index, pool, marked)
+        await bench.drain()
+        cycles = [cycle for cycle, port in bench.handshakes if port == "proxy"]
+        gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        longest_gap = max([longest_gap] + gaps)
+        taken += len(cycles)
+        span += cycles[-1] - cycles[0] + 1
+        bench.info(f"block {block}: {len(cycles)} operations of set {index} in {cycles[-1] - cycles[0] + 1} cycles, "
+                   f"longest gap {max(gaps)}")
+    bench.info(f"alone: {taken} operations in {span} cycles, {taken / span:.3f} a cycle, longest gap {longest_gap}")
+    if longest_gap > SAME_SET_GAP_MAX:
+        bench.fail(f"operations of set {index} offered back to back with no lookup",
+                   f"one taken at least every {SAME_SET_GAP_MAX} cycles", f"a gap of {longest_gap} cycles")
+
+    bench.info("the same stream between snoop-engine updates and lookups of the set")
+    bench.lookup_source = lambda b, cycle: recent_target(b, cycle, miss_chance=0.05) if cycle % 2 == 0 else None
+    for block in range(12):
+        for _ in range(50):
+            item = same_set_op(bench, index, pool, marked)
+            if bench.random.random() < 0.5:
+                # Update the line just operated on, so that some updates meet it in the pipeline
+                update = up_op(bench, {index: pool})
+                if bench.random.random() < 0.5:
+                    update.line = item.line
+        await bench.drain()
+    bench.lookup_source = None
+    await bench.settle()
+
+    bench.info("proxy operations and snoop-engine updates of one line in turn, each update taken while the "
+               "operation before it is read")
+    for _ in range(4):
+        lines = [way.line for way in bench.model.set_of(index).ways.values()]
+        for line in bench.random.sample(lines, min(8, len(lines))):
+            for _ in range(4):
+                bench.request(UPDATE, line, set_mask=any_mask(bench))
+                bench.snoop_update(line, clear_mask=any_mask(bench), set_mask=0)
+        await bench.drain()
+    bench.finish({"victims_checked": 20, "ALLOC_RETRY": 5, "ALLOC_HIT": 40, "invalidated": 10, "se_up": 200,
+                  "answers_with_issued_update": 20, "lookups_needing_bypass": 20, "lookups": 400})
+
+
 @cocotb.test()
 async def test_random_seed1(dut):
     await random_mixed(dut, 1001, 4000)
@@ -2132,6 +2226,7 @@ ALL_TESTS = [
     "test_throughput_with_frees",
     "test_lookup_pause",
     "test_lookup_pause_updates",
+    "test_same_set_back_to_back",
 ]
 UNIQUE_TESTS = ["test_unique_bit"]
 CONFIGS = {

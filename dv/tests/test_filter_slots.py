@@ -266,16 +266,20 @@ class SlotBench:
         self.log.info(f"contents of {len(lines)} lines checked against the model")
 
     def require_held(self, item, update):
-        """The case proves something only if the update waited in its slot over the answer."""
+        """The case proves something only if the update was taken before the answer and after the
+        operation, or waited in its slot over the answer."""
         if update.accepted is None or item.answered is None:
             raise SlotCheckError(f"{item.describe()} or {update.describe()} never completed")
         compare = item.answered - 1
-        if not (update.accepted <= compare and compare in self.up_full_cycles):
+        waited = update.accepted <= compare and compare in self.up_full_cycles
+        behind = item.accepted < update.accepted <= compare
+        if not (waited or behind):
             raise SlotCheckError(f"stimulus missed the race: {update.describe()} taken in cycle {update.accepted}, "
-                                 f"{item.describe()} answered in cycle {item.answered}, update slot full in "
+                                 f"{item.describe()} accepted in cycle {item.accepted} and answered in cycle "
+                                 f"{item.answered}, update slot full in "
                                  f"cycles {sorted(c for c in self.up_full_cycles if c >= update.accepted)[:6]}")
-        self.log.info(f"{update.describe()} waited in the update slot when {item.describe()} was compared "
-                      f"(cycle {compare})")
+        where = "waited in the update slot" if waited else "was taken behind it"
+        self.log.info(f"{update.describe()} {where} when {item.describe()} was compared (cycle {compare})")
 
     def finish(self):
         if self.errors:
@@ -294,13 +298,13 @@ async def settle_line(bench, line, tag, presence, unique):
 
 @cocotb.test()
 async def test_held_update_lookup(dut):
-    """A read lookup issued before a snoop-engine update of its line, answered while the update waits."""
+    """A read lookup issued before a snoop-engine update of its line, answered after the update is taken."""
     bench = SlotBench(dut)
     await bench.start()
     line = bench.line(3, 0x41)
     await settle_line(bench, line, 1, 0b011, 1)
 
-    # The lookup blocks the set, so the update that follows it waits in its slot
+    # Offer the update once the lookup is taken, so it is taken before the lookup's answer
     lookup = bench.request(UPDATE, line, 2)
     while lookup.accepted is None:
         await bench.step()
@@ -313,7 +317,7 @@ async def test_held_update_lookup(dut):
 
 @cocotb.test()
 async def test_held_update_alloc(dut):
-    """An allocation hit issued before a snoop-engine update of its line, answered while the update waits."""
+    """An allocation hit issued before a snoop-engine update of its line, answered after the update is taken."""
     bench = SlotBench(dut)
     await bench.start()
     line = bench.line(5, 0x52)

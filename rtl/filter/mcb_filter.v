@@ -85,6 +85,7 @@ module mcb_filter #(
 
   // Write buffer and requesters. The buffer has one entry more than the three stages that can
   // push into it, so a single buffered write does not stall back-to-back issue.
+  localparam integer HeldUpdates = 2;
   localparam integer WbDepth = 5;
   localparam integer WbCountW = $clog2(WbDepth) + 1;
   localparam integer Requesters = 3;
@@ -182,6 +183,8 @@ module mcb_filter #(
   reg                              a_mark;
   reg                              a_unmark;
   wire                             a_release;
+  wire                             a_after_c;
+  wire                             a_after_w;
 
   // Compare stage
   reg                              c_valid;
@@ -196,6 +199,10 @@ module mcb_filter #(
   reg                              c_u_value;
   reg                              c_mark;
   reg                              c_unmark;
+  reg                              c_bypass;
+  reg                              c_bypass_write;
+  reg  [                WordW-1:0] c_bypass_word;
+  reg                              c_update_behind;
   wire [                WordW-1:0] c_word;
   wire [                WordW-1:0] c_new_word;
   wire                             c_write;
@@ -212,6 +219,10 @@ module mcb_filter #(
   wire                             c_release;
   wire                             c_mark_take;
   wire                             c_held;
+  wire [          HeldUpdates-1:0] held_valid;
+  wire [     HeldUpdates*TagW-1:0] held_tag;
+  wire [HeldUpdates*PRESENCE_W-1:0] held_clear_mask;
+  wire [          HeldUpdates-1:0] held_u_clear;
 
   // Write stage
   reg                              w_valid;
@@ -225,10 +236,15 @@ module mcb_filter #(
   wire [                Banks-1:0] wb_drain_valid;
   wire [           Banks*RowW-1:0] wb_drain_row;
   wire [          Banks*WordW-1:0] wb_drain_word;
+  // Only the bound checker reads the buffered sets
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              WbDepth-1:0] wb_valid;
   wire [         WbDepth*SetW-1:0] wb_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                             wb_lk_hit;
   wire [                WordW-1:0] wb_lk_word;
+  wire                             wb_read_hit;
+  wire [                WordW-1:0] wb_read_word;
   wire [             WbCountW-1:0] wb_count;
 
   // Banks
@@ -287,21 +303,14 @@ module mcb_filter #(
   assign wb_room = ({1'b0, wb_count} + {{WbCountW{1'b0}}, a_valid} + {{WbCountW{1'b0}}, c_valid} +
       {{WbCountW{1'b0}}, w_valid}) < WbDepth[WbCountW:0];
 
-  // Admit a request whose bank is not taken by a lookup and whose set has no write in flight
+  // Admit a request whose bank is not taken by a lookup
   always @* begin : admit
     integer index;
-    integer slot;
-    reg [SetW-1:0] set;
-    reg busy;
+    reg [BankW-1:0] bank;
     for (index = 0; index < Requesters; index = index + 1) begin
-      set = req_set[index*SetW+:SetW];
-      busy = (a_valid && (a_set == set)) || (c_valid && (c_set == set)) ||
-          (w_valid && (w_set == set));
-      for (slot = 0; slot < WbDepth; slot = slot + 1) begin
-        busy = busy || (wb_valid[slot] && (wb_set[slot*SetW+:SetW] == set));
-      end
-      req_ok[index] = req_valid[index] && !init_q && wb_room && !busy &&
-          !(lk_active && (lk_set[BankW-1:0] == set[BankW-1:0]));
+      bank = req_set[index*SetW+:BankW];
+      req_ok[index] = req_valid[index] && !init_q && wb_room &&
+          !(lk_active && (lk_set[BankW-1:0] == bank));
     end
   end
 
@@ -443,6 +452,7 @@ module mcb_filter #(
   ) u_wbuf (
       .clk        (clk),
       .rst_n      (rst_n),
+      .write_valid(w_valid),
       .push_valid (w_push),
       .push_set   (w_set),
       .push_word  (w_word),
@@ -455,11 +465,21 @@ module mcb_filter #(
       .lk_set     (lk_set_s2),
       .lk_hit     (wb_lk_hit),
       .lk_word    (wb_lk_word),
+      .read_set   (a_set),
+      .read_hit   (wb_read_hit),
+      .read_word  (wb_read_word),
       .count      (wb_count)
   );
 
-  // Compare stage: the set read needs no bypass because its set had no write in flight
-  assign c_word = bank_rdata[c_set[BankW-1:0]*WordW+:WordW];
+  // Find the newer words of the set in the address stage. The set read misses every write
+  // that is not in the RAM when the read acts: the one in the compare stage, which will sit in
+  // the write stage, and those now in the write stage or the write buffer, one per set.
+  assign a_after_c = c_valid && (c_set == a_set);
+  assign a_after_w = w_valid && (w_set == a_set);
+
+  // Take the newest word from the registered bypass, else from the RAM
+  assign c_word = !c_bypass ? bank_rdata[c_set[BankW-1:0]*WordW+:WordW] :
+      c_bypass_write ? w_word : c_bypass_word;
   assign c_alloc = c_valid && c_respond && (c_op == OpAlloc);
   assign c_release = c_valid && c_respond && ((c_op == OpRelease) || c_unmark);
   // Mark only a way that the UPDATE keeps, because a way with no presence left is cleared
@@ -472,10 +492,14 @@ module mcb_filter #(
   assign flt_check_set = a_set;
   assign flt_check_tag = a_id;
 
-  // Show the proxy an update of the answered set that waits at the update port as if it had
-  // been issued first. It cannot be issued before this operation's write, because the set is
-  // busy until then, and behind the input slot the snoop engine has already counted it as done.
+  // Show the proxy the updates of the answered set that were taken after it as if they had
+  // been issued first: the one in the address stage and the one waiting at the update port.
+  // Behind the input slot the snoop engine has already counted both as done.
   assign c_held = c_valid && c_respond && se_up_valid && (snoop_line[SetW-1:0] == c_set);
+  assign held_valid = {c_valid && c_respond && c_update_behind, c_held};
+  assign held_tag = {a_tag, snoop_line[LineW-1:SetW]};
+  assign held_clear_mask = {a_clear_mask, se_up_clear_mask};
+  assign held_u_clear = {a_u_write && !a_u_value, se_up_u_write && !se_up_u_value};
 
   // Busy ways of the set being read, from the marks
   mcb_filter_marks #(
@@ -503,7 +527,8 @@ module mcb_filter #(
   mcb_filter_rmw #(
       .WAYS      (WAYS),
       .TAG_W     (TagW),
-      .PRESENCE_W(PRESENCE_W)
+      .PRESENCE_W(PRESENCE_W),
+      .HELD      (HeldUpdates)
   ) u_rmw (
       .set_word       (c_word),
       .op             (c_op),
@@ -514,10 +539,10 @@ module mcb_filter #(
       .u_value        (c_u_value),
       .busy           (c_busy),
       .victim_allowed (!prx_victim_block),
-      .held_valid     (c_held),
-      .held_tag       (snoop_line[LineW-1:SetW]),
-      .held_clear_mask(se_up_clear_mask),
-      .held_u_clear   (se_up_u_write && !se_up_u_value),
+      .held_valid     (held_valid),
+      .held_tag       (held_tag),
+      .held_clear_mask(held_clear_mask),
+      .held_u_clear   (held_u_clear),
       .new_word       (c_new_word),
       .write          (c_write),
       .take           (c_take),
@@ -539,12 +564,19 @@ module mcb_filter #(
       c_respond <= 1'b0;
       w_valid <= 1'b0;
       flt_rsp_valid <= 1'b0;
+      c_bypass <= 1'b0;
+      c_bypass_write <= 1'b0;
+      c_update_behind <= 1'b0;
     end else begin
       a_valid <= issue_valid;
       a_respond <= grant[ReqProxy];
       c_valid <= a_valid;
       c_respond <= a_respond;
       w_valid <= c_valid && c_write;
+      c_bypass <= a_valid && ((a_after_c && c_write) || a_after_w || wb_read_hit);
+      c_bypass_write <= a_valid && a_after_c && c_write;
+      c_update_behind <= a_valid && a_respond && grant[ReqSnoop] &&
+          (snoop_line[SetW-1:0] == a_set);
       flt_rsp_valid <= c_valid && c_respond;
     end
   end
@@ -574,6 +606,7 @@ module mcb_filter #(
       c_u_value <= a_u_value;
       c_mark <= a_mark;
       c_unmark <= a_unmark;
+      c_bypass_word <= a_after_w ? w_word : wb_read_word;
     end
     if (c_valid) begin
       w_set  <= c_set;

@@ -44,10 +44,13 @@ module mcb_filter_marks #(
   reg  [      WayW-1:0] keep_way_q;
   reg                   retry_q;
   wire [      WAYS-1:0] keep_onehot;
+  wire                  same_take;
+  reg                   same_take_q;
+  reg  [      WAYS-1:0] same_target_q;
 
   // Compare every mark against the set being read. The marks that change at this edge are
   // left out: the free, the RELEASE's own tag, and the tag of the operation now in the
-  // compare stage, whose new mark lies in another set because same-set requests stall.
+  // compare stage, whose new mark is added in the next cycle when it lies in the same set.
   genvar tag;
   genvar node;
   genvar way;
@@ -103,6 +106,11 @@ module mcb_filter_marks #(
   assign keep_hit = g_node[0].keep;
   assign keep_way = g_node[0].old_way;
 
+  // Note a mark that the compare stage takes in the set being read, unless freed or released
+  // at this edge
+  assign same_take = (c_set == issue_set) && ((c_alloc && c_take) || c_mark) &&
+      !(free_valid && (free_tag == c_tag)) && !(issue_release && (issue_tag == c_tag));
+
   // Register the marks and the busy ways for the compare stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,13 +119,19 @@ module mcb_filter_marks #(
       keep_hit_q <= 1'b0;
       keep_way_q <= {WayW{1'b0}};
       retry_q <= 1'b0;
+      same_take_q <= 1'b0;
     end else begin
       valid_q <= valid_next;
       busy_base_q <= busy_base;
       keep_hit_q <= keep_hit;
       keep_way_q <= keep_way;
       retry_q <= c_alloc && !c_take;
+      same_take_q <= same_take;
     end
+  end
+
+  always @(posedge clk) begin
+    same_target_q <= c_target;
   end
 
   // Add back the mark a RETRY left in place
@@ -127,7 +141,7 @@ module mcb_filter_marks #(
     end
   endgenerate
 
-  assign c_busy = busy_base_q | keep_onehot;
+  assign c_busy = busy_base_q | keep_onehot | (same_take_q ? same_target_q : {WAYS{1'b0}});
 
   // Encode the way an ALLOC took
   always @* begin : encode

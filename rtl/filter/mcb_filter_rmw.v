@@ -3,7 +3,8 @@
 module mcb_filter_rmw #(
     parameter integer WAYS = 16,
     parameter integer TAG_W = 30,
-    parameter integer PRESENCE_W = 1
+    parameter integer PRESENCE_W = 1,
+    parameter integer HELD = 1
 ) (
     input  wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] set_word,
     input  wire [                                                      1:0] op,
@@ -14,10 +15,10 @@ module mcb_filter_rmw #(
     input  wire                                                             u_value,
     input  wire [                                                 WAYS-1:0] busy,
     input  wire                                                             victim_allowed,
-    input  wire                                                             held_valid,
-    input  wire [                                                TAG_W-1:0] held_tag,
-    input  wire [                                           PRESENCE_W-1:0] held_clear_mask,
-    input  wire                                                             held_u_clear,
+    input  wire [                                                 HELD-1:0] held_valid,
+    input  wire [                                           HELD*TAG_W-1:0] held_tag,
+    input  wire [                                      HELD*PRESENCE_W-1:0] held_clear_mask,
+    input  wire [                                                 HELD-1:0] held_u_clear,
     output wire [WAYS*(2+PRESENCE_W+((PRESENCE_W>1)?1 : 0)+TAG_W)+WAYS-2:0] new_word,
     output reg                                                              write,
     output wire                                                             take,
@@ -64,7 +65,8 @@ module mcb_filter_rmw #(
 
   // Decisions
   wire [           WAYS-1:0] match;
-  wire [           WAYS-1:0] held_match;
+  wire [WAYS*PRESENCE_W-1:0] held_clear;
+  wire [           WAYS-1:0] held_unique_clear;
   wire [           WAYS-1:0] free;
   wire [           WAYS-1:0] first_free;
   wire [           WAYS-1:0] eligible;
@@ -117,7 +119,26 @@ module mcb_filter_rmw #(
 
       // Compare the tag
       assign match[way] = entry[ValidBit] && (entry[TagLsb+:TAG_W] == tag);
-      assign held_match[way] = held_valid && entry[ValidBit] && (entry[TagLsb+:TAG_W] == held_tag);
+
+      // Gather the clears of the held updates of this way
+      reg [PRESENCE_W-1:0] clear;
+      reg                  unique_clear;
+
+      always @* begin : held_gather
+        integer index;
+        clear = {PRESENCE_W{1'b0}};
+        unique_clear = 1'b0;
+        for (index = 0; index < HELD; index = index + 1) begin
+          if (held_valid[index] && entry[ValidBit] &&
+              (entry[TagLsb+:TAG_W] == held_tag[index*TAG_W+:TAG_W])) begin
+            clear = clear | held_clear_mask[index*PRESENCE_W+:PRESENCE_W];
+            unique_clear = unique_clear || held_u_clear[index];
+          end
+        end
+      end
+
+      assign held_clear[way*PRESENCE_W+:PRESENCE_W] = clear;
+      assign held_unique_clear[way] = unique_clear;
       assign free[way] = !entry[ValidBit];
       assign eligible[way] = entry[ValidBit] && !busy[way] && !entry[ReservedBit];
     end
@@ -216,7 +237,7 @@ module mcb_filter_rmw #(
     endcase
   end
 
-  // Report the state before the operation, with the held update's clears applied to its own way
+  // Report the state before the operation, with the held updates' clears applied to their ways
   always @* begin : report
     integer index;
     reg [PRESENCE_W-1:0] shown_presence;
@@ -228,8 +249,8 @@ module mcb_filter_rmw #(
     victim_unique = 1'b0;
     for (index = 0; index < WAYS; index = index + 1) begin
       shown_presence = way_presence[index*PRESENCE_W+:PRESENCE_W] &
-          ~(held_match[index] ? held_clear_mask : {PRESENCE_W{1'b0}});
-      shown_unique = way_unique[index] && !(held_match[index] && held_u_clear);
+          ~held_clear[index*PRESENCE_W+:PRESENCE_W];
+      shown_unique = way_unique[index] && !held_unique_clear[index];
       if (match[index]) begin
         presence   = presence | shown_presence;
         unique_bit = unique_bit | shown_unique;

@@ -8,6 +8,7 @@ module mcb_filter_wbuf #(
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
+    input  wire                                  write_valid,
     input  wire                                  push_valid,
     input  wire [                     SET_W-1:0] push_set,
     input  wire [                    WORD_W-1:0] push_word,
@@ -20,6 +21,9 @@ module mcb_filter_wbuf #(
     input  wire [                     SET_W-1:0] lk_set,
     output reg                                   lk_hit,
     output reg  [                    WORD_W-1:0] lk_word,
+    input  wire [                     SET_W-1:0] read_set,
+    output reg                                   read_hit,
+    output reg  [                    WORD_W-1:0] read_word,
     output wire [               $clog2(DEPTH):0] count
 );
 
@@ -32,6 +36,8 @@ module mcb_filter_wbuf #(
   reg [DEPTH*WORD_W-1:0] word_q;
   reg [       DEPTH-1:0] drain_slot;
   reg [       DEPTH-1:0] push_slot;
+  reg [       DEPTH-1:0] same_slot;
+  reg [       DEPTH-1:0] drop_slot;
   reg [       DEPTH-1:0] bank_hold;
   reg [      CountW-1:0] fill;
 
@@ -61,7 +67,16 @@ module mcb_filter_wbuf #(
     end
   end
 
-  // Take the lowest free slot for a blocked write
+  // Find the entry of the written set; the buffer holds at most one per set
+  always @* begin : same_set
+    integer slot;
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      same_slot[slot] = valid_q[slot] && (set_q[slot] == push_set);
+    end
+  end
+
+  // Replace the entry of a blocked write's set, else take the lowest free slot. A write that
+  // got its bank drops the entry instead, because the written word was computed from it.
   always @* begin : place
     integer slot;
     reg found;
@@ -73,6 +88,10 @@ module mcb_filter_wbuf #(
         push_slot[slot] = push_valid;
       end
     end
+    if (same_slot != {DEPTH{1'b0}}) begin
+      push_slot = push_valid ? same_slot : {DEPTH{1'b0}};
+    end
+    drop_slot = (write_valid && !push_valid) ? same_slot : {DEPTH{1'b0}};
   end
 
   // Show the newest contents of a set to the lookup
@@ -84,6 +103,19 @@ module mcb_filter_wbuf #(
       if (valid_q[slot] && (set_q[slot] == lk_set)) begin
         lk_hit  = 1'b1;
         lk_word = lk_word | word_q[slot*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Show the buffered contents of a set to the compare stage
+  always @* begin : read
+    integer slot;
+    read_hit  = 1'b0;
+    read_word = {WORD_W{1'b0}};
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      if (valid_q[slot] && (set_q[slot] == read_set)) begin
+        read_hit  = 1'b1;
+        read_word = read_word | word_q[slot*WORD_W+:WORD_W];
       end
     end
   end
@@ -101,7 +133,7 @@ module mcb_filter_wbuf #(
     if (!rst_n) begin
       valid_q <= {DEPTH{1'b0}};
     end else begin
-      valid_q <= (valid_q & ~drain_slot) | push_slot;
+      valid_q <= (valid_q & ~drain_slot & ~drop_slot) | push_slot;
     end
   end
 
