@@ -2334,15 +2334,16 @@ round-robin order, and the count starts again.
      - a lookup in every cycle that the pause allows
 
 In its lookup-free cycle the chosen requester is taken unless the five-entry
-write buffer has no room for its write. It then keeps priority over the other two requesters until it is taken,
-and each later lookup-free cycle lets every bank take one pending write. No
-more than five writes can be pending, so the requester is taken in the sixth
-lookup-free cycle at the latest. Lookup-free cycles come every 9 cycles under
-a lookup in every cycle, which gives the 53-cycle bound. With the other two
-requesters waiting as well, each can be chosen first and hold six lookup-free
-cycles, so a requester is taken in the eighteenth lookup-free cycle at the
-latest, which gives the 161-cycle bound. The clearing after reset adds up to
-FILTER_SETS / 4 cycles, because no requester is taken during it.
+write buffer has no room for its write. It then keeps priority over the other
+two requesters until it is taken, and each later lookup-free cycle lets every
+bank take one pending write. No more than five writes can be pending, so the
+requester is taken in the sixth lookup-free cycle at the latest. Lookup-free
+cycles come every 9 cycles under a lookup in every cycle, which gives the
+53-cycle bound. With the other two requesters waiting as well, each can be
+chosen first and hold six lookup-free cycles, so a requester is taken in the
+eighteenth lookup-free cycle at the latest, which gives the 161-cycle bound.
+The clearing after reset adds up to FILTER_SETS / 4 cycles, because no
+requester is taken during it.
 
 A pause costs the snoop engine at most one lookup slot in every 9 cycles, and
 only while a requester waits.
@@ -2364,14 +2365,14 @@ when the slot is empty.
 Every proxy request is answered as if a snoop-engine update of its line that
 the update port has already taken had been issued first. In the compare stage,
 the cycle before the answer, the filter compares two updates with the answered
-line and with the victim of an allocation: the update issued in the cycle after
-the request, now in the address stage, and the update at its update port
+line and with the victim of an allocation: the update issued in the cycle
+after the request, now in the address stage, and the update at its update port
 (waiting in the slot, or offered in that cycle). The answer's presence and U,
 and the victim's presence and U, then leave out what these updates clear. A
 proxy answer in cycle *n* therefore shows every update taken by cycle *n* - 1.
-The updates' own writes still follow the request's write. Because the proxy port waits for the
-update slot, a proxy request handed over after the update slot was filled is
-issued after the update.
+The updates' own writes still follow the request's write. Because the proxy
+port waits for the update slot, a proxy request handed over after the update
+slot was filled is issued after the update.
 
 The answer shows the update's presence clear and U clear only. A
 snoop-engine update never sets presence or U. A WriteBack's marking lookup

@@ -85,13 +85,16 @@ module mcb_filter #(
 
   // Write buffer and requesters. The buffer has one entry more than the three stages that can
   // push into it, so a single buffered write does not stall back-to-back issue.
-  localparam integer HeldUpdates = 2;
   localparam integer WbDepth = 5;
   localparam integer WbCountW = $clog2(WbDepth) + 1;
   localparam integer Requesters = 3;
   localparam integer ReqProxy = 0;
   localparam integer ReqSnoop = 1;
   localparam integer ReqSweep = 2;
+
+  // Snoop-engine updates that a proxy answer leaves out, in the address stage and at the port
+  localparam integer HeldUpdates = 2;
+  localparam integer HeldMaskW = HeldUpdates * PRESENCE_W;
 
   // Cycles with a lookup that a proxy request can wait before a lookup-free cycle
   localparam integer LookupWaitMax = 8;
@@ -221,7 +224,7 @@ module mcb_filter #(
   wire                             c_held;
   wire [          HeldUpdates-1:0] held_valid;
   wire [     HeldUpdates*TagW-1:0] held_tag;
-  wire [HeldUpdates*PRESENCE_W-1:0] held_clear_mask;
+  wire [            HeldMaskW-1:0] held_clear_mask;
   wire [          HeldUpdates-1:0] held_u_clear;
 
   // Write stage
@@ -575,8 +578,7 @@ module mcb_filter #(
       w_valid <= c_valid && c_write;
       c_bypass <= a_valid && ((a_after_c && c_write) || a_after_w || wb_read_hit);
       c_bypass_write <= a_valid && a_after_c && c_write;
-      c_update_behind <= a_valid && a_respond && grant[ReqSnoop] &&
-          (snoop_line[SetW-1:0] == a_set);
+      c_update_behind <= a_valid && a_respond && grant[ReqSnoop] && (snoop_line[SetW-1:0] == a_set);
       flt_rsp_valid <= c_valid && c_respond;
     end
   end
