@@ -67,7 +67,8 @@ module mcb_in_proxy_accept_sva #(
   a_woken_idle :
   assert property (@(posedge clk) disable iff (!checking) (ent_woken & ent_valid & ent_active) == '0);
 
-  // Only entries held on a set are woken by its opening, and each one becomes woken
+  // Only entries held on a set are woken by its opening, and each one becomes woken unless it is
+  // freed in the same cycle, as a taken WriteBack can be
   a_wake_held_only :
   assert property (@(posedge clk) disable iff (!checking) (set_wake & ~ent_set_wait) == '0);
 
@@ -93,7 +94,7 @@ module mcb_in_proxy_accept_sva #(
   for (genvar k = 0; k < ENTRIES; k++) begin : g_wake
     a_wake_sets_woken :
     assert property (@(posedge clk) disable iff (!checking)
-        set_wake[k] |=> ent_woken[k] || ent_active[k]);
+        set_wake[k] |=> ent_woken[k] || ent_active[k] || !ent_valid[k]);
   end
 
 endmodule
