@@ -2282,13 +2282,6 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   transaction of the local cores and its own allocation's back-invalidation,
   each no longer than its own round trip of L + H + 48 cycles (the four 6-cycle
   budgets of each direction).
-* The die request bound counts one round trip for the request's own
-  allocation, so it covers a request whose allocation gets a way at its first
-  try. A request that is held on a closed filter set, or whose allocation is
-  answered RETRY, can wait longer by the closed-set wait and
-  T\ :sub:`alloc` given under `Back-invalidation`_. The bound
-  5 (L + H + 48) + 640 is therefore not met for such a request when many
-  allocations of one filter set need ways at once.
 
 The throughput targets apply to the 2S build. In 4S, one home's share of the
 proxy entries bounds its read rate (about 0.28 lines per cycle with 43
