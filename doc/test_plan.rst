@@ -1180,6 +1180,10 @@ presence bit.
        back-to-back proxy operations.
    * - ``test_filter.py::test_stall_same_set``
      - Dependent operations on one set, offered back to back.
+   * - ``test_filter.py::test_same_set_back_to_back``
+     - Allocations, updates, releases, marking and unmarking updates of one
+       set back to back, alone and between snoop-engine updates and lookups
+       of the set. Alone, one must be taken at least every other cycle.
    * - ``test_filter.py::test_throughput``
      - Request rate, alone and under snoop lookups.
    * - ``test_filter.py::test_snoop_update_port``
@@ -1194,15 +1198,16 @@ presence bit.
      - Every cocotb test runs in at least one parameter set.
    * - ``test_filter_slots.py::test_held_update_lookup``,
        ``test_filter_slots.py::test_held_update_alloc``
-     - A read lookup, or an allocation hit, answered while a snoop-engine
-       update of its line waits in the update slot shows the update's
-       presence clear and U clear.
+     - A read lookup, or an allocation hit, answered after a snoop-engine
+       update of its line was taken shows the update's presence clear and U
+       clear.
    * - ``test_filter_slots.py::test_held_update_back_to_back``
      - A lookup and an allocation of one line back to back, with the line's
        update taken between them. Both answers show the update.
    * - ``test_filter_slots.py::test_held_update_victim``
-     - An allocation whose only eligible victim has an update waiting in the
-       slot reports the victim's presence and U with the update applied.
+     - An allocation whose only eligible victim has an update taken before
+       the answer reports the victim's presence and U with the update
+       applied.
    * - ``test_filter_slots.py::test_update_taken_after_answer``
      - An update taken after an answer leaves that answer unchanged and shows
        in the next one.
@@ -1210,8 +1215,9 @@ presence bit.
 In the filter-slot tests the expected answers come from the filter model, in
 which an update is applied in the cycle the update port takes it and a proxy
 operation in the cycle it is answered. Each case also checks that the update
-was waiting in its slot in the compare cycle of the answer it aims at, and
-looks every line of the case up afterwards.
+was taken after the operation it aims at and by that operation's compare
+cycle, or was waiting in its slot in that cycle, and looks every line of the
+case up afterwards.
 
 Link units
 ^^^^^^^^^^

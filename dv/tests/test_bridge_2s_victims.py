@@ -376,10 +376,10 @@ TEST_NAMES = ["test_victim_ways_reused", "test_snoop_held_by_victim_writeback", 
 KNOWN_FAILURES = {
     "test_crowded_set_steady_reads": KnownFailure(
         "the stream keeps up to 64 requests open in one set of 16 ways, so allocations queue for ways and the set "
-        "turns over about 16 of them in each round trip; socket 1's ReadShared of line 0x722b3, accepted at edge 249, "
-        "is still open at the 1160-edge die request bound, within the specification's bound for an allocation "
-        "answered RETRY, which adds a round trip for every 16 allocations of the set",
-        r"^\s*3553\.25ns ERROR .* die request of socket 1 \(txnid 31, line 0x722b3, op 0\) open since edge 249, "
+        "turns over about 16 of them in each round trip; socket 1's ReadUnique of line 0x4d2b3, accepted at edge 191 "
+        "in the opening burst, is still open at the 1160-edge die request bound, within the specification's bound "
+        "for an allocation answered RETRY, which adds a round trip for every 16 allocations of the set",
+        r"^\s*3393\.25ns ERROR .* die request of socket 1 \(txnid 16, line 0x4d2b3, op 1\) open since edge 191, "
         r"longer than the 1160-edge transaction watchdog$"),
 }
 
