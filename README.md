@@ -115,7 +115,7 @@ Built and tested in this release:
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
 - Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request other than a WriteBack whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S) and completion with `err` at once on a Comp that marks its forwarder lost, no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp, by a WriteData beat with `dirty` = 0 or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, held behind a partly answered request, or sent to the die). A WriteBack whose beat arrives with `dirty` = 0, because the die's snoop answer carried its data first, gets its Comp from the bridge and is not sent on the link, so no die answer waits for REQ progress. That Comp carries `err` = 1 when the WriteBack's link has gone DOWN by the time the Comp leaves the tracker. The `state` field of WriteData is unused, so a die that sends every beat with `dirty` = 1 and `state` = 0 is served as before. Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
 - Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder (with `err` when the home's link to it is DOWN), CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come. An allocation answered RETRY closes its set to reads, Evicts and WriteBacks until it has a way, the requests held on the set are woken when no refused allocation of it is left, and a woken request passes a later closing, so a refused allocation has a stated bound whatever requests of the set keep arriving.
-- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
+- Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, operations of one set taken back to back with the newest set word forwarded to the compare stage on registered selects and one write-buffer entry per set, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, or as having forwarded when a remote phase sent it a forwarding snoop that it had not answered, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, a snoop delivered only after every RSP message that arrived before it or in its flit has been taken, so it never overtakes an earlier Comp of its link, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
@@ -145,6 +145,7 @@ Built and tested in this release:
 | Replay with three corrupted flits, and the cases of a flit sent before a replay, a short wait and a replayed first round trip, L = 100, link pair | L + 12 = 112 per copy, no timer replay | within the bound at every point but one of 35 in `test_three_recovered`, which takes 113 cycles (see known issues) | `make test` (`test_link_pair_faults.py`) |
 | Sequential remote reads under that corruption, L = 100, 40-cycle home | 0.68 lines a cycle | 0.7525 (8 replays in a 30,000-cycle window) | `make test` (`test_bridge_2s_replay.py::test_replay_seq_read`) |
 | Filter proxy operations to different sets | 1 a cycle | 64 in 64 cycles | `make test` (`test_filter.py::test_throughput_with_frees`) |
+| Filter proxy operations to one set, no lookup | 1 every other cycle | 360 in 360 cycles | `make test` (`test_filter.py::test_same_set_back_to_back`) |
 | REQ accepted to its slot at the PHY, idle link, 2S | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | CompData flit to die DAT valid | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Home side, remote REQ flit to die REQ valid, 2S | 6 cycles | 6 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
@@ -178,6 +179,7 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 | `mcb_filter`, 256 sets (`MCB_TOP_PARAMS="SETS 256"`) | 76,784 | 88 x fakeram7_64x28 | +948.4 ps |
 | `mcb_filter_top` (filter with its input slots), 256 sets, before the victim-presence mask | 80,088 | 88 x fakeram7_64x28 | +956.6 ps (hold +47.7 ps) |
 | `mcb_filter_top`, 256 sets, with the waiting update applied to every proxy answer in the compare stage | 77,934 | 88 x fakeram7_64x28 | +961.9 ps (hold +47.7 ps) |
+| `mcb_filter_top`, 256 sets, with the compare-stage forwarding | 88,792 | 88 x fakeram7_64x28 | +951.3 ps (hold +47.7 ps), register to register +1,417.0 ps, compare stage to the answer +1,333.4 ps |
 | `mcb_out_tracker_wait`, the same-line store with the 128-entry line compare | 15,741 | 0 | +1110.8 ps (hold +35.3 ps) |
 | `mcb_snoop_engine_table`, with the clears of leaving snoops applied to back-invalidations | 58,336 (58,392 before) | 0 | +1098.7 ps (+1079.6 ps before) |
 | `mcb_snoop_engine_table`, 4S (`MCB_TOP_PARAMS="NUM_LINKS 3"`), with a lost forwarder counted as having forwarded | 71,064 | 0 | +1171.5 ps (hold +37.1 ps) |
