@@ -895,8 +895,9 @@ multiplexer level between the RAM output and ``mcb_filter_rmw``.
 
 The pseudo-LRU tree is part of the set word, so it is forwarded with the ways.
 The compare stage also shows the proxy the clears of the snoop-engine update
-issued behind its request, which is found by a compare registered when that
-update is issued.
+issued behind its request. Its set is compared when it is issued and the
+result registered, and its tag is compared with the line and with the victim
+in ``mcb_filter_rmw``, as for the update waiting at the port.
 
 Busy ways are not stored in the RAM. They are marks in a 256-entry flop table
 indexed by the proxy's tag, each holding a set and a way, and

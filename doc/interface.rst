@@ -2327,7 +2327,7 @@ round-robin order, and the count starts again.
      - a lookup in every cycle that the pause allows
 
 In its lookup-free cycle the chosen requester is taken unless the five-entry
-write buffer has no room for its write. It then keeps priority over the other
+write buffer lacks room for every write in flight, its own included. It then keeps priority over the other
 two requesters until it is taken, and each later lookup-free cycle lets every
 bank take one pending write. No more than five writes can be pending, so the
 requester is taken in the sixth lookup-free cycle at the latest. Lookup-free
@@ -2343,8 +2343,8 @@ only while a requester waits.
 
 A write still in flight to a requester's set does not hold the requester back,
 because the filter forwards the newest word of the set to the next
-read-modify-write. With no lookup at their bank, the operations of one set are
-taken at least every other cycle.
+read-modify-write. With no lookup at their bank and room in the write buffer,
+the operations of one set are taken at least every other cycle.
 
 The proxy port (``flt_req``) and the snoop engine's update port (``se_up``)
 each have a one-entry input slot in the filter. ``se_up_ready`` is high

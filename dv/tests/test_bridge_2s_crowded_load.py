@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_2s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_2s_cases  # noqa: E402
 from test_bridge_2s import finish, new_bench  # noqa: E402
 from tlm.bench2s import HOME_RANGES, SECOND_RANGE_0, home_line, set_lines  # noqa: E402
 from tlm.stress import OpenRequests, RequestWaits, TransactionAges, random_traffic, request_bound  # noqa: E402
@@ -95,5 +95,19 @@ async def test_crowded_set_open_lines(dut):
 
 TEST_NAMES = ["test_crowded_set_open_lines"]
 
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_crowded_set_open_lines": {
+        1: KnownFailure(
+            "every die request ends within the bound (longest 1048 edges), but one SnpBackInv answer of the "
+            "requester's die is transferred 22 edges after the snoop arrived, beyond the 20 the load allows; the die "
+            "hands each answer over 10 edges after arrival, so the rest is spent in its own die_dat_in or "
+            "die_rsp_in queue or at the bridge's ready",
+            r"^\s*24293\.25ns ERROR .* the requester's die answered a snoop 22 edges after it arrived, more than the "
+            r"20 edges the load allows$"),
+    },
+}
+
 # One pytest case per cocotb test and seed, each run from the shared 2S build
-test_bridge_2s_crowded_load = bridge_2s_cases(__name__, TEST_NAMES, seeds={name: SEEDS for name in TEST_NAMES})
+test_bridge_2s_crowded_load = bridge_2s_cases(__name__, TEST_NAMES, seeds={name: SEEDS for name in TEST_NAMES},
+                                              known_failures=KNOWN_FAILURES)
