@@ -490,6 +490,24 @@ quickly on the full-size filter.
        within 5 (L + 50 + 48) + 640 cycles, and the CompData of the 64th
        line carries the reference model's data. Seeds 11, 12 and 13.
      - (none)
+   * - ``test_bridge_2s_crowded_load.py::test_crowded_set_open_lines``
+     - Socket 1 keeps a request open on each of 128 lines of one filter set
+       of home 0 for 8,000 cycles (ReadShared, ReadUnique or CleanUnique for
+       a line it does not hold or holds in S, Evict or WriteBack for a line
+       it holds), with L = 16, a local home that answers in 40 cycles and a
+       die that answers each snoop 10 cycles after it arrives. Every die
+       request must end within 5 (L + H + 48) + 640 = 1,160 cycles, and the
+       die's snoop answers within 20. Seeds 1, 2 and 3.
+     - (none)
+   * - ``test_bridge_2s_closed_set_take.py`` (40 cases)
+     - Socket 1 fills one set, sends four reads of new lines of the set and
+       then the WriteBack of its modified line, which is held on the closed
+       set. The local home snoops that line 0 to 39 cycles after the
+       WriteBack's ``die_req_in`` transfer. At one offset the snoop takes the
+       held WriteBack and its entry is freed in the cycle the set opens.
+       Every snoop gets the WriteBack's data, the WriteBack gets Comp I, and
+       no checker fires.
+     - (none)
    * - ``test_bridge_2s_crowded_sets.py::test_crowded_stream_waits``
      - The kind of stream and CleanUniques that ``test_crowded_clean_unique``
        sends, with every die request of socket 1 held to
@@ -807,6 +825,17 @@ Replay and link-down
        SnpResp I without ``err``, and the new read goes on (in 4S it completes
        at the surviving requester without ``err``).
      - link_down_limit, backinv_clean
+   * - ``test_bridge_4s_lost_forwarder.py`` (eight cases)
+     - Socket 2 is sent a forwarding SnpShared or SnpUnique for socket 1's
+       read and is reset, or loses only its link to the home, before its
+       answer reaches the home, with and without a local-home snoop of the
+       line waiting behind the remote phase and with the forwarded CompData
+       sent or not. Socket 1's read, the local snoop and every CA-B request
+       of the line must complete, socket 1 gets no CompData from the home,
+       the home's Comp names socket 2 with ``err`` = 1, and the line is read
+       and written again by the other sockets. A sweep moves the reset over
+       31 cycles.
+     - link_down_limit, err_completion
    * - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``
      - The requester die answers the home core's snoop with its held
        WriteBack's data, and the link is then cut. Once both sides are DOWN
