@@ -832,9 +832,9 @@ Replay and link-down
        line waiting behind the remote phase and with the forwarded CompData
        sent or not. Socket 1's read, the local snoop and every CA-B request
        of the line must complete, socket 1 gets no CompData from the home,
-       the home's Comp names socket 2 with ``err`` = 1, and the line is read
-       and written again by the other sockets. A sweep moves the reset over
-       31 cycles.
+       the home's Comp names socket 2, with ``err`` = 1 unless a control case
+       lets the answer arrive first, and the line is read and written again
+       by the other sockets. A sweep moves the reset over 31 cycles.
      - link_down_limit, err_completion
    * - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``
      - The requester die answers the home core's snoop with its held
