@@ -920,3 +920,131 @@ rows below were then resolved in the specification and the RTL as they stand.
        and counts in the n and w of the same closing. A woken request is never
        held on its set twice in a row.
      - none
+
+Review of the lost forwarder and the WriteBack a snoop meets
+------------------------------------------------------------
+
+The link-down completion text, the 4S rule that counts a forwarder lost before
+its answer as having forwarded, and the holds-table rule for several waiting
+WriteBacks of one line were reviewed by a reviewer who had no part in them and
+who read only the requirements, the specification with the change, and the
+change itself. The rows below were then resolved as they stand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - K1
+     - 4S: socket F answers a forwarding SnpShared with fwd = 0, or never
+       receives it, and then only the home's link to F goes DOWN. The home
+       counts F as having forwarded and sends Q a Comp naming F, and Q waits
+       for data from F for as long as its own link to F is up.
+     - major
+     - Fixed. The home sets ``err`` in a Comp that names a socket whose link
+       is DOWN, and Q completes a read that has no data yet with ``err`` = 1
+       at once, holding the entry until the forward arrives or its link to
+       F goes DOWN. Forwarded data still in flight is then discarded, as the
+       README lists.
+     - ``test_bridge_4s_lost_forwarder.py::test_forwarding_snoop_lost`` and
+       ``test_forwarder_answer_lost``, which time out before the fix
+   * - K2
+     - 4S: eight requests for a DISABLED link fill the 8 slots of the
+       same-line store, and a same-line request for an UP link then waits
+       at the REQ input with every request behind it, although no request
+       ahead of it waits for a link that is not UP.
+     - minor
+     - Not fixed. The store is not shared out by link, and the README lists
+       the wait.
+     - ``test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link``
+   * - K3
+     - 4S: F's WriteBack waits unpresented while F's link goes DOWN, and a
+       local-home snoop arrives before the sweep clears F's presence. The
+       link-down rule answers with ``err`` and counts F as I, and the holds
+       table answers from the proxy's line buffer.
+     - minor
+     - Not fixed. The README lists the case and the outcome read from the
+       snoop engine.
+     - none
+   * - K4
+     - A WriteBack whose WriteData beat comes late, and a request that waits
+       in the same-line store, cannot complete 5 edges after their
+       ``die_req_in`` transfer on link-down, and the tracker's own
+       completions ahead on the output were not counted.
+     - minor
+     - Fixed in the text. The time counts from the later of the transfer
+       and the beat for a WriteBack, from the entry's take for a stored
+       request, and adds an edge for each completion of the tracker's own
+       ahead of it.
+     - none
+   * - K5
+     - 4S: an E forwarder lost before its answer forwards CompData (E), and
+       the home's Comp grants M, against the statement that the Comp grants
+       the forwarded state.
+     - minor
+     - Fixed in the text. The die installs the forwarded CompData's state,
+       and the Comp grants the same state only when the forwarder's answer
+       reached the home.
+     - ``test_bridge_4s_lost_forwarder.py`` checks both states
+
+Review of the filter's back-to-back operations of one set
+---------------------------------------------------------
+
+The forwarding that lets the filter take operations of one set back to back,
+and the removal of the Performance paragraph that said the die request bound
+is not met in a crowded set, were reviewed by a reviewer who had no part in
+them and who read only the requirements, the specification and architecture
+with the change, and the change itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - L1
+     - 2S, L = 1000, H = 40: 128 reads of new lines of one full set each
+       need a victim back-invalidation of at least L, and the 16 ways serve
+       at most 16 at once, so the last read waits at least 8,000 cycles
+       against the 6,080 of the die request bound that the Performance
+       section states for any load.
+     - major
+     - Not fixed. The bound is the requirements' target and stays. The
+       README lists the miss, this lower limit and the longest wait
+       measured.
+     - ``test_bridge_2s_victims.py::test_crowded_set_steady_reads`` (a
+       known failure)
+   * - L2
+     - The specification admitted a requester when the write buffer had
+       room for its own write, and the architecture when it had room for
+       every write in flight. With one free entry and a write in the compare
+       stage the two disagree.
+     - minor
+     - Fixed in the text. The specification now gives the design's rule,
+       room for every write in flight including the requester's own.
+     - ``test_filter.py``
+   * - L3
+     - Writes of one bank held back by a lookup stream fill the shared write
+       buffer, and operations of a set in another bank are then not taken
+       every other cycle.
+     - minor
+     - Fixed in the text. The rate is stated with room in the write buffer,
+       and the README lists the sharing.
+     - none
+   * - L4
+     - The architecture said the snoop-engine update issued behind a
+       request is found by a compare at its issue, which sees the request's
+       line only, while the specification applies its clears to the victim
+       too.
+     - minor
+     - Fixed in the text. The set is compared at the update's issue and its
+       tag with every way of the set in ``mcb_filter_rmw``, so the victim's
+       clears are applied as the specification says.
+     - ``test_filter_slots.py::test_held_update_victim``
