@@ -15,7 +15,7 @@ from test_bridge_2s import (cab_writebacks_of, die_snoops_of, finish, first, hom
                             modify, new_bench, start_probe)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import set_lines  # noqa: E402
-from tlm.coverage import CoverProbe, find_scope  # noqa: E402
+from tlm.coverage import socket_probe  # noqa: E402
 from tlm.refmodel import COMP, LINE_SHIFT, SNP_RESP, SNP_RESP_DATA, SNP_UNIQUE, WRITE_BACK, I  # noqa: E402
 
 HOME, REQUESTER = 0, 1
@@ -36,13 +36,7 @@ HOLDS = ("ent_set_wait", "set_wake")
 
 def hold_probe(bench):
     """Count the home proxy's cycles with a request held on a closed set and with a set opening that wakes one."""
-    scope = find_scope(getattr(bench.dut, f"u_socket{HOME}"), HOLDS)
-    if scope is None:
-        bench.fail(f"no closed-set checker with {HOLDS} found below socket {HOME}")
-        bench.check("closed-set probe")
-    probe = CoverProbe(bench.clk, {HOME: scope}, HOLDS)
-    probe.start(bench.edge_now)
-    return probe
+    return socket_probe(bench, HOME, HOLDS, "the closed set")
 
 
 async def held_writeback_taken(dut, offset):

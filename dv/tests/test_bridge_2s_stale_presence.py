@@ -18,7 +18,7 @@ from test_bridge_2s import (cab_writebacks_of, finish, handshakes, home_snoop_an
                             start_probe)
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import FILTER_SETS, home_line  # noqa: E402
-from tlm.coverage import CoverProbe, find_scope  # noqa: E402
+from tlm.coverage import socket_probe  # noqa: E402
 from tlm.inject import FlitEditor  # noqa: E402
 from tlm.refmodel import LINE_SHIFT, SNP_RESP_DATA, SNP_UNIQUE, E, I, M  # noqa: E402
 
@@ -33,14 +33,7 @@ CLEARED_OFFERS = "cleared_offers_q"
 
 def cleared_probe(bench, home):
     """Count, from the bridge checker of the home socket, back-invalidations taken after a clear of their victim."""
-    names = (CLEARED_TAKES, CLEARED_OFFERS)
-    scope = find_scope(getattr(bench.dut, f"u_socket{home}"), names)
-    if scope is None:
-        bench.fail(f"no back-invalidation checker with {names} below socket {home}, so the case cannot be shown")
-        bench.check("checker probe")
-    probe = CoverProbe(bench.clk, {home: scope}, names)
-    probe.start(bench.edge_now)
-    return probe
+    return socket_probe(bench, home, (CLEARED_TAKES, CLEARED_OFFERS), "the case")
 
 
 async def backinv_behind_full_table(dut, queued):

@@ -60,3 +60,17 @@ class CoverProbe:
                         self.cycles[(label, name)] += 1
                         self.first.setdefault((label, name), edge_now())
                         self.peak[(label, name)] = max(self.peak[(label, name)], value)
+
+
+def socket_probe(bench, socket, names, what):
+    """Start a CoverProbe of names in the first checker scope below the bridge of socket.
+
+    A missing scope fails the case at once, because what it should count cannot be shown.
+    """
+    scope = find_scope(getattr(bench.dut, f"u_socket{socket}"), names)
+    if scope is None:
+        bench.fail(f"no checker with {names} below socket {socket}, so {what} cannot be shown")
+        bench.check("checker probe")
+    probe = CoverProbe(bench.clk, {socket: scope}, names)
+    probe.start(bench.edge_now)
+    return probe
