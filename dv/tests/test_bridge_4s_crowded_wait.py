@@ -12,7 +12,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import FILTER_SETS, KnownFailure, bridge_4s_cases  # noqa: E402
+from simbuild import FILTER_SETS, bridge_4s_cases  # noqa: E402
 from test_bridge_4s import finish  # noqa: E402
 from test_bridge_4s_protocol import protocol_bench  # noqa: E402
 from tlm.bench4s import home_line  # noqa: E402
@@ -128,16 +128,5 @@ async def test_crowded_set_two_senders(dut):
 
 TEST_NAMES = ["test_crowded_set_two_senders"]
 
-# Cases that fail on the design today, each with the failure it must end in
-KNOWN_FAILURES = {
-    "test_crowded_set_two_senders": KnownFailure(
-        "socket 1's CleanUnique of line 0x452c5, sent at edge 1,157 into steady traffic from sockets 1 and 2 over "
-        "one filter set of home 0, has no CompData within the 1,096-edge bound the case applies; with the bound "
-        "raised it completes after 2,293 edges, because the set's allocations queue for its 16 ways and a 4S read "
-        "holds its way through a back-invalidation or remote phase and then its home phase",
-        r"^\s*5635\.75ns ERROR .* socket 1's CleanUnique of line X = 0x452c5, sent at edge 1157, has no CompData "
-        r"after 1096 edges, the die request bound$"),
-}
-
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_crowded_wait = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
+test_bridge_4s_crowded_wait = bridge_4s_cases(__name__, TEST_NAMES)

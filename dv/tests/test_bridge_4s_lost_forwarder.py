@@ -10,7 +10,7 @@ for _path in (str(DV_DIR), str(DV_DIR / "tests")):
     if _path not in sys.path:
         sys.path.insert(0, _path)
 
-from simbuild import bridge_4s_cases  # noqa: E402
+from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
 from test_bridge_4s import first, start_probe  # noqa: E402
 from test_bridge_4s_protocol import cab_reads, die_events, kicker, name, sent  # noqa: E402
 from tlm import flit as fl  # noqa: E402
@@ -536,5 +536,14 @@ async def test_forwarder_answer_lost(dut):
 
 TEST_NAMES = list(SHAPES) + ["test_reset_time_sweep", "test_forwarding_snoop_lost", "test_forwarder_answer_lost"]
 
+# Cases that fail on the design today, each with the failure it must end in
+KNOWN_FAILURES = {
+    "test_reset_time_sweep": KnownFailure(
+        "with the reset 50 edges after the read, socket 2's forwarded CompData reaches socket 1 but is taken after "
+        "the home's Comp with err, so the read completes with err and the forwarded line is dropped",
+        r"^\s*27078\.25ns ERROR .* reset 50 edges after the read: socket 1's read had the forwarded line and "
+        r"completed with err 1 state I, err 0 and E expected$"),
+}
+
 # One pytest case per cocotb test, each run from the shared 4S build
-test_bridge_4s_lost_forwarder = bridge_4s_cases(__name__, TEST_NAMES)
+test_bridge_4s_lost_forwarder = bridge_4s_cases(__name__, TEST_NAMES, known_failures=KNOWN_FAILURES)
