@@ -152,9 +152,10 @@ Built and tested in this release:
 | Home CompData to its flit at the PHY | 6 cycles | 5 | `make test` (`test_bridge_2s.py::test_idle_latency`) |
 | Filter-miss local snoop to die RSP valid, idle | 4 cycles | 4 | `make test` (`test_bridge_2s.py::test_local_snoop_miss`) |
 | Sequential remote reads, L = 100, 40-cycle home, 10,000-cycle window | 0.72 lines a cycle | 0.776 | `make test` (`test_bridge_2s.py::test_seq_read_throughput`) |
-| Die request in a crowded filter set, 4 CleanUniques crossing back-invalidations of their line, local home granting them in 50 cycles and the stream in 20, L = 2 | 5 (L + H + 48) + 640 = 1,140 cycles for the CleanUniques | 497 cycles at worst (477, 277, 411, 497), 673 over all 1,225 die requests of the stream | `make test` (`test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`) |
-| Longest die request of a stream into one crowded filter set, L = 2, local home answering in 20 cycles and granting the crossing CleanUniques or ReadUniques in 50 | 5 (L + H + 48) + 640 = 1,140 cycles | 730 cycles at worst over the mixed stream (720, 730, 673 on seeds 3, 4, 5) and 674 over the WriteBack stream (674, 641, 607 on seeds 11, 12, 13) | `make test` (`test_bridge_2s_crowded_sets.py::test_crowded_stream_waits`, `test_bridge_2s_crowded_writebacks.py`) |
-| Two crowded sets, one under the mixed stream and one filled by single requests, L = 2, H = 20 | 1,140 cycles, and 780 for a read of the second set | 406, 373, 366 cycles in the first set and 192, 171, 205 in the second (seeds 5, 6, 7) | `make test` (`test_bridge_2s_crowded_sets.py::test_two_crowded_sets`) |
+| Die request in a crowded filter set, 4 CleanUniques crossing back-invalidations of their line, local home granting them in 50 cycles and the stream in 20, L = 2 | 5 (L + H + 48) + 640 = 1,140 cycles for the CleanUniques | 208 cycles at worst (123, 142, 191, 208; 497 on the version before), 295 over all 2,620 die requests of the stream | `make test` (`test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`) |
+| Longest die request of a stream into one crowded filter set, L = 2, local home answering in 20 cycles and granting the crossing CleanUniques or ReadUniques in 50 | 5 (L + H + 48) + 640 = 1,140 cycles | 276 cycles at worst over the mixed stream (265, 276, 252 on seeds 3, 4, 5; 730 before) and 317 over the WriteBack stream (273, 309, 317 on seeds 11, 12, 13; 674 before) | `make test` (`test_bridge_2s_crowded_sets.py::test_crowded_stream_waits`, `test_bridge_2s_crowded_writebacks.py`) |
+| Two crowded sets, one under the mixed stream and one filled by single requests, L = 2, H = 20 | 1,140 cycles, and 780 for a read of the second set | 172, 195, 203 cycles in the first set and 109, 93, 96 in the second (seeds 5, 6, 7) | `make test` (`test_bridge_2s_crowded_sets.py::test_two_crowded_sets`) |
+| Die request with a request open on each of 128 lines of one filter set, L = 16, H = 40, 8,000 cycles | 5 (L + H + 48) + 640 = 1,160 cycles | 1,048, 998 and 1,123 cycles on seeds 1, 2 and 3 (about 1,900 requests each) | `make test` (`test_bridge_2s_crowded_load.py`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,076 cycles (CleanUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
