@@ -94,30 +94,22 @@ module mcb_filter_wbuf #(
     drop_slot = (write_valid && !push_valid) ? same_slot : {DEPTH{1'b0}};
   end
 
-  // Show the newest contents of a set to the lookup
-  always @* begin : lookup
+  // Find a set's buffered word, for the lookup and for the compare stage
+  function automatic [WORD_W:0] search(input [SET_W-1:0] set);
     integer slot;
-    lk_hit  = 1'b0;
-    lk_word = {WORD_W{1'b0}};
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      if (valid_q[slot] && (set_q[slot] == lk_set)) begin
-        lk_hit  = 1'b1;
-        lk_word = lk_word | word_q[slot*WORD_W+:WORD_W];
+    begin
+      search = {(WORD_W + 1) {1'b0}};
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (valid_q[slot] && (set_q[slot] == set)) begin
+          search = search | {1'b1, word_q[slot*WORD_W+:WORD_W]};
+        end
       end
     end
-  end
+  endfunction
 
-  // Show the buffered contents of a set to the compare stage
-  always @* begin : read
-    integer slot;
-    read_hit  = 1'b0;
-    read_word = {WORD_W{1'b0}};
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      if (valid_q[slot] && (set_q[slot] == read_set)) begin
-        read_hit  = 1'b1;
-        read_word = read_word | word_q[slot*WORD_W+:WORD_W];
-      end
-    end
+  always @* begin : lookup
+    {lk_hit, lk_word} = search(lk_set);
+    {read_hit, read_word} = search(read_set);
   end
 
   // Count the entries held
