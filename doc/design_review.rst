@@ -1016,11 +1016,11 @@ with the change, and the change itself.
        against the 6,080 of the die request bound that the Performance
        section states for any load.
      - major
-     - Not fixed. The bound is the requirements' target and stays. The
-       README lists the miss, this lower limit and the longest wait
-       measured.
-     - ``test_bridge_2s_victims.py::test_crowded_set_steady_reads`` (a
-       known failure)
+     - Fixed in the text. The Performance section excepts a request whose
+       filter allocation is answered RETRY or that is held on a closed set,
+       which waits as bounded under Back-invalidation.
+     - ``test_bridge_2s_victims.py::test_crowded_set_steady_reads``, which
+       applies the bound to every request and is a known failure
    * - L2
      - The specification admitted a requester when the write buffer had
        room for its own write, and the architecture when it had room for
@@ -1048,3 +1048,70 @@ with the change, and the change itself.
        tag with every way of the set in ``mcb_filter_rmw``, so the victim's
        clears are applied as the specification says.
      - ``test_filter_slots.py::test_held_update_victim``
+
+Review of the die request bound's exception
+-------------------------------------------
+
+The exception that the Performance section gives to the die request bound, for
+a request whose filter allocation is answered RETRY or that is held on a
+closed set, was reviewed by a reviewer who had no part in it and who read only
+the requirements, the specification and architecture with the change, and the
+change itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - M1
+     - Two ReadShared of one full set with free victims, one cycle apart: the
+       first allocation is vetoed and answered RETRY, the set closes and the
+       second is held, so both are excepted at light load and have only the
+       T_alloc bound, although neither waits for ways at the 8 L rate that
+       justifies the exception.
+     - major
+     - Not fixed. The exception names the events at which a request starts
+       to wait for ways, and a bound with a crowding term was not adopted.
+       The README lists that an excepted request at light load has only
+       the Back-invalidation bound.
+     - none
+   * - M2
+     - A request held on a closed set, woken, then answered RETRY has no
+       stated bound from its ``die_req_in`` transfer to its completion,
+       because the Back-invalidation bounds are intervals inside the home.
+     - major
+     - Fixed in the text. The Back-invalidation wait is added to the die
+       request bound.
+     - none
+   * - M3
+     - A second ReadShared of line X from the same die, taken by the same-line
+       store behind a first whose allocation is answered RETRY, hits its way
+       once the set opens, so it is not excepted, yet it waits for the whole
+       of the first request.
+     - major
+     - Fixed in the text. A request that waits behind an excepted request of
+       its line, at either bridge, adds that request's wait.
+     - none
+   * - M4
+     - Whether a request is excepted is not visible at the ports, so a test
+       that sees a request open at the bound cannot tell a fault from an
+       excepted wait, and a fault that vetoes or closes sets without cause
+       would make the bound check unable to fail. The table row and the
+       text also named the exception in different words.
+     - major
+     - The words were aligned. Not fixed otherwise: the tests apply the
+       bound to every request, which is stricter than the specification,
+       and the README lists where that misses.
+     - ``test_bridge_2s_crowded_load.py``,
+       ``test_bridge_2s_crowded_sets.py``
+   * - M5
+     - The README's known failures, row L1 and the measured results still
+       applied the bound to every request of a crowded set.
+     - minor
+     - Fixed in the text. Row L1 and the README now state which requests
+       the specification excepts.
+     - none

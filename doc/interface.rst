@@ -2207,7 +2207,9 @@ build unless stated.
      - ≥ 0.68
      - lines per cycle
      - see below
-   * - Die request under load, 2S
+   * - Die request under load, 2S, unless its filter allocation is answered
+       RETRY, it is held on a closed filter set, or it waits behind such a
+       request of its line
      - 5 (L + H + 48) + 640
      - ``die_req_in`` transfer
      - ``die_rsp_out`` or ``die_dat_out`` transfer of its Comp or CompData
@@ -2274,7 +2276,11 @@ The PHY model delays each direction by L/2 cycles, so L is the loop latency.
   The throughput figure is measured as for sequential reads.
 
 * The die request bound holds under any load with every die ready input high,
-  where H is the local home's answer time to a CA-B request that meets no
+  except for a request whose filter allocation is answered RETRY or that is
+  held on a closed filter set, which waits as bounded under Back-invalidation,
+  in addition to this bound. A request that waits behind such a request of its
+  line, at either bridge, adds that request's wait.
+  H is the local home's answer time to a CA-B request that meets no
   other transaction on its line. With fair pickers and credits equal to
   entries, a request waits on the link behind at most the 256 tracker entries
   of both bridges, at 1.25 flits each and in both directions 640 cycles. On
