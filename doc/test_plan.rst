@@ -836,6 +836,22 @@ Replay and link-down
        lets the answer arrive first, and the line is read and written again
        by the other sockets. A sweep moves the reset over 31 cycles.
      - link_down_limit, err_completion
+   * - ``test_bridge_4s_snoop_target_down.py`` (two cases)
+     - A remote phase has one target, the holder, which is reset so that
+       its link to the home goes DOWN from 2 to 27 cycles after the home
+       samples the request. The holder keeps the line in E for a ReadUnique
+       (at homes 0, 1 and 3), or shares it in S with a higher socket for a
+       ReadShared (at homes 0, 2 and 3). Every bring-up resets the holder
+       once, with each home's request timed for its own offset, so ten
+       bring-ups cover the 30 offsets. No home sends any snoop but the phase's
+       forwarding snoop to the holder, at most once, and the other S holder
+       keeps its copy without being snooped. A snoop on the PHY must end in
+       a Comp with ``err`` = 1 that names the holder and no home phase. With
+       no snoop on the PHY the home phase grants the line without ``err``,
+       unless the home names the holder in such a Comp. The read and its
+       CompAck end within the die request bound, and every survivor's
+       ERR_STATUS reads PEER_RESET alone.
+     - link_down_limit, err_completion
    * - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``
      - The requester die answers the home core's snoop with its held
        WriteBack's data, and the link is then cut. Once both sides are DOWN

@@ -14,7 +14,7 @@ from simbuild import KnownFailure, bridge_4s_cases  # noqa: E402
 from test_bridge_4s import first, start_probe  # noqa: E402
 from test_bridge_4s_protocol import cab_reads, die_events, kicker, name, sent  # noqa: E402
 from tlm import flit as fl  # noqa: E402
-from tlm.bench4s import CSR, LINKS, Bench4, home_line, link_of  # noqa: E402
+from tlm.bench4s import Bench4, home_line, link_of  # noqa: E402
 from tlm.refmodel import COMP_DATA, SNP_RESP, SNP_RESP_DATA, WRITE_DATA, CoherenceError, E, I, M, S  # noqa: E402
 from tlm.stress import set_replay  # noqa: E402
 
@@ -151,17 +151,13 @@ async def lose_forwarder(bench, shape, start, tracker):
     wait = start + shape.reset_at - bench.edge_now()
     if wait > 0:
         await bench.cycles(wait)
-    bench.apb[FORWARDER].idle()
-    bench.apb[FORWARDER].busy = False
     reset = bench.edge_now()
 
     # Note the forwarded CompData already on the PHY, as the reset clears the record of sent flits
     forwarded = [stamp for stamp, h in sent(bench, FORWARDER, READER, (fl.OP_COMP_DATA,), after=start) if h.txnid == tracker]
-    lost = bench.reset_alone(FORWARDER)
+    lost = bench.reset_one(FORWARDER)
     bench.info(f"{shape.label}: socket {FORWARDER} reset at edge {reset} ({reset - start} edges after the read)")
-    await bench.cycles(RESET_HOLD)
-    bench.release(FORWARDER)
-    await bench.apb[FORWARDER].write(CSR["CSR_LINK_CTRL"], (1 << LINKS) - 1)
+    await bench.rejoin(FORWARDER, RESET_HOLD)
     return reset, lost, forwarded
 
 

@@ -354,6 +354,19 @@ class Bench4(Bench):
                 await kick()
                 last = self.edge_now()
 
+    def reset_one(self, socket):
+        """Reset one bridge and its die as reset_alone does, dropping its APB transfer first."""
+        self.apb[socket].idle()
+        self.apb[socket].busy = False
+        return self.reset_alone(socket)
+
+    async def rejoin(self, socket, hold):
+        """Release a socket reset by reset_one after hold edges and enable its links, so that its init
+        flits take its peers' links DOWN."""
+        await self.cycles(hold)
+        self.release(socket)
+        await self.apb[socket].write(CSR["CSR_LINK_CTRL"], (1 << LINKS) - 1)
+
     async def wait_filter_cleared(self):
         end = max(self.release_edge[socket] for socket in SOCKETS) + 2 + FILTER_CLEAR_EDGES
         if self.edge_now() <= end:
