@@ -30,7 +30,14 @@ each instance the testbench places the following Python components from
    * - ``LocalHome``
      - The local home node. It serves the die's own requests for local lines
        and CA-B's requests 40 cycles after they arrive, snoops CA-B through
-       ``die_snp_in`` and obeys the local home rules.
+       ``die_snp_in`` and obeys the local home rules. It gives its grant and
+       snoop IDs in rotation and checks the IDs of CA-B. Every CompAck must
+       name a grant whose CompData has been transferred and that no CompAck
+       has named yet. A CA-B request must not carry a ``txnid`` that is still
+       in use, which a read's is until its CompAck has been transferred on
+       ``die_rsp_out`` and a WriteBack's until its Comp has been transferred
+       on ``die_rsp_in``. A violation raises ``CoherenceError`` of kind
+       ``cab_id``. A test can hold CA-B grants and release them by ``txnid``.
    * - ``RefModel``
      - The reference model. Every handshake that a monitor or driver sees is
        passed to ``RefModel.observe``, and the agents report stores, local
@@ -596,6 +603,38 @@ Corner cases of the requirements
        WriteBack is taken and its WriteData released while the answer is
        still offered. The handshake checker holds on ``trk_dat_in``, and
        memory ends with the die's value.
+     - (none)
+   * - ``test_bridge_2s_compack_id.py::test_compack_waits_six_grants``
+     - Socket 1 sends 128 ReadShared of distinct lines of home 0, which fill
+       every proxy entry, and the local home holds their grants. With
+       ``die_rsp_out_ready`` low the home grants six of them and socket 1
+       sends 16 more reads. ``die_rsp_out_ready`` then rises and the home
+       grants the rest. No CA-B request reuses a ``txnid`` before its
+       CompAck has been transferred, every CompAck names an outstanding grant
+       once, and every read completes in S with the home's data.
+     - (none)
+   * - ``test_bridge_2s_compack_id.py::test_compack_waits_sweep`` (seeds 1
+       and 2)
+     - As above with 4, 5 and 6 grants, of the highest proxy entries or of a
+       seeded spread, and the other reads granted after or before
+       ``die_rsp_out_ready`` rises, six rounds in one run.
+     - (none)
+   * - ``test_bridge_2s_compack_id.py::test_random_compack_stalls`` (seeds
+       1 and 2)
+     - Socket 1 keeps a request open on each of 160 lines in four sets of
+       home 0, whose local home answers CA-B in 120 cycles, so freed proxy
+       entries are taken at once. Every die output drops its ready for 8 to
+       80 cycles at a time, and the home core works on the same lines. The
+       local home's ID checks and the reference model run throughout, and the
+       case fails if no back-invalidation was sent or no CA-B ID was reused.
+     - (none)
+   * - ``test_bridge_4s_compack_id.py`` (five cases)
+     - The three cases above on 4S with home 0, whose 128 held reads come
+       from sockets 1, 2 and 3 (43, 43 and 42, the REQ credits of each
+       link). The sweep grants the lowest entries or a seeded spread. In the
+       random case each socket keeps requests open on 48 lines of its own,
+       spread over the filter, and all three share 48 lines of two crowded
+       sets, where reads also run remote phases.
      - (none)
    * - ``test_replay.py::test_only_ack_corrupted`` (planned)
      - The flit carrying the only acknowledge is corrupted while the

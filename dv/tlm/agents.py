@@ -1,10 +1,11 @@
 # Maunder-CCB die-side agents
 
 from collections import defaultdict, deque
+from dataclasses import dataclass
 
-from .refmodel import (CLEAN_UNIQUE, COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE,
+from .refmodel import (CLEAN_UNIQUE, COMP, COMP_ACK, COMP_DATA, EVICT, READ_SHARED, READ_UNIQUE, REQ_NAMES,
                        SNP_RESP, SNP_RESP_DATA, SNP_SHARED, SNP_UNIQUE, WRITE_BACK, WRITE_DATA,
-                       LINE_SHIFT, E, I, M, S, Msg)
+                       LINE_SHIFT, CoherenceError, E, I, M, S, Msg)
 
 FIELDS = {
     "req": ("opcode", "addr", "txnid"),
@@ -192,8 +193,37 @@ class CachingAgent:
         self.model.local_state(self.socket, line, state)
 
 
+@dataclass
+class CabUse:
+    """One CA-B transaction ID in use at the local home, from its request on die_req_out.
+
+    A read's ID is free again once its CompAck has been transferred on die_rsp_out, and a
+    WriteBack's once the home's Comp has been transferred on die_rsp_in.
+    """
+
+    txnid: int
+    op: int
+    line: int
+    edge: int
+    dbid: object = None
+    answered: object = None
+
+    def describe(self):
+        text = f"{REQ_NAMES[self.op]} of line {self.line:#x} (txnid {self.txnid}, on die_req_out at edge {self.edge}"
+        if self.dbid is None:
+            return text + ", not yet answered)"
+        answer = "Comp" if self.op == WRITE_BACK else "CompData"
+        sent = "not yet transferred" if self.answered is None else f"transferred at edge {self.answered}"
+        return text + f", {answer} with dbid {self.dbid} {sent})"
+
+
 class LocalHome:
-    """Home node of one socket's lines, with a fixed latency and the specification's local-home rules."""
+    """Home node of one socket's lines, with a fixed latency and the specification's local-home rules.
+
+    It checks the IDs that CA-B uses: every CompAck names a grant outstanding at that moment and
+    acknowledges it once, and no CA-B request reuses a txnid still in use (see CabUse). Grant and snoop
+    IDs are taken in rotation, so a second CompAck for a grant finds its ID free, not reused.
+    """
 
     def __init__(self, env, socket, model, rng, latency=40, pass_dirty=False, memory=None):
         self.env = env
@@ -215,18 +245,51 @@ class LocalHome:
         self.cab_writebacks = {}
         self.cab_writeback_lines = defaultdict(int)
         self.next_id = 0
+        # CA-B IDs in use, grants by dbid, and acknowledged grants with the edge of their CompAck
+        self.cab_ids = {}
+        self.grant_uses = {}
+        self.acknowledged = {}
+        # CA-B reads whose turn has come while grants are held, oldest first
+        self.withheld = None
 
     def idle(self):
         return not (self.active or self.snoops or self.grants or self.cab_writebacks or any(self.queue.values()))
 
     def _id(self):
         used = set(self.snoops) | set(self.grants)
-        self.next_id = new_id(used, self.next_id)
+        self.next_id = new_id(used, self.next_id + 1)
         return self.next_id
+
+    def _edge(self):
+        bench = getattr(self.env, "bench", None)
+        return bench.edge_now() if bench is not None else self.env.now
+
+    def _fail(self, text):
+        raise CoherenceError("cab_id", f"local home {self.socket}: {text}")
 
     def _write(self, line, value):
         self.memory[line] = value
         self.model.home_write(self.socket, line, value)
+
+    # Held grants
+    def hold_grants(self):
+        """Keep every CA-B read ungranted from its turn on, until release_grants."""
+        if self.withheld is None:
+            self.withheld = []
+
+    def held_reads(self):
+        """(line, op, txnid) of each held CA-B read, oldest first."""
+        return [(line, op, use.txnid) for line, op, use in self.withheld or ()]
+
+    def release_grants(self, txnids=None):
+        """Grant the held reads with these txnids, or every held read and stop holding when None."""
+        if self.withheld is None:
+            return []
+        chosen = [work for work in self.withheld if txnids is None or work[2].txnid in txnids]
+        self.withheld = None if txnids is None else [work for work in self.withheld if work not in chosen]
+        for line, op, use in chosen:
+            self._grant_cab(line, op, use)
+        return [(line, op, use.txnid) for line, op, use in chosen]
 
     # Local core requests
     def core_request(self, op, line, data, core):
@@ -241,29 +304,86 @@ class LocalHome:
     # Bridge traffic to the home
     def receive(self, channel, msg):
         if channel == "req_out":
+            use, problem = self._take_id(msg)
             if msg.op == WRITE_BACK:
                 self.cab_writebacks[msg.txnid] = msg.line
                 self.cab_writeback_lines[msg.line] += 1
             else:
-                self._enqueue(msg.line, ("cab", msg.op, msg.txnid))
+                self._enqueue(msg.line, ("cab", msg.op, use))
+            if problem:
+                self._fail(problem)
         elif channel == "dat_out" and msg.op == WRITE_DATA:
-            line = self.cab_writebacks.pop(msg.txnid)
+            line = self.cab_writebacks.pop(msg.txnid, None)
+            if line is None:
+                self._fail(f"CA-B WriteData at edge {self._edge()} carries txnid {msg.txnid}, which names no "
+                           f"WriteBack waiting for its data")
             self._write(line, msg.data)
             self.cab_record[line] = I
             self.env.after(self.latency, lambda: self._finish_cab_writeback(line, msg.txnid))
         elif channel == "rsp_out" and msg.op == COMP_ACK:
-            line = self.grants.pop(msg.txnid)
-            self._release(line)
+            self._comp_ack(msg.txnid)
         else:
-            line, resume = self.snoops.pop(msg.txnid)
+            found = self.snoops.pop(msg.txnid, None)
+            if found is None:
+                self._fail(f"snoop answer opcode {msg.op} at edge {self._edge()} carries txnid {msg.txnid}, which "
+                           f"names no snoop of this home")
+            line, resume = found
             if channel == "dat_out" and msg.dirty:
                 self._write(line, msg.data)
             self.cab_record[line] = S if msg.state == S else I
             self._after_writebacks(line, resume)
 
+    def _take_id(self, msg):
+        """Record a CA-B request's txnid; return its use and the problem when the ID is still in use."""
+        edge = self._edge()
+        use = CabUse(msg.txnid, msg.op, msg.line, edge)
+        previous = self.cab_ids.get(msg.txnid)
+        self.cab_ids[msg.txnid] = use
+        if previous is None:
+            return use, None
+        if previous.op != WRITE_BACK and previous.dbid is not None:
+            owed = "whose CompAck has not been transferred on die_rsp_out"
+        elif previous.op == WRITE_BACK and previous.dbid is not None:
+            owed = "whose Comp has not been transferred on die_rsp_in"
+        else:
+            owed = "still open"
+        return use, (f"CA-B {REQ_NAMES[msg.op]} of line {msg.line:#x} on die_req_out at edge {edge} carries txnid "
+                     f"{msg.txnid}, still in use by the {previous.describe()}, {owed}")
+
+    def _free_id(self, use):
+        if self.cab_ids.get(use.txnid) is use:
+            del self.cab_ids[use.txnid]
+
+    def _comp_ack(self, dbid):
+        edge = self._edge()
+        use = self.grant_uses.pop(dbid, None)
+        if use is None:
+            earlier = self.acknowledged.get(dbid)
+            if earlier is not None:
+                self._fail(f"CA-B CompAck on die_rsp_out at edge {edge} names dbid {dbid}, whose grant, the "
+                           f"{earlier[0].describe()}, was already acknowledged at edge {earlier[1]}")
+            self._fail(f"CA-B CompAck on die_rsp_out at edge {edge} names dbid {dbid}, which is no grant of this "
+                       f"home")
+        line = self.grants.pop(dbid)
+        self.acknowledged[dbid] = (use, edge)
+        self._free_id(use)
+        self._release(line)
+        if use.answered is None:
+            self._fail(f"CA-B CompAck on die_rsp_out at edge {edge} names dbid {dbid} of the {use.describe()}, "
+                       f"before that CompData was transferred on die_dat_in")
+
     def _finish_cab_writeback(self, line, txnid):
         self.cab_writeback_lines[line] -= 1
-        self.env.send(self.socket, "rsp_in", Msg(COMP, txnid=txnid, dbid=self._id(), state=I))
+        dbid = self._id()
+        use = self.cab_ids.get(txnid)
+        if use is not None:
+            use.dbid = dbid
+
+        def taken():
+            if use is not None:
+                use.answered = self._edge()
+                self._free_id(use)
+        self.env.send(self.socket, "rsp_in", Msg(COMP, txnid=txnid, dbid=dbid, state=I), taken)
 
     def _after_writebacks(self, line, resume):
         # A CA-B WriteBack accepted but without its data yet holds the data this snoop should have returned
@@ -299,6 +419,8 @@ class LocalHome:
                 self._snoop_cab(line, SNP_UNIQUE if unique else SNP_SHARED, grant)
             else:
                 grant()
+        elif self.withheld is not None:
+            self.withheld.append((line, op, who))
         else:
             self._grant_cab(line, op, who)
 
@@ -313,7 +435,8 @@ class LocalHome:
         core.core_grant(line, state, self.memory.get(line, 0))
         self._release(line)
 
-    def _grant_cab(self, line, op, txnid):
+    def _grant_cab(self, line, op, use):
+        txnid = use.txnid
         core = self.env.agents[self.socket]
         value = self.memory.get(line, 0)
         state = S if op == READ_SHARED else E
@@ -334,7 +457,13 @@ class LocalHome:
         self.cab_record[line] = E if state != S or self.cab_record.get(line, I) == E else S
         dbid = self._id()
         self.grants[dbid] = line
-        self.env.send(self.socket, "dat_in", Msg(COMP_DATA, txnid=txnid, dbid=dbid, state=state, dirty=dirty, data=value))
+        use.dbid = dbid
+        self.grant_uses[dbid] = use
+
+        def taken():
+            use.answered = self._edge()
+        self.env.send(self.socket, "dat_in", Msg(COMP_DATA, txnid=txnid, dbid=dbid, state=state, dirty=dirty, data=value),
+                      taken)
 
 
 class DieSide:

@@ -429,15 +429,19 @@ class BenchEnv(CocotbEnv):
                 self.bench.events.append((self.bench.edge_now(), socket, channel, msg))
             if channel.endswith("_out"):
                 self.check_fields(socket, channel, msg)
-            try:
-                self.model.observe(socket, channel, msg)
-                if channel.endswith("_out"):
-                    self.sides[socket].receive(channel, msg)
-            except Exception as error:  # noqa: BLE001
-                kind = error.kind if isinstance(error, CoherenceError) else type(error).__name__
-                self.bench.fail(f"socket {socket} {channel} opcode {msg.op} txnid {msg.txnid} at edge "
-                                f"{self.bench.edge_now()}: [{kind}] {error}")
+            # Give the beat to the die models even when the reference model objects, so both report
+            self.guarded(socket, channel, msg, lambda: self.model.observe(socket, channel, msg))
+            if channel.endswith("_out"):
+                self.guarded(socket, channel, msg, lambda: self.sides[socket].receive(channel, msg))
         return observe
+
+    def guarded(self, socket, channel, msg, action):
+        try:
+            action()
+        except Exception as error:  # noqa: BLE001
+            kind = error.kind if isinstance(error, CoherenceError) else type(error).__name__
+            self.bench.fail(f"socket {socket} {channel} opcode {msg.op} txnid {msg.txnid} at edge "
+                            f"{self.bench.edge_now()}: [{kind}] {error}")
 
     def check_fields(self, socket, channel, msg):
         unused = []

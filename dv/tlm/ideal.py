@@ -141,6 +141,8 @@ class IdealBridge:
         self.grant_waiters = defaultdict(list)
         self.gathers = {}
         self.proxy = {}
+        # Proxy entries whose CompAck to the local home is not yet transferred keep their ID
+        self.acking = set()
         self.next_snoop = 0
         self.next_grant = 0
 
@@ -318,6 +320,7 @@ class IdealBridge:
     # Inbound proxy
     def remote_request(self, src, msg):
         used = {txn.entry for state in self.lines.values() for txn in [state.active, *state.waiting] if txn}
+        used |= self.acking
         entry = min(set(range(DEFS["PROXY_ENTRIES"])) - used)
         txn = ProxyTxn(src, msg.op, msg.line, msg.txnid, entry, msg.data)
         self.lines[msg.line].waiting.append(txn)
@@ -487,7 +490,8 @@ class IdealBridge:
 
     def home_comp_data(self, msg):
         txn = self.proxy.pop(msg.txnid)
-        self.send_die("rsp_out", Msg(COMP_ACK, txnid=msg.dbid))
+        self.acking.add(txn.entry)
+        self.send_die("rsp_out", Msg(COMP_ACK, txnid=msg.dbid), lambda: self.acking.discard(txn.entry))
         self.grant(txn, S if txn.op == "ReadShared" else msg.state, msg.data)
 
     def grant(self, txn, state, data, forwarder=None):
