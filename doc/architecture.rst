@@ -794,6 +794,18 @@ WriteBack look its sender up again. A WriteBack that a snoop takes in the cycle
 its new lookup would start sends none, because the take has already freed its
 mark and the lookup's answer would free it a second time.
 
+An entry is freed, and its REQ credit returned, only after its last message
+to the local home has left the bridge. The CompAck carries its entry number
+through the RSP merge and skid of ``mcb_fabric_die_out``, and the port reports
+its transfer on ``die_rsp_out`` one cycle later (``fab_ack_sent_valid``,
+``fab_ack_sent_entry``). WriteData is reported the same way from its
+``txnid`` when it is transferred on ``die_dat_out`` (``fab_wd_sent_valid``,
+``fab_wd_sent_entry``), because the local home may send a WriteBack's Comp
+before it takes the data. The CompAck reads the home's ``dbid`` from the entry
+when it leaves the CompAck pick, which is safe because the entry cannot be
+reused before the report. A Comp to a requester keeps its request flag until
+its pick is taken, because its header is read from the entry then.
+
 Lines are held in ``mcb_in_proxy_data``, which has two 128 × 512-bit RAMs.
 Bank 0 holds entry lines (WriteBack data from the link and CompData held until
 the filter allocation ends) and bank 1 holds dirty victim lines from

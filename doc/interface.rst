@@ -323,7 +323,9 @@ ID routing
        snoop answer has already carried the data (mesh rule 6).
    * - CA-B request to the local home
      - ``txnid`` is the proxy entry (0 to 127). The WriteBack of a dirty
-       back-invalidation victim uses 128 plus the proxy entry.
+       back-invalidation victim uses 128 plus the proxy entry. An ID is not
+       reused until the CompAck of its grant has been transferred on
+       ``die_rsp_out`` and the WriteData of its WriteBack on ``die_dat_out``.
    * - Comp or CompData from the local home to CA-B
      - ``txnid`` is the CA-B request's ``txnid``. ``dbid`` is the home's own
        ID.

@@ -361,6 +361,7 @@ module mcb_bridge #(
   wire [          9:0] prx_rsp_out_dbid;
   wire [          1:0] prx_rsp_out_state;
   wire                 prx_rsp_out_err;
+  wire [          6:0] prx_rsp_out_entry;
 
   wire                 prx_dat_out_valid;
   wire                 prx_dat_out_ready;
@@ -371,6 +372,12 @@ module mcb_bridge #(
   wire                 prx_dat_out_dirty;
   wire                 prx_dat_out_err;
   wire [        511:0] prx_dat_out_data;
+
+  // Proxy messages transferred to the die
+  wire                 fab_ack_sent_valid;
+  wire [          6:0] fab_ack_sent_entry;
+  wire                 fab_wd_sent_valid;
+  wire [          6:0] fab_wd_sent_entry;
 
   // Fabric port to the snoop engine
   wire                 se_snp_in_valid;
@@ -555,6 +562,7 @@ module mcb_bridge #(
       .prx_rsp_out_dbid  (prx_rsp_out_dbid),
       .prx_rsp_out_state (prx_rsp_out_state),
       .prx_rsp_out_err   (prx_rsp_out_err),
+      .prx_rsp_out_entry (prx_rsp_out_entry),
       .trk_dat_out_valid (trk_dat_out_valid),
       .trk_dat_out_ready (trk_dat_out_ready),
       .trk_dat_out_opcode(trk_dat_out_opcode),
@@ -582,6 +590,10 @@ module mcb_bridge #(
       .prx_dat_out_dirty (prx_dat_out_dirty),
       .prx_dat_out_err   (prx_dat_out_err),
       .prx_dat_out_data  (prx_dat_out_data),
+      .fab_ack_sent_valid(fab_ack_sent_valid),
+      .fab_ack_sent_entry(fab_ack_sent_entry),
+      .fab_wd_sent_valid (fab_wd_sent_valid),
+      .fab_wd_sent_entry (fab_wd_sent_entry),
       .fab_err_valid     (fab_err_valid),
       .fab_err_kind      (fab_err_kind),
       .fab_err_addr      (fab_err_addr),
@@ -1003,6 +1015,9 @@ module mcb_bridge #(
       .prx_rsp_out_dbid       (prx_rsp_out_dbid),
       .prx_rsp_out_state      (prx_rsp_out_state),
       .prx_rsp_out_err        (prx_rsp_out_err),
+      .prx_rsp_out_entry      (prx_rsp_out_entry),
+      .fab_ack_sent_valid     (fab_ack_sent_valid),
+      .fab_ack_sent_entry     (fab_ack_sent_entry),
       .prx_dat_out_valid      (prx_dat_out_valid),
       .prx_dat_out_ready      (prx_dat_out_ready),
       .prx_dat_out_opcode     (prx_dat_out_opcode),
@@ -1012,6 +1027,8 @@ module mcb_bridge #(
       .prx_dat_out_dirty      (prx_dat_out_dirty),
       .prx_dat_out_err        (prx_dat_out_err),
       .prx_dat_out_data       (prx_dat_out_data),
+      .fab_wd_sent_valid      (fab_wd_sent_valid),
+      .fab_wd_sent_entry      (fab_wd_sent_entry),
       .prx_rsp_in_valid       (prx_rsp_in_valid),
       .prx_rsp_in_ready       (prx_rsp_in_ready),
       .prx_rsp_in_opcode      (prx_rsp_in_opcode),

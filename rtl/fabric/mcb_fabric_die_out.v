@@ -81,6 +81,7 @@ module mcb_fabric_die_out (
     input  wire [9:0] prx_rsp_out_dbid,
     input  wire [1:0] prx_rsp_out_state,
     input  wire       prx_rsp_out_err,
+    input  wire [6:0] prx_rsp_out_entry,
 
     // DAT out sources
     input  wire         trk_dat_out_valid,
@@ -119,7 +120,13 @@ module mcb_fabric_die_out (
     input  wire [9:0] cmp_rsp_txnid,
     input  wire       cmp_dat_valid,
     output wire       cmp_dat_ready,
-    input  wire [9:0] cmp_dat_txnid
+    input  wire [9:0] cmp_dat_txnid,
+
+    // Proxy messages transferred to the die
+    output reg       fab_ack_sent_valid,
+    output reg [6:0] fab_ack_sent_entry,
+    output reg       fab_wd_sent_valid,
+    output reg [6:0] fab_wd_sent_entry
 );
 
   // Shared include files define more names than one unit uses
@@ -140,6 +147,8 @@ module mcb_fabric_die_out (
   localparam integer REQ_OUT_W = REQ_OP_W + ADDR_W + TXNID_W;
   localparam integer SNP_OUT_W = SNP_OP_W + ADDR_W + TXNID_W;
   localparam integer RSP_W = RSP_OP_W + 2 * TXNID_W + STATE_W + 1;
+  localparam integer ENTRY_W = 7;
+  localparam integer RSP_TAG_W = RSP_W + ENTRY_W;
   localparam integer DAT_W = DAT_OP_W + 2 * TXNID_W + STATE_W + 2 + LINE_W;
   localparam integer OUT_SOURCES = 4;
   localparam integer SOURCE_W = 2;
@@ -179,17 +188,18 @@ module mcb_fabric_die_out (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Merge RSP sources: tracker, snoop engine, proxy, then error completions
+  // Merge RSP sources: tracker, snoop engine, proxy, then error completions. Each message carries
+  // the proxy entry of a CompAck, zero for the others, until it leaves on die_rsp_out.
   wire                   rsp_merge_valid;
   wire                   rsp_merge_ready;
-  wire [      RSP_W-1:0] rsp_merge_data;
+  wire [  RSP_TAG_W-1:0] rsp_merge_data;
   wire [OUT_SOURCES-1:0] rsp_out_source_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The source index is not needed once merged
   mcb_rr_merge #(
       .N    (OUT_SOURCES),
-      .WIDTH(RSP_W),
+      .WIDTH(RSP_TAG_W),
       .SEL_W(SOURCE_W)
   ) u_rsp_out_merge (
       .clk(clk),
@@ -202,21 +212,25 @@ module mcb_fabric_die_out (
         MCB_ERR_DBID,
         MCB_STATE_I,
         1'b1,
+        {ENTRY_W{1'b0}},
         prx_rsp_out_opcode,
         prx_rsp_out_txnid,
         prx_rsp_out_dbid,
         prx_rsp_out_state,
         prx_rsp_out_err,
+        prx_rsp_out_entry,
         se_rsp_out_opcode,
         se_rsp_out_txnid,
         se_rsp_out_dbid,
         se_rsp_out_state,
         se_rsp_out_err,
+        {ENTRY_W{1'b0}},
         trk_rsp_out_opcode,
         trk_rsp_out_txnid,
         trk_rsp_out_dbid,
         trk_rsp_out_state,
-        trk_rsp_out_err
+        trk_rsp_out_err,
+        {ENTRY_W{1'b0}}
       }),
       .out_valid(rsp_merge_valid),
       .out_ready(rsp_merge_ready),
@@ -234,8 +248,9 @@ module mcb_fabric_die_out (
   // skid has room, so it never waits and keeps its 4-cycle answer.
   wire rsp_out_valid_s0 = se_miss_valid || rsp_merge_valid;
   wire rsp_out_ready_s0;
-  wire [RSP_W-1:0] rsp_out_data_s0 = se_miss_valid ?
-      {MCB_DRSP_SNP_RESP, se_miss_txnid, {TXNID_W{1'b0}}, MCB_STATE_I, 1'b0} : rsp_merge_data;
+  wire [RSP_TAG_W-1:0] rsp_out_data_s0 = se_miss_valid ?
+      {MCB_DRSP_SNP_RESP, se_miss_txnid, {TXNID_W{1'b0}}, MCB_STATE_I, 1'b0, {ENTRY_W{1'b0}}} :
+      rsp_merge_data;
 
   // Deny the miss path while a merged message waits at the skid. It was shown to the skid
   // without being taken, so it must stay at the skid input until the skid takes it.
@@ -269,9 +284,11 @@ module mcb_fabric_die_out (
     end
   end
 
+  wire [ENTRY_W-1:0] rsp_out_entry;
+
   /* verilator lint_off PINCONNECTEMPTY */
   mcb_skid #(
-      .WIDTH(RSP_W)
+      .WIDTH(RSP_TAG_W)
   ) u_rsp_out_skid (
       .clk(clk),
       .rst_n(rst_n),
@@ -282,7 +299,12 @@ module mcb_fabric_die_out (
       .out_valid(die_rsp_out_valid),
       .out_ready(die_rsp_out_ready),
       .out_data({
-        die_rsp_out_opcode, die_rsp_out_txnid, die_rsp_out_dbid, die_rsp_out_state, die_rsp_out_err
+        die_rsp_out_opcode,
+        die_rsp_out_txnid,
+        die_rsp_out_dbid,
+        die_rsp_out_state,
+        die_rsp_out_err,
+        rsp_out_entry
       }),
       .out_next_data()
   );
@@ -397,5 +419,23 @@ module mcb_fabric_die_out (
       .out_next_data()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Report each CompAck and WriteData transferred to the die, with its proxy entry. Only the proxy
+  // sends these two opcodes, and a WriteData txnid is its entry, 128 up for a victim.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_ack_sent_valid <= 1'b0;
+      fab_ack_sent_entry <= {ENTRY_W{1'b0}};
+      fab_wd_sent_valid  <= 1'b0;
+      fab_wd_sent_entry  <= {ENTRY_W{1'b0}};
+    end else begin
+      fab_ack_sent_valid <= die_rsp_out_valid && die_rsp_out_ready &&
+          (die_rsp_out_opcode == MCB_DRSP_COMP_ACK);
+      fab_ack_sent_entry <= rsp_out_entry;
+      fab_wd_sent_valid  <= die_dat_out_valid && die_dat_out_ready &&
+          (die_dat_out_opcode == MCB_DDAT_WRITE_DATA);
+      fab_wd_sent_entry <= die_dat_out_txnid[ENTRY_W-1:0];
+    end
+  end
 
 endmodule

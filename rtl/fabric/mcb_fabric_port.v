@@ -184,6 +184,7 @@ module mcb_fabric_port #(
     input  wire [9:0] prx_rsp_out_dbid,
     input  wire [1:0] prx_rsp_out_state,
     input  wire       prx_rsp_out_err,
+    input  wire [6:0] prx_rsp_out_entry,
 
     // DAT out sources
     input  wire         trk_dat_out_valid,
@@ -215,6 +216,12 @@ module mcb_fabric_port #(
     input  wire         prx_dat_out_dirty,
     input  wire         prx_dat_out_err,
     input  wire [511:0] prx_dat_out_data,
+
+    // Proxy messages transferred to the die
+    output wire       fab_ack_sent_valid,
+    output wire [6:0] fab_ack_sent_entry,
+    output wire       fab_wd_sent_valid,
+    output wire [6:0] fab_wd_sent_entry,
 
     // Error reports
     output wire        fab_err_valid,
@@ -395,6 +402,7 @@ module mcb_fabric_port #(
       .prx_rsp_out_dbid  (prx_rsp_out_dbid),
       .prx_rsp_out_state (prx_rsp_out_state),
       .prx_rsp_out_err   (prx_rsp_out_err),
+      .prx_rsp_out_entry (prx_rsp_out_entry),
       .trk_dat_out_valid (trk_dat_out_valid),
       .trk_dat_out_ready (trk_dat_out_ready),
       .trk_dat_out_opcode(trk_dat_out_opcode),
@@ -427,7 +435,11 @@ module mcb_fabric_port #(
       .cmp_rsp_txnid     (cmp_rsp_txnid),
       .cmp_dat_valid     (cmp_dat_valid),
       .cmp_dat_ready     (cmp_dat_ready),
-      .cmp_dat_txnid     (cmp_dat_txnid)
+      .cmp_dat_txnid     (cmp_dat_txnid),
+      .fab_ack_sent_valid(fab_ack_sent_valid),
+      .fab_ack_sent_entry(fab_ack_sent_entry),
+      .fab_wd_sent_valid (fab_wd_sent_valid),
+      .fab_wd_sent_entry (fab_wd_sent_entry)
   );
 
 endmodule

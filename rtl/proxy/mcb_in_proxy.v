@@ -47,6 +47,7 @@ module mcb_in_proxy #(
     output wire [                    9:0] prx_rsp_out_dbid,
     output wire [                    1:0] prx_rsp_out_state,
     output wire                           prx_rsp_out_err,
+    output wire [                    6:0] prx_rsp_out_entry,
     output wire                           prx_dat_out_valid,
     input  wire                           prx_dat_out_ready,
     output wire [                    1:0] prx_dat_out_opcode,
@@ -56,6 +57,11 @@ module mcb_in_proxy #(
     output wire                           prx_dat_out_dirty,
     output wire                           prx_dat_out_err,
     output wire [                  511:0] prx_dat_out_data,
+    // CompAck and WriteData transferred to the die
+    input  wire                           fab_ack_sent_valid,
+    input  wire [                    6:0] fab_ack_sent_entry,
+    input  wire                           fab_wd_sent_valid,
+    input  wire [                    6:0] fab_wd_sent_entry,
     input  wire                           prx_rsp_in_valid,
     output wire                           prx_rsp_in_ready,
     input  wire [                    1:0] prx_rsp_in_opcode,
@@ -266,8 +272,8 @@ module mcb_in_proxy #(
   wire [             IndexW-1:0] flt_load_index;
   wire                           se_load;
   wire [             IndexW-1:0] se_load_index;
-  wire                           rsp_load;
-  wire [             IndexW-1:0] rsp_load_index;
+  wire                           rsp_take;
+  wire [             IndexW-1:0] rsp_take_index;
   wire                           ack_load;
   wire [             IndexW-1:0] ack_load_index;
   wire                           wd_valid;
@@ -500,10 +506,14 @@ module mcb_in_proxy #(
       .flt_load_index         (flt_load_index),
       .se_load                (se_load),
       .se_load_index          (se_load_index),
-      .rsp_load               (rsp_load),
-      .rsp_load_index         (rsp_load_index),
+      .rsp_take               (rsp_take),
+      .rsp_take_index         (rsp_take_index),
       .ack_load               (ack_load),
       .ack_load_index         (ack_load_index),
+      .ack_sent_valid         (fab_ack_sent_valid),
+      .ack_sent_index         (fab_ack_sent_entry[IndexW-1:0]),
+      .wd_sent_valid          (fab_wd_sent_valid),
+      .wd_sent_index          (fab_wd_sent_entry[IndexW-1:0]),
       .wd_take                (wd_take),
       .held_take              (held_take),
       .flt_rsp_valid          (flt_rsp_valid),
@@ -716,8 +726,8 @@ module mcb_in_proxy #(
       .flt_load_index       (flt_load_index),
       .se_load              (se_load),
       .se_load_index        (se_load_index),
-      .rsp_load             (rsp_load),
-      .rsp_load_index       (rsp_load_index),
+      .rsp_take             (rsp_take),
+      .rsp_take_index       (rsp_take_index),
       .ack_load             (ack_load),
       .ack_load_index       (ack_load_index),
       .prx_req_out_valid    (prx_req_out_valid),
@@ -732,6 +742,7 @@ module mcb_in_proxy #(
       .prx_rsp_out_dbid     (prx_rsp_out_dbid),
       .prx_rsp_out_state    (prx_rsp_out_state),
       .prx_rsp_out_err      (prx_rsp_out_err),
+      .prx_rsp_out_entry    (prx_rsp_out_entry),
       .flt_req_valid        (flt_req_valid),
       .flt_req_ready        (flt_req_ready),
       .flt_req_op           (flt_req_op),

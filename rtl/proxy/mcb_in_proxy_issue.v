@@ -63,8 +63,8 @@ module mcb_in_proxy_issue #(
     output wire [   $clog2(ENTRIES)-1:0] flt_load_index,
     output wire                          se_load,
     output wire [   $clog2(ENTRIES)-1:0] se_load_index,
-    output wire                          rsp_load,
-    output wire [   $clog2(ENTRIES)-1:0] rsp_load_index,
+    output wire                          rsp_take,
+    output wire [   $clog2(ENTRIES)-1:0] rsp_take_index,
     output wire                          ack_load,
     output wire [   $clog2(ENTRIES)-1:0] ack_load_index,
     // Outputs
@@ -81,6 +81,7 @@ module mcb_in_proxy_issue #(
     output wire [                   9:0] prx_rsp_out_dbid,
     output wire [                   1:0] prx_rsp_out_state,
     output wire                          prx_rsp_out_err,
+    output reg  [                   6:0] prx_rsp_out_entry,
     output reg                           flt_req_valid,
     input  wire                          flt_req_ready,
     output reg  [                   1:0] flt_req_op,
@@ -165,6 +166,7 @@ module mcb_in_proxy_issue #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           9:0] flt_tag_wide;
   wire [           9:0] se_entry_wide;
+  wire [           9:0] ack_entry_wide;
   wire [           9:0] offer_tag_wide;
   wire [           9:0] lookup_tag_wide;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -408,21 +410,26 @@ module mcb_in_proxy_issue #(
   // Lookups carry the entry plus 128, so their answers are told apart from the entry's own
   assign lookup_tag_wide = entry_txnid(1'b1, lookup_index);
 
-  // Comp to requesters
+  // Comp to requesters. The header is read from the entry when the pick is taken, so a request
+  // stays set until then and the entry is not freed before.
+  /* verilator lint_off PINCONNECTEMPTY */
   mcb_rr_pick #(
       .N(ENTRIES)
   ) u_rsp_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (rsp_request),
-      .take      (rsp_valid && rsp_advance),
-      .load      (rsp_load),
-      .load_index(rsp_load_index),
+      .take      (rsp_take),
+      .load      (),
+      .load_index(),
       .pick_valid(rsp_valid),
       .pick_index(rsp_index)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign rsp_advance = !ltx_rsp_valid || ltx_rsp_ready;
+  assign rsp_take = rsp_valid && rsp_advance;
+  assign rsp_take_index = rsp_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,17 +472,23 @@ module mcb_in_proxy_issue #(
 
   assign ack_advance = !prx_rsp_out_valid || prx_rsp_out_ready;
 
+  // Read the home's dbid at the take. The entry keeps it until its CompAck has left on
+  // die_rsp_out, and the entry number travels with the CompAck to report that.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prx_rsp_out_valid <= 1'b0;
       prx_rsp_out_txnid <= 10'd0;
+      prx_rsp_out_entry <= 7'd0;
     end else if (ack_advance) begin
       prx_rsp_out_valid <= ack_valid;
       if (ack_valid) begin
         prx_rsp_out_txnid <= dbid_of[ack_index];
+        prx_rsp_out_entry <= ack_entry_wide[6:0];
       end
     end
   end
+
+  assign ack_entry_wide = entry_txnid(1'b0, ack_index);
 
   assign prx_rsp_out_opcode = MCB_DRSP_COMP_ACK;
   assign prx_rsp_out_dbid = 10'd0;

@@ -31,10 +31,15 @@ module mcb_in_proxy_state #(
     input  wire [$clog2(ENTRIES)-1:0] flt_load_index,
     input  wire                       se_load,
     input  wire [$clog2(ENTRIES)-1:0] se_load_index,
-    input  wire                       rsp_load,
-    input  wire [$clog2(ENTRIES)-1:0] rsp_load_index,
+    input  wire                       rsp_take,
+    input  wire [$clog2(ENTRIES)-1:0] rsp_take_index,
     input  wire                       ack_load,
     input  wire [$clog2(ENTRIES)-1:0] ack_load_index,
+    // CompAck and WriteData transferred to the die
+    input  wire                       ack_sent_valid,
+    input  wire [$clog2(ENTRIES)-1:0] ack_sent_index,
+    input  wire                       wd_sent_valid,
+    input  wire [$clog2(ENTRIES)-1:0] wd_sent_index,
     input  wire                       wd_take,
     input  wire                       held_take,
     // Filter answers
@@ -176,6 +181,7 @@ module mcb_in_proxy_state #(
   reg     [  ENTRIES-1:0] ent_data_sent_q;
   reg     [  ENTRIES-1:0] ent_flt_out_q;
   reg     [  ENTRIES-1:0] ent_rsp_sent_q;
+  reg     [  ENTRIES-1:0] ent_wd_out_q;
   reg     [  ENTRIES-1:0] ent_freeing_q;
   reg     [  ENTRIES-1:0] ent_deciding_q;
   reg     [2*ENTRIES-1:0] wd_flag_q;
@@ -231,7 +237,7 @@ module mcb_in_proxy_state #(
       ent_wb[i] = (ent_op[3*i+:3] == MCB_LOP_WRITE_BACK[2:0]);
       ent_evict[i] = (ent_op[3*i+:3] == MCB_LOP_EVICT[2:0]);
       ent_waiting[i] = ent_valid_q[i] && !ent_active_q[i] && !ent_taken_q[i] && !ent_bad_q[i];
-      ent_finished[i] = ent_valid_q[i] && !ent_freeing_q[i] && (ent_bad_q[i] ||
+      ent_finished[i] = ent_valid_q[i] && !ent_freeing_q[i] && !ent_wd_out_q[i] && (ent_bad_q[i] ||
           (ent_read[i] && ent_decided_q[i] && ent_ack_sent_q[i] && ent_data_sent_q[i] &&
           ent_released_q[i] && !ent_victim_wb_q[i] && !ent_backinv_q[i]) ||
           ((ent_wb[i] || ent_evict[i]) && ent_rsp_sent_q[i] && !ent_flt_out_q[i] &&
@@ -370,6 +376,7 @@ module mcb_in_proxy_state #(
       ent_checked_q     <= {ENTRIES{1'b0}};
       ent_flt_out_q     <= {ENTRIES{1'b0}};
       ent_rsp_sent_q    <= {ENTRIES{1'b0}};
+      ent_wd_out_q      <= {ENTRIES{1'b0}};
       ent_freeing_q     <= {ENTRIES{1'b0}};
       ent_err_q         <= {ENTRIES{1'b0}};
       req_flag_q        <= {2 * ENTRIES{1'b0}};
@@ -392,8 +399,8 @@ module mcb_in_proxy_state #(
       if (se_load) begin
         se_flag_q[se_load_index] <= 1'b0;
       end
-      if (rsp_load) begin
-        rsp_flag_q[rsp_load_index] <= 1'b0;
+      if (rsp_take) begin
+        rsp_flag_q[rsp_take_index] <= 1'b0;
       end
       if (ack_load) begin
         ack_flag_q[ack_load_index] <= 1'b0;
@@ -481,6 +488,15 @@ module mcb_in_proxy_state #(
         wd_flag_q[req_fire_index] <= 1'b1;
       end
 
+      // Hold the entry until its WriteData has left on die_dat_out, because the home may send
+      // the WriteBack's Comp before it takes the data
+      if (wd_sent_valid) begin
+        ent_wd_out_q[wd_sent_index] <= 1'b0;
+      end
+      if (req_fire_wd) begin
+        ent_wd_out_q[req_fire_index[IndexW-1:0]] <= 1'b1;
+      end
+
       // Filter answers
       if (flt_answer) begin
         ent_flt_out_q[flt_entry] <= 1'b0;
@@ -565,8 +581,9 @@ module mcb_in_proxy_state #(
       if (held_take) begin
         ent_data_sent_q[held_index] <= 1'b1;
       end
-      if (ack_load) begin
-        ent_ack_sent_q[ack_load_index] <= 1'b1;
+      // Hold the entry, its ID and its dbid until the CompAck has left on die_rsp_out
+      if (ack_sent_valid) begin
+        ent_ack_sent_q[ack_sent_index] <= 1'b1;
       end
       if (mark_valid) begin
         ent_released_q[mark_index] <= 1'b1;
@@ -592,8 +609,8 @@ module mcb_in_proxy_state #(
       end
 
       // Comp to the requester
-      if (rsp_load) begin
-        ent_rsp_sent_q[rsp_load_index] <= 1'b1;
+      if (rsp_take) begin
+        ent_rsp_sent_q[rsp_take_index] <= 1'b1;
       end
 
       // Remote phase (4S): snoops after the decision, then a home phase or a grant without one
@@ -618,8 +635,8 @@ module mcb_in_proxy_state #(
             held_flag_q[done_entry] <= 1'b1;
           end
         end
-        if (rsp_load && ent_read[rsp_load_index]) begin
-          ent_data_sent_q[rsp_load_index] <= 1'b1;
+        if (rsp_take && ent_read[rsp_take_index]) begin
+          ent_data_sent_q[rsp_take_index] <= 1'b1;
         end
       end
 
