@@ -18,6 +18,7 @@ module mcb_in_proxy_sva #(
     input logic         prx_rsp_out_valid,
     input logic         prx_rsp_out_ready,
     input logic [  9:0] prx_rsp_out_txnid,
+    input logic [  6:0] prx_rsp_out_entry,
     input logic         prx_dat_out_valid,
     input logic         prx_dat_out_ready,
     input logic [  9:0] prx_dat_out_txnid,
@@ -80,6 +81,15 @@ module mcb_in_proxy_sva #(
     input logic [$clog2(ENTRIES)-1:0] entry_retire_index,
     input logic                       ack_load,
     input logic [$clog2(ENTRIES)-1:0] ack_load_index,
+    input logic [        ENTRIES-1:0] ent_ack_sent,
+    input logic [        ENTRIES-1:0] ent_wd_out,
+    input logic                       ack_sent_valid,
+    input logic [$clog2(ENTRIES)-1:0] ack_sent_index,
+    input logic                       wd_sent_valid,
+    input logic [$clog2(ENTRIES)-1:0] wd_sent_index,
+    input logic                       rsp_held,
+    input logic [$clog2(ENTRIES)-1:0] rsp_held_index,
+    input logic [        ENTRIES-1:0] rsp_flag,
 
     // Grant table
     input logic [GRANT_ENTRIES-1:0] grant_valid,
@@ -109,7 +119,7 @@ module mcb_in_proxy_sva #(
   a_rsp_out_held :
   assert property (@(posedge clk) disable iff (!checking)
       prx_rsp_out_valid && !prx_rsp_out_ready |=> prx_rsp_out_valid && $stable(
-      prx_rsp_out_txnid
+      {prx_rsp_out_txnid, prx_rsp_out_entry}
   ));
   a_dat_out_held :
   assert property (@(posedge clk) disable iff (!checking)
@@ -188,6 +198,31 @@ module mcb_in_proxy_sva #(
   assert property (@(posedge clk) disable iff (!checking)
       ack_load |-> ent_read[ack_load_index] && ent_decided[ack_load_index] &&
       ent_granted[ack_load_index] && ent_alloc_done[ack_load_index]);
+
+  // An entry keeps its grant from the CompAck's take until the CompAck has left on die_rsp_out
+  wire [$clog2(ENTRIES)-1:0] ack_out_index = prx_rsp_out_entry[$clog2(ENTRIES)-1:0];
+
+  a_ack_out_entry_held :
+  assert property (@(posedge clk) disable iff (!checking)
+      prx_rsp_out_valid |-> (int'(prx_rsp_out_entry) < ENTRIES) && ent_valid[ack_out_index] &&
+      ent_read[ack_out_index] && ent_granted[ack_out_index] && !ent_ack_sent[ack_out_index]);
+  a_ack_sent_owed :
+  assert property (@(posedge clk) disable iff (!checking)
+      ack_sent_valid |-> ent_valid[ack_sent_index] && ent_read[ack_sent_index] &&
+      ent_granted[ack_sent_index] && !ent_ack_sent[ack_sent_index]);
+
+  // An entry whose WriteData has not left on die_dat_out is not freed
+  a_wd_sent_owed :
+  assert property (@(posedge clk) disable iff (!checking)
+      wd_sent_valid |-> ent_valid[wd_sent_index] && ent_wd_out[wd_sent_index]);
+  a_free_after_wd :
+  assert property (@(posedge clk) disable iff (!checking)
+      entry_retire |-> !ent_wd_out[entry_retire_index]);
+
+  // The Comp pick keeps its request until taken, so it never holds a stale entry
+  a_rsp_pick_live :
+  assert property (@(posedge clk) disable iff (!checking)
+      rsp_held |-> rsp_flag[rsp_held_index] && ent_valid[rsp_held_index]);
 
   // The grant is recorded before the CompData leaves
   wire [9:0] dat_dbid = ltx_dat_hdr[33:24];
@@ -319,6 +354,7 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .prx_rsp_out_valid (prx_rsp_out_valid),
     .prx_rsp_out_ready (prx_rsp_out_ready),
     .prx_rsp_out_txnid (prx_rsp_out_txnid),
+    .prx_rsp_out_entry (prx_rsp_out_entry),
     .prx_dat_out_valid (prx_dat_out_valid),
     .prx_dat_out_ready (prx_dat_out_ready),
     .prx_dat_out_txnid (prx_dat_out_txnid),
@@ -377,6 +413,15 @@ bind mcb_in_proxy mcb_in_proxy_sva #(
     .entry_retire_index(free_index),
     .ack_load          (ack_load),
     .ack_load_index    (ack_load_index),
+    .ent_ack_sent      (u_state.ent_ack_sent_q),
+    .ent_wd_out        (u_state.ent_wd_out_q),
+    .ack_sent_valid    (fab_ack_sent_valid),
+    .ack_sent_index    (fab_ack_sent_entry[IndexW-1:0]),
+    .wd_sent_valid     (fab_wd_sent_valid),
+    .wd_sent_index     (fab_wd_sent_entry[IndexW-1:0]),
+    .rsp_held          (u_issue.rsp_valid),
+    .rsp_held_index    (u_issue.rsp_index),
+    .rsp_flag          (rsp_flag_q),
     .grant_valid       (grant_valid),
     .grant_reserve     (s1_activate && s1_read),
     .grant_available   (grant_available),
