@@ -6,96 +6,115 @@ module mcb_snoop_engine_sva #(
     parameter integer RESERVED = 8,
     parameter integer TAKE_DEPTH = 4
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        se_rsp_out_valid,
-    input logic                        se_rsp_out_ready,
-    input logic [                24:0] se_rsp_out_payload,
-    input logic                        se_dat_out_valid,
-    input logic                        se_dat_out_ready,
-    input logic [               537:0] se_dat_out_payload,
-    input logic                        ltx_snp_valid,
-    input logic                        ltx_snp_ready,
-    input logic [               129:0] ltx_snp_payload,
-    input logic [                 1:0] ltx_snp_link,
-    input logic                        se_up_valid,
-    input logic                        se_up_ready,
-    input logic [                47:0] se_up_addr,
-    input logic [       NUM_LINKS-1:0] se_up_clear_mask,
-    input logic                        proxy_fire,
-    input logic [ $clog2(ENTRIES)-1:0] snp_idx,
-    input logic                        se_snp_in_valid,
-    input logic                        se_snp_in_ready,
-    input logic                        fast_s3,
-    input logic                        line_busy,
-    input logic                        prx_cam_wb_home,
-    input logic                        take_pass,
-    input logic [       NUM_LINKS-1:0] take_senders,
-    input logic                        flt_lk_hit,
-    input logic [       NUM_LINKS-1:0] flt_lk_presence,
-    input logic [       ENTRIES*4-1:0] ent_state,
-    input logic [         ENTRIES-1:0] ent_local,
-    input logic [   $clog2(ENTRIES):0] local_count_q,
-    input logic [$clog2(TAKE_DEPTH):0] take_count_q,
-    input logic                        take_push,
-    input logic                        take_pop,
-    input logic                        se_done_valid,
-    input logic                        fb_local,
-    input logic                        local_fire,
-    input logic [ $clog2(ENTRIES)-1:0] free_pick_idx,
-    input logic                        s3_valid_q,
-    input logic                        s3_local_q,
-    input logic [ $clog2(ENTRIES)-1:0] s3_idx_q,
-    input logic [      ENTRIES*42-1:0] ent_line,
-    input logic                        snp_back_inv,
-    input logic [                41:0] snp_line,
-    input logic                        flt_lk_pause,
-    input logic                        fab_rsp_pause,
-    input logic                        se_miss_valid,
-    input logic                        fab_miss_room,
-    input logic                        se_lk_valid,
-    input logic                        pause_q,
-    input logic                        retry_pick_valid,
-    input logic                        retry_fire,
-    input logic [ $clog2(ENTRIES)-1:0] retry_pick_idx,
-    input logic [                41:0] retry_line_q,
-    input logic [         ENTRIES-1:0] ent_wake,
-    input logic [                 3:0] dec_state,
-    input logic [                 2:0] dec_hold_kind,
-    input logic                        prx_busy_end_valid,
-    input logic [                41:0] prx_busy_end_line,
-    input logic                        prx_release_valid,
-    input logic [                41:0] prx_release_line,
-    input logic                        take_grant_other,
-    input logic                        se_local_done_valid,
-    input logic [                41:0] se_local_done_line,
-    input logic                        retire_pick_valid,
-    input logic [ $clog2(ENTRIES)-1:0] retire_pick_idx,
-    input logic [       NUM_LINKS-1:0] link_down,
-    input logic                        lrx_rsp_valid,
-    input logic [ $clog2(ENTRIES)-1:0] lrx_rsp_idx,
-    input logic [                 1:0] lrx_rsp_link,
-    input logic                        lrx_dat_fire,
-    input logic [ $clog2(ENTRIES)-1:0] lrx_dat_idx,
-    input logic [                 1:0] lrx_dat_link,
-    input logic                        se_rsp_out_err,
-    input logic [ $clog2(ENTRIES)-1:0] rsp_out_idx,
-    input logic                        se_dat_out_err,
-    input logic [ $clog2(ENTRIES)-1:0] dat_out_idx,
-    input logic                        snd_load,
-    input logic [       NUM_LINKS-1:0] snd_bit,
-    input logic [                 1:0] cfg_socket_id,
-    input logic                        snp_fwd,
-    input logic [ $clog2(ENTRIES)-1:0] done_idx,
-    input logic                        se_done_fwd_sent,
-    input logic [                 1:0] se_done_fwd_socket,
-    input logic                        se_done_dirty,
-    input logic                        se_done_data_valid
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         se_rsp_out_valid,
+    input logic                         se_rsp_out_ready,
+    input logic [                 24:0] se_rsp_out_payload,
+    input logic                         se_dat_out_valid,
+    input logic                         se_dat_out_ready,
+    input logic [                537:0] se_dat_out_payload,
+    input logic                         ltx_snp_valid,
+    input logic                         ltx_snp_ready,
+    input logic [                129:0] ltx_snp_payload,
+    input logic [                  1:0] ltx_snp_link,
+    input logic                         se_up_valid,
+    input logic                         se_up_ready,
+    input logic [                 47:0] se_up_addr,
+    input logic [        NUM_LINKS-1:0] se_up_clear_mask,
+    input logic                         proxy_fire,
+    input logic [  $clog2(ENTRIES)-1:0] snp_idx,
+    input logic                         se_snp_in_valid,
+    input logic                         se_snp_in_ready,
+    input logic                         fast_s3,
+    input logic                         line_busy,
+    input logic                         prx_cam_wb_home,
+    input logic                         take_pass,
+    input logic [        NUM_LINKS-1:0] take_senders,
+    input logic                         flt_lk_hit,
+    input logic [        NUM_LINKS-1:0] flt_lk_presence,
+    input logic [        ENTRIES*4-1:0] ent_state,
+    input logic [          ENTRIES-1:0] ent_local,
+    input logic [    $clog2(ENTRIES):0] local_count_q,
+    input logic [ $clog2(TAKE_DEPTH):0] take_count_q,
+    input logic                         take_push,
+    input logic                         take_pop,
+    input logic                         se_done_valid,
+    input logic                         fb_local,
+    input logic                         local_fire,
+    input logic [  $clog2(ENTRIES)-1:0] free_pick_idx,
+    input logic                         s3_valid_q,
+    input logic                         s3_local_q,
+    input logic [  $clog2(ENTRIES)-1:0] s3_idx_q,
+    input logic [       ENTRIES*42-1:0] ent_line,
+    input logic                         snp_back_inv,
+    input logic [                 41:0] snp_line,
+    input logic                         flt_lk_pause,
+    input logic                         fab_rsp_pause,
+    input logic                         se_miss_valid,
+    input logic                         fab_miss_room,
+    input logic                         se_lk_valid,
+    input logic                         pause_q,
+    input logic                         retry_pick_valid,
+    input logic                         retry_fire,
+    input logic [  $clog2(ENTRIES)-1:0] retry_pick_idx,
+    input logic [                 41:0] retry_line_q,
+    input logic [          ENTRIES-1:0] ent_wake,
+    input logic [                  3:0] dec_state,
+    input logic [                  2:0] dec_hold_kind,
+    input logic                         prx_busy_end_valid,
+    input logic [                 41:0] prx_busy_end_line,
+    input logic                         prx_release_valid,
+    input logic [                 41:0] prx_release_line,
+    input logic                         take_grant_other,
+    input logic                         se_local_done_valid,
+    input logic [                 41:0] se_local_done_line,
+    input logic                         retire_pick_valid,
+    input logic [  $clog2(ENTRIES)-1:0] retire_pick_idx,
+    input logic [        NUM_LINKS-1:0] link_down,
+    input logic                         lrx_rsp_valid,
+    input logic [  $clog2(ENTRIES)-1:0] lrx_rsp_idx,
+    input logic [                  1:0] lrx_rsp_link,
+    input logic                         lrx_dat_fire,
+    input logic [  $clog2(ENTRIES)-1:0] lrx_dat_idx,
+    input logic [                  1:0] lrx_dat_link,
+    input logic                         se_rsp_out_err,
+    input logic [  $clog2(ENTRIES)-1:0] rsp_out_idx,
+    input logic                         se_dat_out_err,
+    input logic [  $clog2(ENTRIES)-1:0] dat_out_idx,
+    input logic                         snd_load,
+    input logic [        NUM_LINKS-1:0] snd_bit,
+    input logic [                  1:0] cfg_socket_id,
+    input logic                         snp_fwd,
+    input logic [  $clog2(ENTRIES)-1:0] done_idx,
+    input logic                         se_done_fwd_sent,
+    input logic [                  1:0] se_done_fwd_socket,
+    input logic                         se_done_dirty,
+    input logic                         se_done_data_valid,
+    input logic [ENTRIES*NUM_LINKS-1:0] ent_targets,
+    input logic [ENTRIES*NUM_LINKS-1:0] ent_send_left,
+    input logic [ENTRIES*NUM_LINKS-1:0] ent_fwd_from,
+    input logic [  $clog2(ENTRIES)-1:0] send_pick_idx,
+    input logic                         upd_load,
+    input logic [  $clog2(ENTRIES)-1:0] upd_pick_idx,
+    input logic                         rsp_load,
+    input logic [  $clog2(ENTRIES)-1:0] rsp_pick_idx,
+    input logic                         fin_load,
+    input logic [  $clog2(ENTRIES)-1:0] fin_pick_idx,
+    input logic [  $clog2(ENTRIES)-1:0] up_idx_q
 );
 
   localparam int LocalMax = ENTRIES - RESERVED;
   localparam logic [3:0] StFree = 4'd0;
   localparam logic [3:0] StHold = 4'd2;
+  localparam logic [3:0] StOut = 4'd4;
+  localparam logic [3:0] StUpdate = 4'd5;
+  localparam logic [3:0] StUpdBusy = 4'd6;
+  localparam logic [3:0] StAnsRsp = 4'd7;
+  localparam logic [3:0] StAnsDat = 4'd8;
+  localparam logic [3:0] StDone = 4'd9;
+  localparam logic [3:0] StSending = 4'd10;
+  localparam logic [3:0] StRetire = 4'd11;
   localparam logic [2:0] HoldBusy = 3'd0;
   localparam logic [2:0] HoldTake = 3'd4;
   localparam logic [2:0] HoldWrite = 3'd5;
@@ -381,6 +400,63 @@ module mcb_snoop_engine_sva #(
   a_down_no_send :
   assert property (@(posedge clk) disable iff (!rst_n) seen && snd_load |-> (snd_bit & down_seen_q) == '0);
 
+  // A snoop is loaded for exactly one link, which its entry still has to snoop
+  a_send_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && snd_load |-> $onehot(snd_bit) &&
+      (snd_bit & ~ent_targets[send_pick_idx*NUM_LINKS+:NUM_LINKS]) == '0 &&
+      (snd_bit & ~ent_send_left[send_pick_idx*NUM_LINKS+:NUM_LINKS]) == '0);
+
+  // Every pick is loaded only while its entry still asks for it
+  a_send_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && snd_load |-> ent_state[send_pick_idx*4+:4] == StOut &&
+      ent_send_left[send_pick_idx*NUM_LINKS+:NUM_LINKS] != '0);
+  a_free_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && (local_fire || proxy_fire) |-> ent_state[free_pick_idx*4+:4] == StFree);
+  a_retry_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && retry_fire |-> ent_state[retry_pick_idx*4+:4] == StHold && ent_wake[retry_pick_idx]);
+  a_upd_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && upd_load |-> ent_state[upd_pick_idx*4+:4] == StUpdate);
+  a_rsp_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && rsp_load |-> ent_state[rsp_pick_idx*4+:4] == StAnsRsp);
+  a_fin_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && fin_load |-> ent_state[fin_pick_idx*4+:4] inside {StAnsDat, StDone});
+  a_retire_pick_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && retire_pick_valid |-> ent_state[retire_pick_idx*4+:4] == StRetire);
+
+  // An entry stays in the table while its message waits in an output register. A snoop for a
+  // lost socket is dropped by its link, so its entry may finish first.
+  a_snp_out_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && ltx_snp_valid && (down_seen_q & snp_link_bit) == '0 |->
+      ent_state[snp_idx*4+:4] == StOut &&
+      (ent_targets[snp_idx*NUM_LINKS+:NUM_LINKS] & snp_link_bit) != '0);
+  a_up_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_up_valid |-> ent_state[up_idx_q*4+:4] == StUpdBusy);
+  a_rsp_out_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_rsp_out_valid |-> ent_state[rsp_out_idx*4+:4] == StSending);
+  a_dat_out_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_dat_out_valid |-> ent_state[dat_out_idx*4+:4] == StSending);
+  a_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_done_valid |-> ent_state[done_idx*4+:4] == StSending);
+
+  // The forwarder's socket is decoded from one link only
+  a_done_fwd_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen && se_done_valid && se_done_fwd_sent |->
+      $onehot(ent_fwd_from[done_idx*NUM_LINKS+:NUM_LINKS]));
+
   // The registered retry line is the held pick's line
   a_retry_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -501,5 +577,16 @@ bind mcb_snoop_engine mcb_snoop_engine_sva #(
     .se_done_fwd_sent(se_done_fwd_sent),
     .se_done_fwd_socket(se_done_fwd_socket),
     .se_done_dirty(se_done_dirty),
-    .se_done_data_valid(se_done_data_valid)
+    .se_done_data_valid(se_done_data_valid),
+    .ent_targets(ent_targets),
+    .ent_send_left(ent_send_left),
+    .ent_fwd_from(ent_fwd_from),
+    .send_pick_idx(send_pick_idx),
+    .upd_load(upd_load),
+    .upd_pick_idx(upd_pick_idx),
+    .rsp_load(rsp_load),
+    .rsp_pick_idx(rsp_pick_idx),
+    .fin_load(fin_load),
+    .fin_pick_idx(fin_pick_idx),
+    .up_idx_q(up_idx_q)
 );

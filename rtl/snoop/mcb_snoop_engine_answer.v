@@ -223,7 +223,10 @@ module mcb_snoop_engine_answer #(
   reg [127:0] snd_hdr_q;
   reg [LinkW-1:0] snd_link_q;
 
-  assign snd_load = send_pick_valid && (!snd_valid_q || ltx_snp_ready);
+  // A held pick whose last target link went DOWN after the pick has nothing left to send, so it
+  // is not loaded and the pick is refilled in the same cycle
+  wire snd_live = send_vec[send_pick_idx];
+  assign snd_load = send_pick_valid && snd_live && (!snd_valid_q || ltx_snp_ready);
   wire [PW-1:0] snd_left = ent_send_left[send_pick_idx*PW+:PW];
   assign snd_bit = lowest_bit(snd_left);
   wire snd_last = ((snd_left & ~snd_bit) == {PW{1'b0}});
@@ -513,7 +516,8 @@ module mcb_snoop_engine_answer #(
   // Every pick is registered, so the load outputs are not needed
   /* verilator lint_off PINCONNECTEMPTY */
   mcb_rr_pick #(
-      .N(ENTRIES)
+      .N      (ENTRIES),
+      .RECHECK(1)
   ) u_send_pick (
       .clk       (clk),
       .rst_n     (rst_n),
