@@ -673,6 +673,13 @@ without forwarding. An entry frees, and its SNP credit returns, when its
 answer leaves. If a link goes DOWN, the tracker completes every entry that
 needs it with ``err`` = 1.
 
+A snoop that is answered from the line buffer, or waits for the WriteData beat
+first, marks its WriteBack's entry in ``ent_buffer_wait`` from its ``s2``
+decision until the buffer read, or until a given beat sends it to the I answer.
+A link-down can complete such a WriteBack and retire its entry before the read,
+so the free pick leaves a marked entry out, as it does a read held after a
+link-down, and no new WriteBack can overwrite the line before it is read.
+
 A WriteBack's ``ent_answered_q`` flag is set by a line buffer read, by the
 home's Comp, by a WriteData beat with ``dirty`` = 0 (``wd_given``) and by a
 die SnpRespData for the line. The die answer's line is registered with the answer

@@ -1411,7 +1411,9 @@ The tracker holds a WriteBack or Evict from the cycle it takes the request
 to the end of the cycle after the die takes its Comp on ``die_rsp_out``. The
 entry is not released when the home's Comp arrives, because until the die has
 its Comp it can still answer a snoop of the line with the WriteBack's data
-(mesh rule 6).
+(mesh rule 6). A link-down can complete a WriteBack while a snoop still waits
+to be answered from its writeback buffer. Its tracker entry is then not reused
+until that answer has read the buffer.
 
 A WriteBack's data is given away when the writeback buffer answers a snoop
 with it, when the tracker takes the home's Comp for the WriteBack, when its
@@ -1710,7 +1712,7 @@ Meetings on one line or one resource
        the store is full, and so does every request behind it, for every
        link. It is taken into the store in the cycle after a stored request
        takes its tracker entry.
-   * - All 128 tracker entries busy, or held after a link-down (4S)
+   * - All 128 tracker entries busy, or held after a link-down
      - Die requests wait at the REQ input. Decode errors take no entry.
    * - Request or WriteBack for a link that is DISABLED or in INIT
      - It waits in its tracker entry until the link is UP. Requests for other

@@ -898,6 +898,15 @@ Replay and link-down
        WriteBack must get Comp (state I, ``err`` = 1), and no WriteData
        reaches the home die after the cut.
      - link_down_limit, err_completion
+   * - ``test_bridge_2s_wb_buffer_down.py::test_buffer_answers_over_link_down``
+     - The requester writes back twelve modified lines, and the home snoops
+       each one. The requester has no DAT credit, so most snoops still wait
+       to read the writeback buffer when the link is cut. Every WriteBack
+       completes with ``err`` = 1, and its entry must stay out of use until
+       its buffer has been read (``a_buffer_kept_for_snoop``,
+       ``a_buffer_answer_of_writeback``). The die then takes all 128 entries
+       with its CompAcks held.
+     - link_down_limit, err_completion
    * - ``test_bridge_4s_link_wait.py::test_requests_beside_disabled_link``
      - Socket 0 reads a line of socket 3 with its link 2 disabled, then four
        lines of sockets 1 and 2. The four are sent at once and complete

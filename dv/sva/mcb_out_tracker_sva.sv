@@ -5,8 +5,10 @@
 module mcb_out_tracker_sva #(
     parameter integer NUM_LINKS    = 1,
     parameter integer ENTRIES      = 128,
+    parameter integer RSNP_ENTRIES = 64,
     parameter integer WAIT_ENTRIES = 32,
-    parameter integer WAIT_W       = $clog2(WAIT_ENTRIES + 1)
+    parameter integer WAIT_W       = $clog2(WAIT_ENTRIES + 1),
+    parameter integer TOTAL        = NUM_LINKS * RSNP_ENTRIES
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -59,6 +61,7 @@ module mcb_out_tracker_sva #(
     input logic [        ENTRIES-1:0] ent_wb,
     input logic                       free_valid,
     input logic [$clog2(ENTRIES)-1:0] free_idx,
+    input logic [        ENTRIES-1:0] free_request,
     input logic                       alloc_fire,
     input logic                       wd_fire,
     input logic                       wd_given,
@@ -76,6 +79,8 @@ module mcb_out_tracker_sva #(
     input logic                       lb_rd_grant,
     input logic [$clog2(ENTRIES)-1:0] lb_rd_idx,
     input logic                       lb_pick_waiting,
+    input logic [          TOTAL-1:0] rs_ans_lb,
+    input logic [$clog2(ENTRIES)-1:0] rs_wait        [TOTAL],
     input logic [        ENTRIES-1:0] ent_answered,
     input logic                       comp_wbev,
     input logic [        ENTRIES-1:0] ent_given,
@@ -424,12 +429,27 @@ module mcb_out_tracker_sva #(
   a_ram_write_is_wd :
   assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> ram_ce && wd_fire);
 
-  // Give a WriteBack's buffered data to one snoop only
+  // Look for a snoop that waits to read the buffer of an entry in the free pool
+  function automatic logic buffer_pooled(input logic [TOTAL-1:0] waiting,
+                                         input logic [EW-1:0] wait_idx[TOTAL],
+                                         input logic [ENTRIES-1:0] pool);
+    logic found;
+    found = 1'b0;
+    for (int t = 0; t < TOTAL; t++) begin
+      if (waiting[t] && pool[wait_idx[t]]) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Give a WriteBack's buffered data to one snoop only, and keep the entry out of use until then.
+  // A link-down can retire the WriteBack before the read, so the entry need not be live.
   a_buffer_answers_once :
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_grant |-> !answered_seen[lb_rd_idx]);
   a_buffer_answer_of_writeback :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lb_rd_grant |-> ent_valid[lb_rd_idx] && ent_wb[lb_rd_idx] && ent_wd[lb_rd_idx]);
+      lb_rd_grant |-> !free_request[lb_rd_idx] && ent_wb[lb_rd_idx] && ent_wd[lb_rd_idx]);
+  a_buffer_kept_for_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) !buffer_pooled(rs_ans_lb, rs_wait, free_request));
   a_buffer_read_for_waiting_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_grant |-> lb_pick_waiting);
   a_answered_flag_matches :
@@ -451,6 +471,7 @@ endmodule
 bind mcb_out_tracker mcb_out_tracker_sva #(
     .NUM_LINKS   (NUM_LINKS),
     .ENTRIES     (ENTRIES),
+    .RSNP_ENTRIES(RSNP_ENTRIES),
     .WAIT_ENTRIES(WAIT_ENTRIES)
 ) u_mcb_out_tracker_sva (
     .clk(clk),
@@ -508,6 +529,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .ent_wb(ent_wb),
     .free_valid(u_wait.free_valid),
     .free_idx(free_idx),
+    .free_request(u_wait.u_free_pick.request),
     .alloc_fire(alloc_fire),
     .wd_fire(wd_fire),
     .wd_given(wd_given),
@@ -525,6 +547,8 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .lb_rd_grant(lb_rd_grant),
     .lb_rd_idx(lb_rd_idx),
     .lb_pick_waiting(u_rsnp.u_state.rs_ans_lb[u_rsnp.lb_pick_idx]),
+    .rs_ans_lb(u_rsnp.u_state.rs_ans_lb),
+    .rs_wait(u_rsnp.u_state.rs_wait_q),
     .ent_answered(ent_answered_q),
     .comp_wbev(comp_wbev),
     .ent_given(ent_given),
@@ -541,7 +565,7 @@ bind mcb_out_tracker mcb_out_tracker_sva #(
     .comp_read(comp_read),
     .comp_lost(comp_lost),
     .lrsp_idx(lrsp_idx),
-    .comp_fwd_link(comp_fwd_link),
+    .comp_fwd_link(u_comp.lrsp_fwd_link),
     .down_take(u_comp.down_take),
     .down_idx(down_idx),
     .lrx_snp_valid(lrx_snp_valid),

@@ -173,13 +173,11 @@ module mcb_out_tracker #(
   reg [                2:0] ent_op_q       [0:ENTRIES-1];
   reg [ENTRIES*TXNID_W-1:0] ent_txnid_q;
   reg [      ENTRIES*2-1:0] ent_link_q;
-  reg [      ENTRIES*2-1:0] ent_fwd_link_q;
 
   reg [        ENTRIES-1:0] ent_read;
   reg [        ENTRIES-1:0] ent_wb;
   reg [        ENTRIES-1:0] ent_evict;
   reg [        ENTRIES-1:0] ent_down;
-  reg [        ENTRIES-1:0] ent_fwd_down;
   reg [        ENTRIES-1:0] ent_rest_down;
   reg [        ENTRIES-1:0] ent_open;
 
@@ -191,17 +189,19 @@ module mcb_out_tracker #(
       ent_evict[e] = (ent_op_q[e] == MCB_DREQ_EVICT);
       ent_read[e] = !ent_wb[e] && !ent_evict[e];
       ent_down[e] = 1'b0;
-      ent_fwd_down[e] = 1'b0;
       ent_rest_down[e] = 1'b1;
       ent_open[e] = 1'b0;
       for (l = 0; l < NUM_LINKS; l = l + 1) begin
         ent_open[e] = ent_open[e] || ((link_up[l] || link_down[l]) && (ent_link_q[e*2+:2] == l[1:0]));
         ent_down[e] = ent_down[e] || (link_down[l] && (ent_link_q[e*2+:2] == l[1:0]));
-        ent_fwd_down[e] = ent_fwd_down[e] || (link_down[l] && (ent_fwd_link_q[e*2+:2] == l[1:0]));
         ent_rest_down[e] = ent_rest_down[e] && (link_down[l] || (ent_link_q[e*2+:2] == l[1:0]));
       end
     end
   end
+
+  // Reads whose forwarder's link is DOWN, and WriteBacks whose buffer a snoop waits to read
+  wire [ENTRIES-1:0] ent_fwd_down;
+  wire [ENTRIES-1:0] ent_buffer_wait;
 
   // Free entry, chosen a cycle ahead, and the request that takes it
   wire [     EW-1:0] free_idx;
@@ -240,7 +240,7 @@ module mcb_out_tracker #(
       .give_line   (give_line),
       .ent_valid   (ent_valid_q),
       .ent_line    (ent_line_q),
-      .ent_hold    (ent_hold_q),
+      .ent_hold    (ent_hold_q | ent_buffer_wait),
       .free_idx    (free_idx),
       .link_full   (trk_req_link_full),
       .alloc_fire  (alloc_fire),
@@ -424,7 +424,6 @@ module mcb_out_tracker #(
   wire                  comp_read;
   wire                  comp_lost;
   wire                  comp_wbev;
-  wire [           1:0] comp_fwd_link;
   wire [        EW-1:0] lrsp_idx;
   wire                  ack_fire;
   wire [        EW-1:0] ack_idx;
@@ -462,7 +461,6 @@ module mcb_out_tracker #(
       .local_comp_idx    (wd_idx),
       .ent_txnid         (ent_txnid_q),
       .ent_link          (ent_link_q),
-      .ent_fwd_link      (ent_fwd_link_q),
       .lrx_rsp_valid     (lrx_rsp_valid),
       .lrx_rsp_ready     (lrx_rsp_ready),
       .lrx_rsp_hdr       (lrx_rsp_hdr),
@@ -505,7 +503,6 @@ module mcb_out_tracker #(
       .ldat_stray        (ldat_stray),
       .comp_read         (comp_read),
       .comp_lost         (comp_lost),
-      .comp_fwd_link     (comp_fwd_link),
       .comp_wbev         (comp_wbev),
       .lrsp_idx          (lrsp_idx),
       .ack_fire          (ack_fire),
@@ -515,6 +512,7 @@ module mcb_out_tracker #(
       .down_comp         (down_comp),
       .retire_valid      (retire_valid),
       .retire_idx        (retire_idx),
+      .ent_fwd_down      (ent_fwd_down),
       .ldat_bad          (ldat_bad),
       .lrsp_bad          (lrsp_bad),
       .ack_bad           (ack_bad)
@@ -615,9 +613,6 @@ module mcb_out_tracker #(
         ent_txnid_q[e*TXNID_W+:TXNID_W] <= alloc_txnid;
         ent_link_q[e*2+:2] <= alloc_link;
       end
-      if (comp_read && (lrsp_idx == e[EW-1:0])) begin
-        ent_fwd_link_q[e*2+:2] <= comp_fwd_link;
-      end
     end
   end
 
@@ -674,6 +669,7 @@ module mcb_out_tracker #(
       .ent_given         (ent_given),
       .give_valid        (give_valid),
       .give_line         (give_line),
+      .ent_buffer_wait   (ent_buffer_wait),
       .home_comp_valid   (comp_wbev),
       .home_comp_idx     (lrsp_idx),
       .wd_event_valid    (wd_fire),

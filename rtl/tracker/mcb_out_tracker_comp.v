@@ -29,7 +29,6 @@ module mcb_out_tracker_comp #(
     input wire [        EW-1:0] local_comp_idx,
     input wire [ENTRIES*10-1:0] ent_txnid,
     input wire [ ENTRIES*2-1:0] ent_link,
-    input wire [ ENTRIES*2-1:0] ent_fwd_link,
 
     // From the links
     input  wire         lrx_rsp_valid,
@@ -87,7 +86,6 @@ module mcb_out_tracker_comp #(
     output wire                  ldat_stray,
     output wire                  comp_read,
     output wire                  comp_lost,
-    output wire [           1:0] comp_fwd_link,
     output wire                  comp_wbev,
     output wire [        EW-1:0] lrsp_idx,
     output wire                  ack_fire,
@@ -97,6 +95,9 @@ module mcb_out_tracker_comp #(
     output wire                  down_comp,
     output wire [   RETIRES-1:0] retire_valid,
     output wire [RETIRES*EW-1:0] retire_idx,
+
+    // Reads whose Comp names a forwarder behind a link that is DOWN
+    output reg [ENTRIES-1:0] ent_fwd_down,
 
     // Unexpected messages
     output wire ldat_bad,
@@ -120,8 +121,20 @@ module mcb_out_tracker_comp #(
   localparam integer CMP_W = 2 + 2 * TXNID_W + 2 + 1;
   localparam integer CDAT_W = 2 + 2 * TXNID_W + 2 + 2 + DATA_W;
 
-  // DBID of each read, from its CompData or Comp
+  // DBID of each read, from its CompData or Comp, and the forwarder link that its Comp names
   reg [ENTRIES*TXNID_W-1:0] ent_dbid_q;
+  reg [      ENTRIES*2-1:0] ent_fwd_link_q;
+
+  always @* begin : fwd_down
+    integer e;
+    integer l;
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      ent_fwd_down[e] = 1'b0;
+      for (l = 0; l < NUM_LINKS; l = l + 1) begin
+        ent_fwd_down[e] = ent_fwd_down[e] || (link_down[l] && (ent_fwd_link_q[e*2+:2] == l[1:0]));
+      end
+    end
+  end
 
   // Entry selects of the message indices
   wire [ENTRIES-1:0] ldat_sel;
@@ -247,7 +260,7 @@ module mcb_out_tracker_comp #(
       .WIDTH(2)
   ) u_ldat_fwd_link_mux (
       .select  (ldat_sel),
-      .in_data (ent_fwd_link),
+      .in_data (ent_fwd_link_q),
       .out_data(ldat_fwd_link)
   );
 
@@ -282,7 +295,6 @@ module mcb_out_tracker_comp #(
 
   wire [1:0] lrsp_fwd_socket = lrx_rsp_hdr[MCB_HDR_FWD_SOCKET_LSB+:2];
   wire [1:0] lrsp_fwd_link = socket_link(lrsp_fwd_socket, cfg_socket_id);
-  assign comp_fwd_link = lrsp_fwd_link;
   wire lrsp_names_fwd = (lrsp_fwd_socket != cfg_socket_id) && ({1'b0, lrsp_fwd_link} < NUM_LINKS[2:0]) &&
       (lrsp_fwd_link != lrx_rsp_link);
   wire lrsp_read_ok = (|(ent_read & lrsp_sel)) && !(|(ent_comp & lrsp_sel)) &&
@@ -615,12 +627,13 @@ module mcb_out_tracker_comp #(
   assign retire_valid = {done_retire, down_retire, owe_ack_take, ack_retire};
   assign retire_idx   = {done_idx_q, down_idx, owe_ack_idx, ack_idx};
 
-  // Keep each read's DBID for its CompAck
+  // Keep each read's DBID for its CompAck, and the forwarder link of its Comp
   always @(posedge clk) begin : dbids
     integer e;
     for (e = 0; e < ENTRIES; e = e + 1) begin
       if (comp_read && lrsp_sel[e]) begin
         ent_dbid_q[e*TXNID_W+:TXNID_W] <= lrsp_dbid;
+        ent_fwd_link_q[e*2+:2] <= lrsp_fwd_link;
       end else if (ldat_fire && !ldat_fwd && ldat_sel[e]) begin
         ent_dbid_q[e*TXNID_W+:TXNID_W] <= lrx_dat_hdr[MCB_HDR_DBID_LSB+:10];
       end

@@ -35,10 +35,11 @@ module mcb_out_tracker_rsnp #(
     input wire [                RETIRES-1:0] retire_valid,
     input wire [RETIRES*$clog2(ENTRIES)-1:0] retire_idx,
 
-    // WriteBacks whose data the die has given away
+    // WriteBacks whose data the die has given away, and those whose buffer a snoop waits to read
     output wire [ENTRIES-1:0] ent_given,
     output wire               give_valid,
     output wire [       41:0] give_line,
+    output wire [ENTRIES-1:0] ent_buffer_wait,
 
     // Remote snoops to the die
     output reg         trk_snp_out_valid,
@@ -292,7 +293,8 @@ module mcb_out_tracker_rsnp #(
       .dat_sel         (dat_sel),
       .rs_line         (rs_line_q),
       .give_valid_q    (give_valid),
-      .give_line_q     (give_line)
+      .give_line_q     (give_line),
+      .ent_buffer_wait (ent_buffer_wait)
   );
 
   // Send snoops to the die

@@ -65,7 +65,10 @@ module mcb_out_tracker_rsnp_state #(
     input  wire [TOTAL*LINE_W-1:0] rs_line,
     output reg  [     ENTRIES-1:0] ent_given,
     output reg                     give_valid_q,
-    output reg  [      LINE_W-1:0] give_line_q
+    output reg  [      LINE_W-1:0] give_line_q,
+
+    // WriteBacks whose buffer a snoop still waits to read
+    output reg [ENTRIES-1:0] ent_buffer_wait
 );
 
   // Entry states
@@ -249,6 +252,27 @@ module mcb_out_tracker_rsnp_state #(
   always @(posedge clk) begin
     if (s2_valid_q) begin
       rs_wait_q[s2_flat_q] <= s2_idx;
+    end
+  end
+
+  // Mark a WriteBack while a snoop waits to read its buffer. A link-down can complete and retire
+  // the WriteBack first, and the tracker keeps such an entry out of its free pool until the read,
+  // so a new WriteBack cannot overwrite the line before it is read.
+  wire s2_buffer = s2_valid_q && ((s2_state == ST_ANS_LB) || (s2_state == ST_WAIT_WD));
+
+  always @(posedge clk or negedge rst_n) begin : buffer_waits
+    integer e;
+    if (!rst_n) begin
+      ent_buffer_wait <= {ENTRIES{1'b0}};
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        if (s2_buffer && s2_live[e]) begin
+          ent_buffer_wait[e] <= 1'b1;
+        end else if ((lb_rd_grant && (lb_rd_idx == e[EW-1:0])) ||
+                     (wd_event_valid && wd_event_given && (wd_event_idx == e[EW-1:0]))) begin
+          ent_buffer_wait[e] <= 1'b0;
+        end
+      end
     end
   end
 
