@@ -877,8 +877,8 @@ Replay and link-down
      - link_down_limit, err_completion
    * - ``test_bridge_4s_snoop_target_down.py`` (two cases)
      - A remote phase has one target, the holder, which is reset so that
-       its link to the home goes DOWN from 2 to 27 cycles after the home
-       samples the request. The holder keeps the line in E for a ReadUnique
+       its link to the home goes DOWN from 2 cycles before the home samples
+       the request to 27 cycles after. The holder keeps the line in E for a ReadUnique
        (at homes 0, 1 and 3), or shares it in S with a higher socket for a
        ReadShared (at homes 0, 2 and 3). Every bring-up resets the holder
        once, with each home's request timed for its own offset, so ten

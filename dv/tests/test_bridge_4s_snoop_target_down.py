@@ -32,8 +32,8 @@ REQUEST_LATENCY = 10
 
 # Reset edges of the holder, counted from the edge the home samples the request on phy_rx. The
 # holder's first init flit reaches the home 18 edges after its reset, so the link goes DOWN from
-# 2 to 27 edges after the request, which covers the phase's decision and the snoop leaving the
-# home (21 edges after the request on an idle home).
+# 2 edges before the request to 27 edges after it, which covers the phase's decision and the
+# snoop leaving the home (21 edges after the request on an idle home).
 OFFSETS = range(-20, 10)
 
 
@@ -166,7 +166,7 @@ async def point(bench, phases, holder):
     start_probe(bench)
     tap = SnoopTap(bench, [socket for socket in SOCKETS if socket != holder], holder)
     start = bench.edge_now()
-    reset = start + 2 + max(phase.offset + REQUEST_LATENCY for phase in phases)
+    reset = start + 2 + max(0, max(phase.offset + REQUEST_LATENCY for phase in phases))
     actions = [(reset - phase.offset - REQUEST_LATENCY, 0, phase) for phase in phases] + [(reset, 1, None)]
     forwarded = {}
     for edge, kind, phase in sorted(actions, key=lambda action: action[:2]):
@@ -186,7 +186,7 @@ async def point(bench, phases, holder):
         bench.reset_one(holder)
         tap.reset_edge = bench.edge_now()
         cocotb.start_soon(bench.rejoin(holder, RESET_HOLD))
-        bench.info(f"socket {holder} reset at edge {bench.edge_now()}")
+        bench.info(f"socket {holder} reset at edge {tap.reset_edge}")
 
     # The home's filter keeps the holder present after the die reset, so it may still be asked to forward
     await bench.cycles(2)
@@ -204,7 +204,7 @@ async def point(bench, phases, holder):
     await bounded(bench, world.idle, reset, "every die transaction")
     await bench.cycles(4 * HALF_DELAY + 40)
     tap.stop()
-    return start, reset, tap, forwarded
+    return start, tap.reset_edge, tap, forwarded
 
 
 def judge(bench, phase, start, reset, tap, forwarded):
