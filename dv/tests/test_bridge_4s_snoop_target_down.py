@@ -18,7 +18,7 @@ from test_bridge_4s_protocol import arrived, cab_reads, die_events, name, sent  
 from tlm import flit as fl  # noqa: E402
 from tlm.bench2s import header_slots  # noqa: E402
 from tlm.bench4s import CSR, LINKS, SOCKETS, Bench4, home_line, peer_of  # noqa: E402
-from tlm.refmodel import COMP_DATA, LINE_SHIFT, READ_SHARED, READ_UNIQUE, E, I, M, S  # noqa: E402
+from tlm.refmodel import COMP_DATA, LINE_SHIFT, READ_SHARED, READ_UNIQUE, SNP_SHARED, E, I, M, S  # noqa: E402
 
 HALF_DELAY = 4
 HOME_LATENCY = 20
@@ -220,27 +220,32 @@ def judge(bench, phase, start, reset, tap, forwarded):
         return None
     txnid = request[1].txnid
     outcome = {"offset": reset - taken[0], "issued": reset - issued[0]}
-    if home in tap.quiet:
-        outcome["init"] = tap.quiet[home] - 4 - taken[0]
+    down = tap.quiet[home] - 4 if home in tap.quiet else None
+    if down is not None:
+        outcome["init"] = down - taken[0]
 
-    # Snoops: the holder only, at most once, forwarding to the requester
+    # Snoops: one at most, forwarding to the requester. It goes to the holder, or to the other S
+    # holder as the lowest present socket once the holder's link is DOWN and its presence dropped.
     mine = [(stamp, receiver, h) for stamp, sender, receiver, h in tap.snoops
             if sender == home and h.addr == line << LINE_SHIFT]
+    sharers = [socket for socket, _ in phase.holders[1:]]
+    targets = []
     for stamp, receiver, h in mine:
-        if receiver != holder:
-            bench.fail(f"{label}: home {home} sent socket {receiver} opcode {h.opcode} fwd {h.fwd} txnid {h.txnid} "
-                       f"for line {line:#x} at edge {stamp} ({stamp - taken[0]} edges after taking the request), "
-                       f"only socket {holder} may be snooped")
-    legal = [(stamp, h) for stamp, receiver, h in mine if receiver == holder]
-    if len(legal) > 1:
-        bench.fail(f"{label}: home {home} snooped socket {holder} {len(legal)} times at edges "
-                   f"{[stamp for stamp, _ in legal]}")
-    for stamp, h in legal[:1]:
+        if receiver == holder or receiver in sharers and down is not None and down < stamp:
+            targets.append((stamp, receiver, h))
+            continue
+        bench.fail(f"{label}: home {home} sent socket {receiver} opcode {h.opcode} fwd {h.fwd} txnid {h.txnid} "
+                   f"for line {line:#x} at edge {stamp} ({stamp - taken[0]} edges after taking the request), only "
+                   f"socket {holder} may be snooped{f', or {sharers} once that link is DOWN' if sharers else ''}")
+    if len(targets) > 1:
+        bench.fail(f"{label}: home {home} snooped (edge, socket) {[(stamp, receiver) for stamp, receiver, _ in targets]}, "
+                   f"one snoop at most expected")
+    for stamp, receiver, h in targets[:1]:
         if (h.opcode, h.fwd, h.fwd_socket, h.dbid) != (phase.snoop, 1, requester, txnid):
-            bench.fail(f"{label}: snoop to socket {holder} as (opcode, fwd, fwd socket, dbid) "
+            bench.fail(f"{label}: snoop to socket {receiver} as (opcode, fwd, fwd socket, dbid) "
                        f"{(h.opcode, h.fwd, h.fwd_socket, h.dbid)}, {(phase.snoop, 1, requester, txnid)} expected")
-    snooped = bool(legal)
-    outcome["snoop"] = legal[0][0] - taken[0] if legal else None
+    snooped = targets[0][1] if targets else None
+    outcome["snoop"] = (targets[0][0] - taken[0], snooped) if targets else None
 
     # The requester's completion. A holder snooped on the PHY was lost before its answer, so the home
     # names it in a Comp with err and runs no home phase. Without a snoop on the PHY the home either
@@ -251,14 +256,28 @@ def judge(bench, phase, start, reset, tap, forwarded):
     comps = [h for _, h in sent(bench, home, requester, (fl.OP_COMP,), after=start) if h.txnid == txnid]
     home_data = [h for _, h in sent(bench, home, requester, (fl.OP_COMP_DATA,), after=start) if h.txnid == txnid]
     reads = cab_reads(bench, home, line, after=start)
+    fields = [(h.state, h.fwd, h.fwd_socket, h.err) for h in comps]
     if len(data) != 1:
         bench.fail(f"{label}: socket {requester}'s die received {len(data)} CompData, one expected")
         return outcome
     completion = data[0][3]
     outcome["grant"] = f"{name(completion.state)} err {completion.err}"
-    if not snooped and not comps:
+    golden = bench.world.model.golden.get(line)
+    if snooped is not None and snooped != holder:
+        outcome["phase"] = f"forward from socket {snooped}"
+        wanted = (phase.lost_grant, 1, snooped, 0)
+        if fields != [wanted] or home_data or reads:
+            bench.fail(f"{label}: socket {snooped} was asked to forward, so home {home} must send one Comp (state, fwd, "
+                       f"fwd socket, err) {wanted} and run no home phase; got Comp {fields}, {len(home_data)} "
+                       f"CompData and {len(reads)} CA-B reads")
+        passed = [h for _, h in sent(bench, snooped, requester, (fl.OP_COMP_DATA,), after=start) if h.txnid == txnid]
+        if len(passed) != 1 or (completion.state, completion.err, completion.data) != (S, 0, golden):
+            bench.fail(f"{label}: socket {requester} completed {name(completion.state)} err {completion.err} after "
+                       f"{len(passed)} forwards from socket {snooped}, one forward of the line in S with err 0 expected")
+        acked = comps[0].dbid if comps else None
+    elif snooped is None and not comps:
         outcome["phase"] = "home"
-        if completion.err or completion.state not in phase.granted or completion.data != bench.world.model.golden.get(line):
+        if completion.err or completion.state not in phase.granted or completion.data != golden:
             bench.fail(f"{label}: socket {holder} was never snooped, so the home phase must grant "
                        f"{'/'.join(name(state) for state in phase.granted)} with err 0 and the line; got "
                        f"{name(completion.state)} err {completion.err}")
@@ -270,9 +289,8 @@ def judge(bench, phase, start, reset, tap, forwarded):
                        f"{'ReadShared' if phase.cab_op == READ_SHARED else 'ReadUnique'} expected")
         acked = home_data[0].dbid if home_data else None
     else:
-        outcome["phase"] = "lost forwarder" if snooped else "lost forwarder, no snoop on the PHY"
+        outcome["phase"] = "lost forwarder" if snooped is not None else "lost forwarder, no snoop on the PHY"
         wanted = (phase.lost_grant, 1, holder, 1)
-        fields = [(h.state, h.fwd, h.fwd_socket, h.err) for h in comps]
         if fields != [wanted] or home_data or reads:
             bench.fail(f"{label}: socket {holder} was lost after its forwarding snoop, so home {home} must send one "
                        f"Comp (state, fwd, fwd socket, err) {wanted} and run no home phase; got Comp {fields}, "
@@ -286,12 +304,13 @@ def judge(bench, phase, start, reset, tap, forwarded):
     if acked is not None and acks != [acked]:
         bench.fail(f"{label}: socket {requester} sent CompAck with txnid {acks}, one with {acked} expected")
 
-    # A third holder keeps its copy, because the phase never snoops it
-    for socket, _ in phase.holders[1:]:
-        touched = die_events(bench, socket, "snp_out", lambda m: m.line == line, start)
-        if touched or bench.state_of(socket, line) != S:
+    # The other S holder keeps its copy, and its die is snooped only when it forwards
+    for socket in sharers:
+        touched = [event[3].op for event in die_events(bench, socket, "snp_out", lambda m: m.line == line, start)]
+        allowed = [SNP_SHARED] if socket == snooped else []
+        if touched != allowed or bench.state_of(socket, line) != S:
             bench.fail(f"{label}: socket {socket} holds line {line:#x} in {name(bench.state_of(socket, line))} after "
-                       f"{len(touched)} die snoops, S and no snoop expected")
+                       f"die snoops {touched}, S after {allowed} expected")
     return outcome
 
 
@@ -329,10 +348,10 @@ async def sweep(dut, make_phases):
             bench.info(f"{phase.label}: planned offset {phase.offset}, seen {outcome}")
             outcomes.append((phase.label, outcome))
 
-        # Every snoop on the PHY belongs to a phase
+        # Every snoop on the PHY is of a phase's line
         lines = [phase.line for phase in phases]
         strays = [(stamp, sender, receiver, h.opcode, h.txnid) for stamp, sender, receiver, h in tap.snoops
-                  if receiver != holder or h.addr >> LINE_SHIFT not in lines]
+                  if h.addr >> LINE_SHIFT not in lines]
         if strays:
             bench.fail(f"{label}: snoops outside every phase as (edge, sender, receiver, opcode, txnid): {strays}")
         await check_registers(bench, label, holder)
