@@ -882,14 +882,16 @@ Replay and link-down
        (at homes 0, 1 and 3), or shares it in S with a higher socket for a
        ReadShared (at homes 0, 2 and 3). Every bring-up resets the holder
        once, with each home's request timed for its own offset, so ten
-       bring-ups cover the 30 offsets. No home sends any snoop but the phase's
-       forwarding snoop to the holder, at most once, and the other S holder
-       keeps its copy without being snooped. A snoop on the PHY must end in
-       a Comp with ``err`` = 1 that names the holder and no home phase. With
-       no snoop on the PHY the home phase grants the line without ``err``,
-       unless the home names the holder in such a Comp. The read and its
-       CompAck end within the die request bound, and every survivor's
-       ERR_STATUS reads PEER_RESET alone.
+       bring-ups cover the 30 offsets. A home sends at most one snoop of the
+       line, the phase's forwarding snoop to the holder. Once the holder's
+       link is DOWN, the forwarding SnpShared may go to the other S holder
+       instead, which must forward the line in S and keep its copy, and the
+       home's Comp then names it without ``err``. A snoop to the holder on
+       the PHY must end in a Comp with ``err`` = 1 that names the holder and
+       no home phase. With no snoop on the PHY the home phase grants the
+       line without ``err``, unless the home names the holder in such a
+       Comp. The read and its CompAck end within the die request bound, and
+       every survivor's ERR_STATUS reads PEER_RESET alone.
      - link_down_limit, err_completion
    * - ``test_bridge_2s_wb_down.py::test_given_beat_after_down``
      - The requester die answers the home core's snoop with its held
