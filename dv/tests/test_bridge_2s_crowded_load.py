@@ -98,12 +98,12 @@ TEST_NAMES = ["test_crowded_set_open_lines"]
 # Cases that fail on the design today, each with the failure it must end in
 KNOWN_FAILURES = {
     "test_crowded_set_open_lines": {
-        1: KnownFailure(
-            "every die request ends within the bound (longest 1048 edges), but one SnpBackInv answer of the "
-            "requester's die is transferred 22 edges after the snoop arrived, beyond the 20 the load allows; the die "
+        2: KnownFailure(
+            "every die request ends within the bound (longest 1081 edges), but one SnpBackInv answer of the "
+            "requester's die is transferred 23 edges after the snoop arrived, beyond the 20 the load allows; the die "
             "hands each answer over 10 edges after arrival, so the rest is spent in its own die_dat_in or "
             "die_rsp_in queue or at the bridge's ready",
-            r"^\s*24293\.25ns ERROR .* the requester's die answered a snoop 22 edges after it arrived, more than the "
+            r"^\s*24410\.75ns ERROR .* the requester's die answered a snoop 23 edges after it arrived, more than the "
             r"20 edges the load allows$"),
     },
 }
