@@ -1007,7 +1007,10 @@ clears the sockets that answered I, except the requester of an active read of
 the line whose grant is not yet decided, which the proxy CAM reports per link
 (``prx_cam_home``). The entry leaves gathering in the cycle of its last
 answer. A socket whose link is DOWN (``down_q``) counts as answered, and its
-pending bit is kept. A remote phase whose forwarder was sent its snoop and is
+pending bit is kept. The send pick checks its held entry again before the
+load, so an entry whose last target link went DOWN after the pick sends
+nothing and the pick moves on. A snoop that has left the engine counts as
+sent, even if its link drops it from the transmit queue at DOWN. A remote phase whose forwarder was sent its snoop and is
 still pending when gathering ends records that socket as having forwarded,
 with dirty data, so the proxy sends Q a Comp that names it (M after a
 SnpUnique) and runs no home phase. The proxy's Comp stage sets ``err`` from

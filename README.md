@@ -114,14 +114,14 @@ Built and tested in this release:
 
 - Die side: four valid/ready channels each way with skid registers, range decode against a 16-entry table, decode-error completion with the error flag, routing of RSP and DAT by opcode, and round-robin output merges that hold their grant while the output waits. A filter-miss answer never replaces an RSP message that the output skid has refused, and a WriteData beat stays offered once the DAT merge has shown it. The beat offered to the tracker's DAT input stays until the tracker takes it, with released WriteData first unless the channel head was refused in the cycle before.
 - Outbound tracker: 128 entries with a same-line CAM that compares the line of the next die request in the fabric's REQ skid a cycle ahead, so `trk_req_ready` comes from registers, an 8-slot same-line store that takes a request other than a WriteBack whose line has a live entry or a stored request, so the requests behind it go on, and lets the oldest ready one enter 3 cycles after its line's entry retires (in arrival order within a line and age order over lines), with only a request past the 8 slots holding `die_req_in`, CompData and Comp in either order, forwarded data and Comp in either order with link-down completion of a read whose named forwarder is lost (4S) and completion with `err` at once on a Comp that marks its forwarder lost, no reuse of an entry that forwarded data can still reach, die and link CompAck, one REQ output per link with its own four-entry issue queue and two-entry WriteBack send queue, so a request or WriteBack for a link that is DISABLED, in INIT or without REQ credit waits without holding other links' traffic, at most 32 entries for the requests of a link that is not UP, a forwarding snoop whose forward link is not UP answered without forwarding, WriteBack with its data beat sent as soon as the data arrives once its link is UP or DOWN, Evict, and the 64-entry remote-snoop table per link (answered from the writeback buffer until the WriteBack's data is given away by that answer, by the home's Comp, by a WriteData beat with `dirty` = 0 or by a die SnpRespData for the line, which also marks a WriteBack still in the fabric port's REQ skid, held behind a partly answered request, or sent to the die). A WriteBack whose beat arrives with `dirty` = 0, because the die's snoop answer carried its data first, gets its Comp from the bridge and is not sent on the link, so no die answer waits for REQ progress. That Comp carries `err` = 1 when the WriteBack's link has gone DOWN by the time the Comp leaves the tracker. The `state` field of WriteData is unused, so a die that sends every beat with `dirty` = 1 and `state` = 0 is served as before. Every Comp from a link is taken in the cycle it is offered, and a WriteBack or Evict entry keeps the die's Comp while the die output is full and is held until the die takes it.
-- Inbound proxy: 128 entries, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder (with `err` when the home's link to it is DOWN), CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come. An allocation answered RETRY closes its set to reads, Evicts and WriteBacks until it has a way, the requests held on the set are woken when no refused allocation of it is left, and a woken request passes a later closing, so a refused allocation has a stated bound whatever requests of the set keep arriving.
+- Inbound proxy: 128 entries, each held with its ID until its CompAck and WriteData have been transferred to the die, one active transaction per line, filter allocation in parallel with the home phase in 2S, CleanUnique presented as ReadUnique, stale WriteBack and Evict, a WriteBack that clears its sender's presence only when offered on the die and can answer a local-home snoop until then, a local-home snoop whose I answer keeps the requester of an active read present only until that read's grant is decided, so a WriteBack that crossed a later snoop ends stale, back-invalidation with a CA-B WriteBack for a dirty victim, and the 128-entry grant-acknowledge table. Its CAM arrays are flops, and its free entries and grant indices are free-bit vectors with a rotating pick. Every entry keeps its victim's presence current by clearing the sockets that a leaving local-home snoop of the victim line cleared. In 4S a read's line is looked up in the filter in the cycle the read is accepted, beside its line CAM and entry allocation, and the decision is made on that answer, or on the allocation's answer when the lookup could not run: with no other remote holder the read goes to the local home at once, and otherwise a remote phase snoops the other holders (SnpShared to the lowest one, forwarding, or SnpUnique to all, forwarding when U is set), then sends Q a Comp naming the forwarder (with `err` when the home's link to it is DOWN), CompData(M) with dirty data that reached the home, or runs the home phase. U is written only by a grant's RELEASE, and a local-home snoop waits for an unanswered RELEASE of its line, keeping its place ahead of back-invalidations with the presence that the RELEASE leaves. A WriteBack's sender lookup marks its filter way busy until its presence clear, and the proxy vetoes the victim of an allocation whose set has another request that is active without its first filter answer, activating, or at its input stage, so no victim has an active transaction with filter operations to come. An allocation answered RETRY closes its set to reads, Evicts and WriteBacks until it has a way, the requests held on the set are woken when no refused allocation of it is left, and a woken request passes a later closing, so a refused allocation has a stated bound whatever requests of the set keep arriving.
 - Remote-sharer filter: 4,096 sets of 16 ways in four banks of RAM macros with registered, replicated RAM controls, operations of one set taken back to back with the newest set word forwarded to the compare stage on registered selects and one write-buffer entry per set, pseudo-LRU victims among ways that are neither busy nor reserved, snoop lookups that never stall, busy marks per proxy transaction (a read's ALLOC or a WriteBack's marking lookup), a registered victim veto from the proxy that meets each allocation in the compare stage, and a lookup pause that bounds the wait of proxy operations, snoop-engine updates and link-drop sweep steps behind a lookup stream. One-entry input slots (`mcb_slot`, in `mcb_filter_top`) on the proxy and snoop-engine update ports make both readies registers. Every proxy answer (the line's presence and U, and an allocation victim's presence and U) leaves out what a snoop-engine update of that line, already taken by the update slot, clears.
 - Snoop engine: 64 entries (8 reserved for back-invalidations and remote phases), the 4-cycle filter-miss answer on a path of its own into the die RSP output, the holds of the specification, gathering and the combined answer, an unpresented WriteBack taken only when no other present socket owes a CompAck for the line, a local-home snoop that clears the presence of every socket that answered I except one with an active read of the line, remote phases that wait for a passed local-home snoop of their line, read presence and U again as they enter the table or retry, snoop only the sockets still present and drop every socket that a later local snoop cleared, back-invalidations that leave out every socket a local snoop cleared after the victim was chosen, wherever they waited, and link-down (a lost socket counts as having answered I, or as having forwarded when a remote phase sent it a forwarding snoop that it had not answered, and local snoops that needed it are answered with the error flag).
 - Every hold in the proxy and the snoop engine is released by the event that ends it (a freed line, a retired grant, an answered grant RELEASE, a finished back-invalidation, a local snoop leaving the snoop table, a freed busy mark), with no retry timer. Every entry picker is one common rotating-priority pick (`mcb_rr_pick`, a log-depth search from a held pointer). Proxy wake-ups compare the released line with the waiting entries, so only that line's entries wake.
 - Link: 576-bit flits with CRC-32, per-class credits, receive buffers with room for every credit of each class (128 REQ, 64 SNP, 128 RSP, 128 DAT), so REQ and SNP from three links at full rate are never dropped, a snoop delivered only after every RSP message that arrived before it or in its flit has been taken, so it never overtakes an earlier Comp of its link, class arbitration with bounded SNP and RSP wait, slot packing across flits, a 128-flit replay buffer with go-back-N, a waiting receiver that asks again once the replay it asked for must have begun (a flit ahead from R + 2 and a bad CRC from R + 3 after its last request, with the replay loop R measured from the ack round trip), replay timer and limit, link enable, init handshake, peer-reset detection, and credit return for the messages of a malformed flit.
 - APB registers (`apb_pready` held low through reset, and undefined bits read as 0): socket ID, range table, link control and status, replay timer and limit, REQ credit split, error log, counters and interrupt. Link messages that no state expects and credit returns above the class size are dropped and logged. The C header `sw/mcb_csr.h` gives software every offset and field; it is generated from the register map include, and a test checks it and the specification's register tables against that include.
 - Unit boundaries: no combinational path runs from one unit through a second into a third except those listed under known issues, and a bound checker (`mcb_handshake_sva`, 36 instances in `mcb_bridge`) asserts that every valid between units stays raised with its data until ready.
-- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds and both 4S seeds run to their end) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S.
+- Testbenches: the 2S top level, a four-instance 4S top level (fully connected PHY models, the same agents, homes, golden memory, reference model and checkers), the link pair, the filter, the filter with its input slots, the tracker alone with three links, and the common modules. Random stress on fixed seeds runs on both top levels (the five 2S seeds and both 4S seeds run to their end) with lines crowded into two filter sets per home, so back-invalidations run all the time, with flit corruption on every link and random die backpressure (`test_bridge_2s_random.py`, `test_bridge_4s_random.py`), and link-loss cases cover a lost requester with transactions in the home's proxy and a back-invalidation whose victim a lost socket holds, on 2S and 4S. The local-home model follows every CA-B ID from its request until its CompAck, Comp and WriteData have been transferred, and fails a case whose request reuses an ID still in use or whose CompAck names no outstanding grant.
 - Formal: the outbound tracker never holds two entries for one line (unbounded, 4 entries, 2 same-line store slots, 3 links), and the link layer loses, duplicates and reorders nothing through corruption and replay (bounded, 23 steps, 3-bit sequence numbers, 4-flit replay buffer). The assumptions and the CRC abstraction are listed under Formal proofs in `doc/architecture.rst`.
 
 ## Measured results
@@ -155,7 +155,7 @@ Built and tested in this release:
 | Die request in a crowded filter set, 4 CleanUniques crossing back-invalidations of their line, local home granting them in 50 cycles and the stream in 20, L = 2 | 5 (L + H + 48) + 640 = 1,140 cycles for the CleanUniques | 208 cycles at worst (123, 142, 191, 208; 497 on the version before), 295 over all 2,620 die requests of the stream | `make test` (`test_bridge_2s_crowded_wait.py::test_crowded_clean_unique`) |
 | Longest die request of a stream into one crowded filter set, L = 2, local home answering in 20 cycles and granting the crossing CleanUniques or ReadUniques in 50 | 5 (L + H + 48) + 640 = 1,140 cycles | 276 cycles at worst over the mixed stream (265, 276, 252 on seeds 3, 4, 5; 730 before) and 317 over the WriteBack stream (273, 309, 317 on seeds 11, 12, 13; 674 before) | `make test` (`test_bridge_2s_crowded_sets.py::test_crowded_stream_waits`, `test_bridge_2s_crowded_writebacks.py`) |
 | Two crowded sets, one under the mixed stream and one filled by single requests, L = 2, H = 20 | 1,140 cycles, and 780 for a read of the second set | 172, 195, 203 cycles in the first set and 109, 93, 96 in the second (seeds 5, 6, 7) | `make test` (`test_bridge_2s_crowded_sets.py::test_two_crowded_sets`) |
-| Die request with a request open on each of 128 lines of one filter set, L = 16, H = 40, 8,000 cycles | 5 (L + H + 48) + 640 = 1,160 cycles | 1,048, 998 and 1,123 cycles on seeds 1, 2 and 3 (about 1,900 requests each) | `make test` (`test_bridge_2s_crowded_load.py`) |
+| Die request with a request open on each of 128 lines of one filter set, L = 16, H = 40, 8,000 cycles | 5 (L + H + 48) + 640 = 1,160 cycles | 1,041, 1,081 and 960 cycles on seeds 1, 2 and 3 (about 1,900 requests each) | `make test` (`test_bridge_2s_crowded_load.py`) |
 | Longest die request under saturating traffic from both sockets, L = 16, 200-cycle home | 5 (L + H + 48) + 640 = 1,960 cycles | 1,076 cycles (CleanUnique) | `make test` (`test_bridge_2s_fairness.py::test_fairness_saturated`) |
 | Local-home snoop held by a back-invalidation, SnpBackInv answer at the PHY to die answer | 13 cycles | 13 | `make test` (`test_bridge_2s_release.py::test_hold_release`) |
 | WriteBack stream from one socket, L = 100, local home taking every WriteData beat in the cycle it is offered and offering its Comp 40 cycles after the WriteData transfer | none stated | 0.252 lines a cycle, limited at the home, where the proxy presents WriteBacks about 4 cycles apart | `make test` (`test_bridge_2s_writeback_stream.py`) |
@@ -240,7 +240,7 @@ Failing tests:
 
 - `test_bridge_2s_victims.py::test_crowded_set_steady_reads`: one socket keeps requests open on 64 lines of one filter set with every die ready input high (L = 16, H = 40). Socket 1's ReadUnique of line 0x4d2b3, accepted at edge 191 in the opening burst, when every line's first request needs an allocation at once, is still open at the 1,160-cycle die request bound, which the case applies to every request. At the home its allocation waited from edge 208 to edge 1,054 for its first filter answer and was answered RETRY eight times before it was given a victim at edge 1,308 (a probe of the proxy in a copy of the case), so the request falls under the specification's exception for a refused allocation. Run with the watchdog raised (a copy of the case, not a CI run), the same stimulus closes 995 die requests in its 6,000 edges (547 on the version before), the longest after 1,223 cycles (1,345 before).
 - `test_bridge_4s_lost_forwarder.py::test_reset_time_sweep`, point +50: socket 2 is reset 50 edges after socket 1's read, and its forwarded CompData reaches socket 1 but is taken after the home's Comp with `err` = 1, so the read completes with `err` = 1 and the forwarded line is dropped. This is the race of the `err` Comp listed below, and the other 15 points of the sweep pass.
-- `test_bridge_2s_crowded_load.py::test_crowded_set_open_lines`, seed 1: one socket keeps a request open on each of 128 lines of one filter set of the home for 8,000 cycles with every die ready input high (L = 16, H = 40, the die answering each snoop 10 cycles after it arrives). Every die request ends within the 1,160-cycle bound on seeds 1, 2 and 3 (longest 1,048, 998 and 1,123 cycles over about 1,900 requests each, against 2,317, 2,256 and 2,378 on the version before), and seeds 2 and 3 pass. On seed 1 one SnpBackInv answer of the requester's die is transferred 22 edges after the snoop arrived, beyond the 20 the case allows. The die hands every answer over 10 edges after arrival, so the other 12 were spent in its `die_dat_in` or `die_rsp_in` queue or at the bridge's ready, which was not traced.
+- `test_bridge_2s_crowded_load.py::test_crowded_set_open_lines`, seed 2: one socket keeps a request open on each of 128 lines of one filter set of the home for 8,000 cycles with every die ready input high (L = 16, H = 40, the die answering each snoop 10 cycles after it arrives). Every die request ends within the 1,160-cycle bound on seeds 1, 2 and 3 (longest 1,041, 1,081 and 960 cycles over about 1,900 requests each), and seeds 1 and 3 pass. On seed 2 one SnpBackInv answer of the requester's die is transferred 23 edges after the snoop arrived, beyond the 20 the case allows. The die hands every answer over 10 edges after arrival, so the other 13 were spent in its `die_dat_in` or `die_rsp_in` queue or at the bridge's ready, which was not traced. On the version before, seed 1 failed the same way (22 edges) and seed 2 passed.
 - `test_link_pair_faults.py::test_three_recovered`, one point of 35 (burst into quiet, F, its first replayed copy and a B to A flit 165 cycles after F): the first replayed copy of F arrives corrupted R edges after the request, where a bad CRC may still be a flit sent before the replay, so the receiver asks only at R + 3, and with the first flit of that request lost the next copy comes 113 cycles (L + 13) after the corrupted one at L = 100, against L + 12. The point passed before the receiver stopped asking on flits that can precede the replay, and the specification lists this case under its L + 15 exception.
 - `test_bridge_4s.py::test_idle_latency`: the 4S home side takes 9 edges from the remote REQ flit to die REQ valid on all 12 socket pairs, against 8. The read's filter lookup is loaded into the proxy's filter request register at accept, and the filter registers its answer 2 edges after the handshake, after which the proxy's request register and the fabric output skid each add an edge. Reaching 8 needs a filter answer one edge sooner or a lookup started from the link receiver's REQ output, and the second would run from the link through the proxy into the filter in one cycle.
 - `test_bridge_4s_protocol.py::test_model_backinv_after_snoop_of_writeback`: with every other way of V's set busy, socket 2's CompAck for V held and the local home's SnpUnique of V waiting, no SnpBackInv of V is sent, and the read that should choose V reaches the local home only after the fills end and the local snoop is answered. Why V is not eligible while the snoop is pending is not yet found.
@@ -292,6 +292,8 @@ Mutants and other weaknesses:
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
+- The proxy holds an entry until its WriteData has been transferred on `die_dat_out`, for a local home that sends a WriteBack's Comp before it takes the data, which the specification allows. The testbench's local home always takes the data first, and the reference model rejects the other order, so no test exercises that part of the hold.
+- A forwarding snoop that has left the home's snoop engine counts as sent, even when its link drops it from the transmit queue as the forwarder's link goes DOWN, so the requester then gets a Comp with `err` = 1 although no snoop reached the wire. `test_bridge_4s_snoop_target_down.py` meets this at 4 of its offsets and accepts it, as the lost-forwarder rule allows.
 - A Comp with fwd = 1 and `err` = 1 ends a 4S read that lacks its forwarded data at once, so forwarded data still in flight when that Comp arrives is discarded, and a dirty line forwarded that way is lost (the die sees `err` = 1). The home sets `err` whenever its link to the named socket is DOWN as the Comp leaves, which also covers a forwarder whose answer arrived just before its home link went DOWN, where the data is known to be on its way. `test_reset_time_sweep` reaches the first race at one point (see Failing tests).
 - A local-home snoop of a line whose unpresented WriteBack comes from a socket whose link is DOWN, before the link-drop sweep has cleared that socket's presence, falls under both the link-down rule (an `err` answer, the lost socket counting as I) and the WriteBack row of the holds table (an answer from the proxy's line buffer). Read from the snoop engine, the design takes the WriteBack and sets `err` on the answer. No test covers the case, and the specification does not yet say which rule applies (design review row K3).
 - A local-home snoop takes the unpresented WriteBack of the sender that the filter shows present, and the lowest entry of a link and the lowest link among present senders break ties that the protocol rules out (one request per line per link, and one present sender once the snoop passes its holds). A peer that breaks the rule is caught only by the simulation checkers (`a_one_writeback_per_link`, `a_take_one_sender`).
