@@ -292,7 +292,7 @@ Mutants and other weaknesses:
 - A waiting link receiver asks again R + 2 (flit ahead) or R + 3 (bad CRC) after its last request, so a corrupted first replayed copy can take up to L + 15 to its next copy when the new request loses more flits than the last one did. The L + 12 bound also needs a measured round trip (the first is measured L + 4 after the first new sequenced flit whose round trip contains no replay start, and until then a lost replayed copy is recovered by the peer's replay timer), at most three request flits lost in a row, fewer than R data flits lost in a row, and at most REPLAY_LIMIT corrupted copies of one flit. More corrupted copies take the link DOWN. The new re-request rule is stated in the simulation checker of the link receiver only, not in the formal link harness.
 - An APB access cycle under way when `rst_n` falls completes after the reset and takes effect, so a LINK_CTRL write cut by a reset of the bridge alone enables the link before SOCKET and the range table are programmed again. The specification tells software to avoid it.
 - The proxy's WriteBack recheck after a victim choice is now redundant with the victim veto and is kept.
-- The proxy holds an entry until its WriteData has been transferred on `die_dat_out`, for a local home that sends a WriteBack's Comp before it takes the data, which the specification allows. The testbench's local home always takes the data first, and the reference model rejects the other order, so no test exercises that part of the hold.
+- The proxy holds an entry until its WriteData has been transferred on `die_dat_out`, for a local home that sends a WriteBack's Comp before it takes the data, which the specification allows. The testbench's local home always takes the data first, and the reference model rejects the other order, so no test exercises that part of the hold. No test stalls the link's RSP input with a Comp to a requester in the proxy's Comp pick either, so the pick's request kept until its take is not exercised where it matters.
 - A forwarding snoop that has left the home's snoop engine counts as sent, even when its link drops it from the transmit queue as the forwarder's link goes DOWN, so the requester then gets a Comp with `err` = 1 although no snoop reached the wire. `test_bridge_4s_snoop_target_down.py` meets this at 4 of its offsets and accepts it, as the lost-forwarder rule allows.
 - A Comp with fwd = 1 and `err` = 1 ends a 4S read that lacks its forwarded data at once, so forwarded data still in flight when that Comp arrives is discarded, and a dirty line forwarded that way is lost (the die sees `err` = 1). The home sets `err` whenever its link to the named socket is DOWN as the Comp leaves, which also covers a forwarder whose answer arrived just before its home link went DOWN, where the data is known to be on its way. `test_reset_time_sweep` reaches the first race at one point (see Failing tests).
 - A local-home snoop of a line whose unpresented WriteBack comes from a socket whose link is DOWN, before the link-drop sweep has cleared that socket's presence, falls under both the link-down rule (an `err` answer, the lost socket counting as I) and the WriteBack row of the holds table (an answer from the proxy's line buffer). Read from the snoop engine, the design takes the WriteBack and sets `err` on the answer. No test covers the case, and the specification does not yet say which rule applies (design review row K3).
