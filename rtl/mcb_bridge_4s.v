@@ -1,7 +1,21 @@
 // Four-socket bridge build
 
 module mcb_bridge_4s #(
-    parameter integer FILTER_SETS = 4096
+    parameter integer FILTER_SETS     = 4096,
+    parameter integer FILTER_WAYS     = 16,
+    parameter integer TRACKER_ENTRIES = 128,
+    parameter integer RSNP_ENTRIES    = 64,
+    parameter integer PROXY_ENTRIES   = 128,
+    parameter integer GRANT_ENTRIES   = 128,
+    parameter integer SNOOP_ENTRIES   = 64,
+    parameter integer SNOOP_RESERVED  = 8,
+    parameter integer SEQ_W           = 8,
+    parameter integer REQ_CREDITS_MAX = 128,
+    parameter integer SNP_CREDITS     = 64,
+    parameter integer RSP_CREDITS     = 128,
+    parameter integer DAT_CREDITS     = 128,
+    parameter integer RSP_DEPTH       = 128,
+    parameter integer DAT_DEPTH       = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -93,8 +107,22 @@ module mcb_bridge_4s #(
 );
 
   mcb_bridge #(
-      .NUM_LINKS  (3),
-      .FILTER_SETS(FILTER_SETS)
+      .NUM_LINKS      (3),
+      .FILTER_SETS    (FILTER_SETS),
+      .FILTER_WAYS    (FILTER_WAYS),
+      .TRACKER_ENTRIES(TRACKER_ENTRIES),
+      .RSNP_ENTRIES   (RSNP_ENTRIES),
+      .PROXY_ENTRIES  (PROXY_ENTRIES),
+      .GRANT_ENTRIES  (GRANT_ENTRIES),
+      .SNOOP_ENTRIES  (SNOOP_ENTRIES),
+      .SNOOP_RESERVED (SNOOP_RESERVED),
+      .SEQ_W          (SEQ_W),
+      .REQ_CREDITS_MAX(REQ_CREDITS_MAX),
+      .SNP_CREDITS    (SNP_CREDITS),
+      .RSP_CREDITS    (RSP_CREDITS),
+      .DAT_CREDITS    (DAT_CREDITS),
+      .RSP_DEPTH      (RSP_DEPTH),
+      .DAT_DEPTH      (DAT_DEPTH)
   ) u_bridge (
       .clk(clk),
       .rst_n(rst_n),
