@@ -1338,7 +1338,8 @@ module mcb_bridge #(
   // Register block, status and error log
   mcb_csr #(
       .NUM_LINKS  (NUM_LINKS),
-      .ERR_SOURCES(ERR_SOURCES)
+      .ERR_SOURCES(ERR_SOURCES),
+      .REQ_CREDITS(PROXY_ENTRIES)
   ) u_csr (
       .clk             (clk),
       .rst_n           (rst_sync_n),

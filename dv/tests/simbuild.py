@@ -300,12 +300,18 @@ def bridge_sources(build_name):
     return sources, list(dict.fromkeys(includes + INCLUDES))
 
 
+def bridge_2s_sizes():
+    """Size parameters of a reduced 2S build from MCB_2S_PARAMS, NAME=VALUE pairs such as the layout sizes."""
+    return dict(item.split("=", 1) for item in os.environ.get("MCB_2S_PARAMS", "").split())
+
+
 def bridge_2s():
-    """The 2S testbench, shared by every top-level test file."""
+    """The 2S testbench, shared by every top-level test file, at full size or at the sizes of MCB_2S_PARAMS."""
     sources, includes = bridge_sources("2s")
+    sizes = bridge_2s_sizes()
     # Keep each module in its own class, which cuts the generated C++ by about a third
-    return build("bridge_2s", "mcb_bridge_2s_tb", sources, includes, top_ports_only=True, extra_arguments=["-fno-inline"],
-                 probes=BRIDGE_2S_PROBES)
+    return build("bridge_2s_sized" if sizes else "bridge_2s", "mcb_bridge_2s_tb", sources, includes, parameters=sizes,
+                 top_ports_only=True, extra_arguments=["-fno-inline"], probes=BRIDGE_2S_PROBES)
 
 
 # Snoop-engine checker signals that the wake-up cases count, the back-invalidation checker's counts of
@@ -318,7 +324,7 @@ BRIDGE_2S_PROBES = tuple(("mcb_snoop_engine_sva", signal)
 
 # Filter size of the shared builds. Stress cases keep back-invalidations running by putting their
 # lines into a few sets of it rather than by building a smaller filter.
-FILTER_SETS = 4096
+FILTER_SETS = int(bridge_2s_sizes().get("FILTER_SETS", 4096))
 
 
 def known_failure_of(name, seed, known_failures, seeds=None):

@@ -1,5 +1,6 @@
 # Two-socket bridge bench
 
+import os
 import random
 from collections import Counter, deque
 
@@ -24,13 +25,17 @@ HOME_RANGES = ((0x100_0000, 0x1FF_FFC0, 0), (0x300_0000, 0x3FF_FFC0, 1))
 HOLE_BASE = 0x200_0000
 # A second range of home 0 that a test can add, so that one filter set can hold 128 lines of one home
 SECOND_RANGE_0 = (0x400_0000, 0x4FF_FFC0, 0)
-FILTER_SETS = DEFS["FILTER_SETS_FULL"]
+# Sizes of a reduced build, NAME=VALUE pairs in MCB_2S_PARAMS as given to the testbench top
+SIZES = {name: int(value) for name, value in (item.split("=", 1) for item in os.environ.get("MCB_2S_PARAMS", "").split())}
+FILTER_SETS = SIZES.get("FILTER_SETS", DEFS["FILTER_SETS_FULL"])
 FILTER_CLEAR_EDGES = FILTER_SETS // 4
 # apb_pready is high from the third rising edge after rst_n rises
 APB_RESET_EDGES = 3
 
-ADVERTISED = (DEFS["REQ_CREDITS_2S"], DEFS["SNP_CREDITS"], DEFS["RSP_CREDITS"], DEFS["DAT_CREDITS"])
-LARGEST = (128, 64, 128, 128)
+ADVERTISED = (SIZES.get("PROXY_ENTRIES", DEFS["REQ_CREDITS_2S"]), SIZES.get("SNP_CREDITS", DEFS["SNP_CREDITS"]),
+              SIZES.get("RSP_CREDITS", DEFS["RSP_CREDITS"]), SIZES.get("DAT_CREDITS", DEFS["DAT_CREDITS"]))
+LARGEST = (SIZES.get("REQ_CREDITS_MAX", 128), SIZES.get("SNP_CREDITS", 64), SIZES.get("RSP_DEPTH", 128),
+           SIZES.get("DAT_DEPTH", 128))
 DIE_READY = ("req_in", "snp_in", "rsp_in", "dat_in")
 DIE_VALID = ("req_out", "snp_out", "rsp_out", "dat_out")
 

@@ -2,7 +2,8 @@
 
 module mcb_csr #(
     parameter integer NUM_LINKS   = 1,
-    parameter integer ERR_SOURCES = 4
+    parameter integer ERR_SOURCES = 4,
+    parameter integer REQ_CREDITS = 128
 ) (
     input wire clk,
     input wire rst_n,
@@ -67,13 +68,15 @@ module mcb_csr #(
   localparam integer LINE_LO_W = DATA_W - MCB_RANGE_ADDR_LO_LSB;
   localparam integer LINE_HI_W = LINE_W - LINE_LO_W;
   localparam integer FOUR_SOCKET = (NUM_LINKS > 1) ? 1 : 0;
-  localparam [9:0] CREDIT_TOTAL = 10'd128;
+  localparam [9:0] CREDIT_TOTAL = REQ_CREDITS[9:0];
   localparam integer CNT_WORDS = (MCB_CNT_DECODE + 1) * CNT_SLOTS;
-  localparam [23:0] CREDIT_RESET_4S = {
-    MCB_REQ_CREDITS_4S_LINK2[7:0], MCB_REQ_CREDITS_4S_LINK1[7:0], MCB_REQ_CREDITS_4S_LINK0[7:0]
-  };
-  localparam [23:0] CREDIT_RESET_ALL = (NUM_LINKS > 1) ? CREDIT_RESET_4S :
-      {16'd0, MCB_REQ_CREDITS_2S[7:0]};
+  // Scale the reset split to the proxy entries of a reduced build
+  localparam integer CREDIT_LINK0 = MCB_REQ_CREDITS_4S_LINK0 * REQ_CREDITS / MCB_PROXY_ENTRIES;
+  localparam integer CREDIT_LINK1 = MCB_REQ_CREDITS_4S_LINK1 * REQ_CREDITS / MCB_PROXY_ENTRIES;
+  localparam integer CREDIT_LINK2 = MCB_REQ_CREDITS_4S_LINK2 * REQ_CREDITS / MCB_PROXY_ENTRIES;
+  localparam integer CREDIT_2S = MCB_REQ_CREDITS_2S * REQ_CREDITS / MCB_PROXY_ENTRIES;
+  localparam [23:0] CREDIT_RESET_4S = {CREDIT_LINK2[7:0], CREDIT_LINK1[7:0], CREDIT_LINK0[7:0]};
+  localparam [23:0] CREDIT_RESET_ALL = (NUM_LINKS > 1) ? CREDIT_RESET_4S : {16'd0, CREDIT_2S[7:0]};
   localparam [NUM_LINKS*CREDIT_W-1:0] CREDIT_RESET = CREDIT_RESET_ALL[NUM_LINKS*CREDIT_W-1:0];
   localparam [11:0] CNT_END = MCB_CSR_CNT_BASE + CNT_WORDS[9:0] * 3'd4;
   localparam integer CNT_KINDS = MCB_CNT_DECODE + 1;

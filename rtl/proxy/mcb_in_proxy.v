@@ -1069,12 +1069,15 @@ module mcb_in_proxy #(
   );
 
   // Inputs this build does not use: the remote-phase answers (4S). The entry counts, the retry
-  // handshake and the entry flags listed here are read by the checker.
+  // handshake and the entry flags listed here are read by the checker. A proxy of fewer than 128
+  // entries reads only the low bits of the entry fields.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{
     1'b0,
     flt_rsp_victim_addr[5:0],
-    flt_check_tag[7],
+    flt_check_tag,
+    fab_ack_sent_entry,
+    fab_wd_sent_entry,
     lrx_ack_hdr,
     prx_rsp_in_dbid,
     prx_rsp_in_state,

@@ -756,7 +756,7 @@ module mcb_in_proxy_state #(
   // Inputs only part of which this module reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, flt_rsp_tag, se_done_entry, se_wb_take_entry, se_local_done_addr[5:0], grant_free_addr[5:0],
-      busy_end_addr[5:0], wb_done_addr[5:0]};
+      busy_end_addr[5:0], wb_done_addr[5:0], flt_req_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Shared proxy functions
