@@ -67,6 +67,8 @@ module mcb_in_proxy_ids_sva #(
   wire       write_data = die_dat_out_valid && die_dat_out_ready &&
       (die_dat_out_opcode == DatWriteData);
   wire [7:0] write_data_id = die_dat_out_txnid[7:0];
+  // A freed entry's IDs are its index and, for its victim WriteBack, 128 plus its index
+  wire [7:0] retire_id = 8'(entry_retire_index);
 
   // Track each ID through its request, grant, CompAck, Comp and WriteData. A grant and another
   // ID's CompAck can meet in one cycle, so the grant's bit is written after the clears.
@@ -125,7 +127,7 @@ module mcb_in_proxy_ids_sva #(
   // A proxy entry is freed only when neither of its IDs is held at the local home or on its way
   a_entry_free_idle :
   assert property (@(posedge clk) disable iff (!checking)
-      entry_retire |-> !busy[{1'b0, entry_retire_index}] && !busy[{1'b1, entry_retire_index}]);
+      entry_retire |-> !busy[retire_id] && !busy[retire_id | 8'h80]);
 
 endmodule
 
