@@ -66,6 +66,7 @@ test:
 
 -include dv/protocol/model.mk
 -include syn/syn.mk
+-include syn/pnr.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 

@@ -37,12 +37,12 @@ MCB_MACROS_ALL = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
                  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
                  fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39
 MCB_MACROS_mcb_link_tx = fakeram7_128x64
-MCB_MACROS_mcb_link_rx = fakeram7_64x28
+MCB_MACROS_mcb_link_rx = fakeram7_64x28 fakeram7_64x256
 MCB_MACROS_mcb_fabric_port =
 MCB_MACROS_mcb_csr =
-MCB_MACROS_mcb_out_tracker = fakeram7_128x64
-MCB_MACROS_mcb_in_proxy = fakeram7_128x64
-MCB_MACROS_mcb_snoop_engine = fakeram7_64x28
+MCB_MACROS_mcb_out_tracker = fakeram7_128x64 fakeram7_64x28 fakeram7_64x256
+MCB_MACROS_mcb_in_proxy = fakeram7_128x64 fakeram7_64x28 fakeram7_64x256
+MCB_MACROS_mcb_snoop_engine = fakeram7_64x28 fakeram7_64x256
 
 # A design without its own list gets every macro the wrapper can pick.
 # Unused LEFs and LIBs cost nothing, and a missing one stops synthesis.
@@ -64,3 +64,50 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# Layout build
+# The 2S bridge at these sizes gives each unit its parameters. The filter keeps
+# 4,096 entries as 256 sets of 16 ways.
+MCB_PNR_PARAMS ?= FILTER_SETS 256 FILTER_WAYS 16 \
+                  TRACKER_ENTRIES 16 RSNP_ENTRIES 8 PROXY_ENTRIES 16 GRANT_ENTRIES 16 \
+                  SNOOP_ENTRIES 16 SNOOP_RESERVED 4 REQ_CREDITS_MAX 16 SNP_CREDITS 8 \
+                  RSP_CREDITS 16 DAT_CREDITS 16 RSP_DEPTH 16 DAT_DEPTH 16 SEQ_W 8
+MCB_PNR_UNITS ?= mcb_reset_sync mcb_csr mcb_bridge_rx_route mcb_bridge_tx_route \
+                 mcb_bridge_events mcb_fabric_port mcb_link_tx mcb_link_rx \
+                 mcb_filter_top mcb_snoop_engine mcb_out_tracker mcb_in_proxy
+
+ifeq ($(MCB_PNR),1)
+  # Smaller arrays can map to other macro shapes than the full build
+  MCB_MACROS = $(MCB_MACROS_ALL)
+
+  # Floorplan and placement
+  # The reset synchronizer is two flops, too few for a core drawn from its
+  # utilization to hold a row, so its die is given.
+  ifeq ($(DESIGN_NAME),mcb_reset_sync)
+    export DIE_AREA ?= 0 0 20 20
+    export CORE_AREA ?= 2 2 18 18
+  else ifneq ($(filter $(DESIGN_NAME),mcb_bridge_rx_route mcb_bridge_tx_route),)
+    # The two route units are mostly wiring between about 4,000 pins, so their
+    # die is sized for the pins rather than for the cells
+    export DIE_AREA ?= 0 0 70 70
+    export CORE_AREA ?= 5 5 65 65
+  else
+    export CORE_UTILIZATION ?= 40
+  endif
+  export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+  # Pack pins one track apart, because the die that the cells need is too
+  # small for the wide buses of most units at the default two
+  export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+
+  # Repair every violating endpoint, with some hold margin left for routing
+  export TNS_END_PERCENT = 100
+  export SETUP_SLACK_MARGIN ?= 0
+  export HOLD_SLACK_MARGIN ?= 20
+
+  export PRE_CTS_TCL = $(MCB_ROOT)/syn/pnr_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(MCB_ROOT)/syn/pnr_repair.tcl
+
+  # Corner figures and routing completeness for the sign-off check
+  export POST_FINAL_REPORT_TCL = $(MCB_ROOT)/syn/pnr_report.tcl
+endif
