@@ -56,6 +56,7 @@ File lists are `rtl/mcb_2s.f` and `rtl/mcb_4s.f`. Include directories are
 | `make prove-m27` | The eqy equivalence run behind the waiver of mutant M27 (outside CI) |
 | `make synth-unit UNIT=<module>` | Synthesis of one unit with the ASAP7 flow and OpenSTA at the slow corner, before placement |
 | `make synth` | The same for the full build top (`SYN_TOP`, default `mcb_bridge_4s`) |
+| `make pnr`, `make pnr-unit UNIT=<module>` | Layout of every unit of the 2S build at the layout sizes with the OpenROAD flow (ASAP7), checked for routing, router DRC and timing at both corners, then `make gates` (see Layout). `make pnr-summary` prints the table of the runs already made |
 | `make mutants-draw`, `make mutants` | Draw mutant rows, and run the rows marked for CI |
 | `make formal` | SymbiYosys proofs at reduced size: the outbound tracker never holds two entries for one line (k-induction, unbounded), and the link layer loses, duplicates and reorders nothing (bounded, 23 steps). In CI, about 2 minutes on 2 cores |
 | `make formal-faults`, `make formal-cover` | Planted faults against those proofs (link and tracker), and the depth at which each cover point is reached |
@@ -232,9 +233,103 @@ Formal proofs, `make formal` (SymbiYosys, two jobs):
 
 The link proof reaches a replayed delivery at step 20, a second replay request from the waiting receiver at step 18, but no sequence wrap within its depth (`make formal-cover` reaches one wrap at step 30 and two at step 50). k-induction does not close on it, because the invariants that tie the replay buffer, the transmit queues and the unpacker to the scoreboard are not written. `make formal-faults` has 16 planted faults (8 link, 8 tracker, among them the tracker's limit of entries for a link that is not UP and a store release of a line that is still live). All 16 are caught on this version.
 
+## Layout
+
+`make pnr` lays out the 2S build with the stock OpenROAD flow scripts on the
+ASAP7 PDK, from the same `syn/config.mk` and `syn/constraint.sdc` as `make
+synth`. Every unit is laid out alone, because the whole 2S top is far larger
+than a block that the flow can route here (963,031 cells at full size). The
+units are the modules that `mcb_bridge` instantiates, each as a block of its
+own with the 2.5 ns clock, the port delays and both corners of the SDC. The
+link is laid out as its transmitter and its receiver, which are everything it
+contains.
+
+The layout build is the 2S bridge at reduced sizes, given once as
+`MCB_PNR_PARAMS` in `syn/config.mk`. The filter keeps its 4,096 entries.
+
+| Parameter | Full size | Layout size |
+|---|---|---|
+| FILTER_SETS x FILTER_WAYS | 4,096 x 16 | 256 x 16 |
+| TRACKER_ENTRIES, RSNP_ENTRIES | 128, 64 | 16, 8 |
+| PROXY_ENTRIES, GRANT_ENTRIES | 128, 128 | 16, 16 |
+| SNOOP_ENTRIES, SNOOP_RESERVED | 64, 8 | 16, 4 |
+| REQ_CREDITS_MAX, SNP_CREDITS, RSP_CREDITS, DAT_CREDITS | 128, 64, 128, 128 | 16, 8, 16, 16 |
+| RSP_DEPTH, DAT_DEPTH | 128, 128 | 16, 16 |
+| SEQ_W | 8 | 8 |
+
+A unit gets exactly the parameters that `mcb_bridge_2s` at these sizes gives
+it. `syn/pnr_check.py params` elaborates the top with slang, finds the one
+instance of the unit and passes its parameters to the flow, so the layouts
+follow the parameter connections in `rtl/mcb_bridge.v`. Each unit runs in
+its own work folder, `$(BUILD)/pnr/<module>`, through the final report
+(`6_report`). `PNR_CORES` sets the threads of each run (default `nproc`) and
+`PNR_WRAP` a command put before each run, such as a job-slot wrapper. `make
+-j3 pnr` lays out three units at once.
+
+Flow settings of the layout build (`MCB_PNR=1`):
+
+| Setting | Value | Reason |
+|---|---|---|
+| CORE_UTILIZATION, PLACE_DENSITY_LB_ADDON | 40 %, 0.20 | routing room for the wide buses |
+| DIE_AREA | 20 x 20 um for `mcb_reset_sync`, 70 x 70 um for the two route units | two flops fill no row, and the route units are mostly wiring between about 4,000 pins |
+| PLACE_PINS_ARGS | pins one track apart | the wide buses of most units do not fit the die edge at two tracks |
+| TNS_END_PERCENT, SETUP_SLACK_MARGIN, HOLD_SLACK_MARGIN | 100, 0, 20 ps | every violating endpoint is repaired, with hold margin left for routing |
+| Hold repair budget (`syn/pnr_repair.tcl`) | 100 % of the instances | every flopped input bit needs hold buffers, because the 50 ps minimum input delay lies below the clock tree's insertion delay |
+
+A unit passes only if all of these hold on the routed design:
+
+- The global router reports no overflow and every signal net has a wire.
+- The detailed router reports no DRC violation.
+- Setup, hold, recovery and removal slack are all at least 0 at the slow (WC)
+  and the fast (BC) corner, on the extracted parasitics of the final report.
+  Recovery and removal are real checks here, because the clock tree and the
+  reset are buffered.
+- `check_setup` finds no unclocked register, unconstrained endpoint or loop.
+- Every metric and report that these checks read exists and parses. A check
+  that cannot run fails the unit.
+
+The figures come from the flow's own metrics (`5_2_route.json`,
+`6_report.json`, the congestion report in `5_1_grt.log`) and from
+`syn/pnr_report.tcl`, which the flow runs at the end of its final report and
+which writes the worst path of every check at each corner and the net counts
+to `6_signoff.txt`. `make pnr` lays out every unit even when one fails,
+prints one table (unit, cells, macros, area, setup and hold at each corner,
+the worst recovery or removal slack, DRC violations, unrouted nets, runtime)
+and fails if any unit missed. It then runs `make gates` from
+`syn/gates.mk`, the gate-level test of the synthesized 2S netlist at the
+layout sizes, and fails if that fails or is missing.
+
+Results of `make pnr-unit UNIT=<module>`, slack in ps:
+
+| Unit | Cells | Macros | Area (um2) | WC setup | WC hold | BC setup | BC hold | Recovery, removal | DRC | Unrouted | Runtime | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mcb_reset_sync` | 14 | 0 | 5.0 | +1,797.5 | +74.5 | +1,904.3 | +34.1 | +28.8 | 0 | 0 | 318 s | pass |
+| `mcb_bridge_events` | 472 | 0 | 24.1 | +1,384.3 | +36.2 * | +1,447.1 | +38.9 * | +41.0 | 0 | 0 | 328 s | pass |
+| `mcb_bridge_rx_route` | 6,586 | 0 | 549.0 | +766.9 | +31.9 * | +1,142.7 | +32.8 * | +31.9 | 0 | 0 | 1,897 s | pass |
+| `mcb_bridge_tx_route` | 3,213 | 0 | 312.8 | +826.5 | +32.0 * | +1,146.7 | +31.6 * | +31.6 | 0 | 0 | 1,589 s | pass |
+
+The hold figures marked * are the worst of hold and removal, because those
+three runs were made before the report separated the two checks. In the two
+route units that worst path runs from `rst_n` to a reset pin. The worst setup
+path of each of the three runs from an input port to an output port (in the
+receive route from `lrx_dat_hdr` to `se_lrx_dat_data`, in the transmit route
+from `trk_ltx_dat_link` to `ltx_dat_data`). The runtimes were measured on a
+machine shared with other jobs.
+
+The other units (`mcb_csr`, `mcb_fabric_port`, `mcb_link_tx`, `mcb_link_rx`,
+`mcb_snoop_engine`, `mcb_out_tracker`, `mcb_filter_top`, `mcb_in_proxy`)
+have no finished layout on this version, and `make pnr` as a whole and `make
+gates` were not run. None of the layouts above was run again after the last
+change to the RTL, the flow settings or the checker. Synthesized at the
+layout parameters (`make synth-unit`, before placement), `mcb_filter_top` has
+93,622 cells, `mcb_in_proxy` 63,324 and `mcb_link_tx` 55,097, all above the
+40,000 cells that one block should hold.
+They are still listed whole in `MCB_PNR_UNITS`, because their sub-units are
+not settled in this version.
+
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top missed 400 MHz by 79.3 ps before placement on the version before, one link-pair fault point takes L + 13 against the replay bound of L + 12, and coverage, `make pnr` and the gate-level check are not built.
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top missed 400 MHz by 79.3 ps before placement on the version before, one link-pair fault point takes L + 13 against the replay bound of L + 12, coverage and the gate-level check are not built, and `make pnr` has not passed (see Layout).
 
 Failing tests:
 
@@ -247,10 +342,10 @@ Failing tests:
 
 Targets and checks not met or not measured:
 
-- Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. There is no placed flow (`make pnr` is not built), so recovery and removal of a placed design are not checked.
+- Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. `make pnr` checks recovery and removal of each placed unit, but only the units in the Layout table have finished.
 
 - Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
-- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build, `make pnr` and the gate-level test are not run.
+- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build, the whole of `make pnr` and the gate-level test are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
 - Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
