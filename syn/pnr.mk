@@ -25,6 +25,7 @@ define pnr_unit
 set -o pipefail; \
 	unit=$(1); work=$(PNR_BUILD)/$$unit; \
 	test -n "$$unit" || { echo "pnr: no unit named"; exit 1; }; \
+	rm -f $$work/check.json; \
 	sizes=$$($(call pnr_setting,MCB_PNR_PARAMS)); \
 	test -n "$$sizes" || { echo "pnr: no MCB_PNR_PARAMS in syn/config.mk"; exit 1; }; \
 	params=$$(python3 syn/pnr_check.py params $$unit --top $(PNR_TOP) --filelist $(PNR_FILELIST) \
