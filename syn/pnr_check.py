@@ -66,7 +66,7 @@ def unit_parameters(args):
         with open(tree, encoding="utf-8") as handle:
             design = json.load(handle)["design"]
 
-    # Find the one instance of the unit
+    # Index the elaborated design
     index = {}
     bodies(design, index)
     found = []
@@ -76,10 +76,15 @@ def unit_parameters(args):
     unknown = [name for name in words[::2] if name not in known]
     if unknown:
         fail(f"{args.top} has no parameter {', '.join(unknown)}")
+    # Find the unit, whose instances must all have the same parameters
     matches = [item for item in found if item[1] == args.unit]
-    if len(matches) != 1:
-        fail(f"{args.top} holds {len(matches)} instances of {args.unit}, not one")
+    if not matches:
+        fail(f"{args.top} holds no instance of {args.unit}")
+    if any(item[2] != matches[0][2] for item in matches):
+        fail(f"the {len(matches)} instances of {args.unit} in {args.top} differ in their parameters")
     path, _, parameters = matches[0]
+    if len(matches) > 1:
+        path = f"{path} (standing for {len(matches)} instances)"
     pairs = []
     for name, value in parameters:
         try:
