@@ -258,9 +258,11 @@ The layout build is the 2S bridge at reduced sizes, given once as
 | SEQ_W | 8 | 8 |
 
 A unit gets exactly the parameters that `mcb_bridge_2s` at these sizes gives
-it. `syn/pnr_check.py params` elaborates the top with slang, finds the one
-instance of the unit and passes its parameters to the flow, so the layouts
-follow the parameter connections in `rtl/mcb_bridge.v`. Each unit runs in
+it. `syn/pnr_check.py params` elaborates the top with slang, finds the
+instances of the unit and passes their parameters to the flow, so the layouts
+follow the parameter connections in `rtl/mcb_bridge.v`. A module with several
+instances can be a unit only if they all have the same parameters, and one
+layout then stands for them all. Each unit runs in
 its own work folder, `$(BUILD)/pnr/<module>`, through the final report
 (`6_report`). `PNR_CORES` sets the threads of each run (default `nproc`) and
 `PNR_WRAP` a command put before each run, such as a job-slot wrapper. `make
