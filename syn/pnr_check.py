@@ -76,6 +76,7 @@ def unit_parameters(args):
     unknown = [name for name in words[::2] if name not in known]
     if unknown:
         fail(f"{args.top} has no parameter {', '.join(unknown)}")
+
     # Find the unit, whose instances must all have the same parameters
     matches = [item for item in found if item[1] == args.unit]
     if not matches:
