@@ -318,10 +318,31 @@ receive route from `lrx_dat_hdr` to `se_lrx_dat_data`, in the transmit route
 from `trk_ltx_dat_link` to `ltx_dat_data`). The runtimes were measured on a
 machine shared with other jobs.
 
+`make gates` synthesizes `mcb_bridge_2s` at the layout sizes with the flow
+and config of `make synth` and simulates the netlist in Icarus with the ASAP7
+cell models and the RAM macro models. The first run starts every register at
+X, holds `rst_n` low for 8 cycles and checks that every valid and ready
+output, `apb_pready`, `apb_pslverr`, `irq` and `phy_tx_valid` is 0 or 1 in
+each of the 1,000 cycles after the internal reset ends. The second run joins
+two netlist instances by their PHY ports and runs the top-level case
+`test_writeback` against the reference model. The bound checkers are left
+out of that run, because they bind into RTL modules that the netlist no
+longer has. Measured with `make gates` on a loaded machine:
+
+| Step | Result | Time |
+|---|---|---|
+| Netlist of `mcb_bridge_2s` at the layout sizes | 386,823 cells | 1,348 s |
+| Start from X | the 12 control outputs known in every cycle, 684 of 1,292 data output bits still X | 61 s build, 197 s run |
+| `test_writeback` on two netlist instances | pass, 807 clock edges, every model check clean | 134 s build, 315 s run |
+
+A copy of the netlist with `die_dat_out_data[5]` inverted fails
+`test_writeback` at edge 215, and one with `irq` forced to X fails the start
+from X.
+
 The other units (`mcb_csr`, `mcb_fabric_port`, `mcb_link_tx`, `mcb_link_rx`,
 `mcb_snoop_engine`, `mcb_out_tracker`, `mcb_filter_top`, `mcb_in_proxy`)
-have no finished layout on this version, and `make pnr` as a whole and `make
-gates` were not run. None of the layouts above was run again after the last
+have no finished layout on this version, and `make pnr` as a whole was not
+run. None of the layouts above was run again after the last
 change to the RTL, the flow settings or the checker. Synthesized at the
 layout parameters (`make synth-unit`, before placement), `mcb_filter_top` has
 93,622 cells, `mcb_in_proxy` 63,324 and `mcb_link_tx` 55,097, all above the
@@ -331,7 +352,7 @@ not settled in this version.
 
 ## Known issues
 
-Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top missed 400 MHz by 79.3 ps before placement on the version before, one link-pair fault point takes L + 13 against the replay bound of L + 12, coverage and the gate-level check are not built, and `make pnr` has not passed (see Layout).
+Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top missed 400 MHz by 79.3 ps before placement on the version before, one link-pair fault point takes L + 13 against the replay bound of L + 12, coverage is not built, and `make pnr` has not passed (see Layout).
 
 Failing tests:
 
@@ -347,7 +368,7 @@ Targets and checks not met or not measured:
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. `make pnr` checks recovery and removal of each placed unit, but only the units in the Layout table have finished.
 
 - Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
-- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build, the whole of `make pnr` and the gate-level test are not run.
+- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build and the whole of `make pnr` are not run.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
 - Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
