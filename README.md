@@ -262,11 +262,11 @@ it. `syn/pnr_check.py params` elaborates the top with slang, finds the
 instances of the unit and passes their parameters to the flow, so the layouts
 follow the parameter connections in `rtl/mcb_bridge.v`. A module with several
 instances can be a unit only if they all have the same parameters, and one
-layout then stands for them all. Each unit runs in
-its own work folder, `$(BUILD)/pnr/<module>`, through the final report
-(`6_report`). `PNR_CORES` sets the threads of each run (default `nproc`) and
-`PNR_WRAP` a command put before each run, such as a job-slot wrapper. `make
--j3 pnr` lays out three units at once.
+layout then stands for them all. Each unit runs in its own work folder,
+`$(BUILD)/pnr/<module>`, through the final report (`6_report`). The units
+are listed in `MCB_PNR_UNITS`. `PNR_CORES` sets the threads of each run
+(default `nproc`) and `PNR_WRAP` a command put before each run, such as a
+job-slot wrapper. `make -j3 pnr` lays out three units at once.
 
 Flow settings of the layout build (`MCB_PNR=1`):
 
