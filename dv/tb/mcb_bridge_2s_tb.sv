@@ -153,6 +153,10 @@ module mcb_bridge_2s_tb #(
 );
 
   // Socket 0
+  // A synthesized netlist has its sizes built in and takes no parameters.
+`ifdef MCB_GATES
+  mcb_bridge_2s u_socket0 (
+`else
   mcb_bridge_2s #(
       .FILTER_SETS    (FILTER_SETS),
       .FILTER_WAYS    (FILTER_WAYS),
@@ -170,6 +174,7 @@ module mcb_bridge_2s_tb #(
       .RSP_DEPTH      (RSP_DEPTH),
       .DAT_DEPTH      (DAT_DEPTH)
   ) u_socket0 (
+`endif
       .clk(clk),
       .rst_n(s0_rst_n),
       .die_req_in_valid(s0_die_req_in_valid),
@@ -240,6 +245,9 @@ module mcb_bridge_2s_tb #(
   );
 
   // Socket 1
+`ifdef MCB_GATES
+  mcb_bridge_2s u_socket1 (
+`else
   mcb_bridge_2s #(
       .FILTER_SETS    (FILTER_SETS),
       .FILTER_WAYS    (FILTER_WAYS),
@@ -257,6 +265,7 @@ module mcb_bridge_2s_tb #(
       .RSP_DEPTH      (RSP_DEPTH),
       .DAT_DEPTH      (DAT_DEPTH)
   ) u_socket1 (
+`endif
       .clk(clk),
       .rst_n(s1_rst_n),
       .die_req_in_valid(s1_die_req_in_valid),
