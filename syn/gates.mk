@@ -22,7 +22,7 @@ gates:
 	sizes=$$($(call syn_flow,$(GATES_TOP),$(GATES_FILELIST)) -s print-MCB_PNR_PARAMS | sed -n 's/^MCB_PNR_PARAMS: //p'); \
 	test -n "$$sizes" || { echo "gates: no MCB_PNR_PARAMS in syn/config.mk"; exit 1; }; \
 	echo "gates: $(GATES_TOP) at $$sizes"; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gates-netlist gates-xstart gates-test GATES_PARAMS="$$sizes"; \
+	$(MAKE) --no-print-directory --keep-going -f $(firstword $(MAKEFILE_LIST)) gates-netlist gates-xstart gates-test GATES_PARAMS="$$sizes"; \
 	echo "gates: passed in $$SECONDS s"
 
 # Synthesize the top apart from the build of make synth, with the same flow and config
