@@ -79,8 +79,11 @@ module mcb_rr_pick #(
   wire refill = !pick_valid || take || held_gone;
 
   // Hide the pick being taken, as its request bit clears a cycle later. The bits above
-  // the held pick never include it, so only the wrap-around search needs the mask.
-  wire [SPAN-1:0] open_request = request_span & ~({SPAN{take}} & pick_bit);
+  // the held pick never include it, so only the wrap-around search needs the mask. The mask
+  // follows pick_valid rather than take, which keeps take off the search and leaves it only the
+  // refill gate. A held pick that is not taken loads nothing, and one that is rechecked has no
+  // request bit left, so every load is the same.
+  wire [SPAN-1:0] open_request = request_span & ~({SPAN{pick_valid}} & pick_bit);
   wire [SPAN-1:0] open_above = request_span & pick_above;
 
   // Search above the last winner, then from index zero
