@@ -550,8 +550,8 @@ on the die inputs and REQ decode errors take turns at the error report through
 an ``mcb_rr_arb``.
 
 The CSR block holds the registers of the interface specification and the error
-log. Its ``apb_pready`` is the synchronized reset itself, which comes from a
-flop, so no transfer completes while the block is in reset. IRQ_ENABLE,
+log. Its ``apb_pready`` comes from the reset synchronizer's ready copy (see
+`Reset`_), so no transfer completes while the block is in reset. IRQ_ENABLE,
 IRQ_STATUS and ERR_STATUS keep only bits 1 to 10, the defined error kinds.
 Each unit reports its errors through report slots, one for every error it
 can find in one cycle: the fabric port has one, the tracker seven (four of its
@@ -1141,8 +1141,11 @@ Reset
 
 ``rst_n`` passes through ``mcb_reset_sync`` and resets every control flop
 asynchronously. The die skids hold ready low, and ``apb_pready`` is low, until
-the synchronized reset is released. Every link starts DISABLED and sends idle
-flits from the first cycle after it. RAMs have no reset, so every bit that says
+the synchronized reset is released. ``apb_pready`` is driven by a second copy
+of the synchronizer's last stage, so the reset net of the block reaches only
+asynchronous clear pins and is never part of a data path. The copy is set in
+reset and holds the inverse, because synthesis merges two identical flops.
+Every link starts DISABLED and sends idle flits from the first cycle after it. RAMs have no reset, so every bit that says
 which entries hold data is a reset flop.
 
 Formal proofs

@@ -130,11 +130,13 @@ module mcb_bridge #(
 
   // Synchronize the reset release
   wire rst_sync_n;
+  wire rst_release;
 
   mcb_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_sync_n)
+      .clk        (clk),
+      .rst_n_in   (rst_n),
+      .rst_n_out  (rst_sync_n),
+      .release_out(rst_release)
   );
 
   // Configuration
@@ -1343,6 +1345,7 @@ module mcb_bridge #(
   ) u_csr (
       .clk             (clk),
       .rst_n           (rst_sync_n),
+      .rst_release     (rst_release),
       .apb_psel        (apb_psel),
       .apb_penable     (apb_penable),
       .apb_pwrite      (apb_pwrite),

@@ -19,8 +19,9 @@ module mcb_bridge_sva #(
     input logic die_rsp_out_valid,
     input logic die_dat_out_valid,
 
-    // PHY
+    // PHY and APB
     input logic [NUM_LINKS-1:0] phy_tx_valid,
+    input logic                 apb_pready,
 
     // Merged receive streams
     input logic         prx_lrx_req_valid,
@@ -100,6 +101,10 @@ module mcb_bridge_sva #(
       !die_req_out_valid && !die_snp_out_valid && !die_rsp_out_valid && !die_dat_out_valid);
   a_phy_reset :
   assert property (@(posedge clk) resetting |-> (phy_tx_valid == '0));
+
+  // Raise the APB ready exactly with the internal reset release, from its own flop
+  a_pready_release :
+  assert property (@(posedge clk) reset_seen |-> (apb_pready == rst_sync_n));
 
   // Drive a flit on every link from the first cycle after reset
   a_phy_valid :
@@ -191,6 +196,7 @@ bind mcb_bridge mcb_bridge_sva #(
     .die_rsp_out_valid(die_rsp_out_valid),
     .die_dat_out_valid(die_dat_out_valid),
     .phy_tx_valid(phy_tx_valid),
+    .apb_pready(apb_pready),
     .prx_lrx_req_valid(prx_lrx_req_valid),
     .prx_lrx_req_ready(prx_lrx_req_ready),
     .prx_lrx_req_payload({prx_lrx_req_link, prx_lrx_req_data, prx_lrx_req_hdr}),

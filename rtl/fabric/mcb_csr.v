@@ -7,6 +7,8 @@ module mcb_csr #(
 ) (
     input wire clk,
     input wire rst_n,
+    // Copy of the synchronized reset, from its own flop
+    input wire rst_release,
 
     // APB
     input  wire        apb_psel,
@@ -143,9 +145,9 @@ module mcb_csr #(
   wire apb_write = apb_access && apb_pwrite && !apb_error;
   wire apb_read = apb_access && !apb_pwrite && !apb_error;
 
-  // Hold every transfer while the block is in reset. The reset comes from a synchronizer flop, so
-  // the ready is registered and rises at the edge that releases the registers.
-  assign apb_pready  = rst_n;
+  // Hold every transfer while the block is in reset. The ready copy of the synchronizer's last
+  // stage rises at the edge that releases the registers.
+  assign apb_pready  = rst_release;
   assign apb_pslverr = apb_error;
 
   wire [3:0] range_index = apb_paddr[7:4];

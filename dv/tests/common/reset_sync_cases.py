@@ -10,10 +10,17 @@ from bench import CLOCK_NS
 @cocotb.test()
 async def assert_and_release(dut):
     """Output falls without a clock edge and rises on the second edge after release."""
+
+    def released(trial):
+        # Check the data copy against the reset output
+        value = int(dut.rst_n_out.value)
+        assert int(dut.release_out.value) == value, f"trial {trial}: release copy differs from the reset"
+        return value
+
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     dut.rst_n_in.value = 0
     await ClockCycles(dut.clk, 3)
-    assert int(dut.rst_n_out.value) == 0, "output released while the input is low"
+    assert released(-1) == 0, "output released while the input is low"
 
     for trial in range(20):
         # Release between edges
@@ -22,10 +29,10 @@ async def assert_and_release(dut):
         dut.rst_n_in.value = 1
         await RisingEdge(dut.clk)
         await Timer(100, unit="ps")
-        assert int(dut.rst_n_out.value) == 0, f"trial {trial}: released after one edge"
+        assert released(trial) == 0, f"trial {trial}: released after one edge"
         await RisingEdge(dut.clk)
         await Timer(100, unit="ps")
-        assert int(dut.rst_n_out.value) == 1, f"trial {trial}: not released after two edges"
+        assert released(trial) == 1, f"trial {trial}: not released after two edges"
         await ClockCycles(dut.clk, 1 + trial % 3)
 
         # Assert between edges, with no edge needed
@@ -33,6 +40,6 @@ async def assert_and_release(dut):
         await Timer(300, unit="ps")
         dut.rst_n_in.value = 0
         await Timer(100, unit="ps")
-        assert int(dut.rst_n_out.value) == 0, f"trial {trial}: assertion waited for a clock"
+        assert released(trial) == 0, f"trial {trial}: assertion waited for a clock"
         await ClockCycles(dut.clk, 1 + trial % 2)
     dut._log.info("passed: 20 assert and release trials")
