@@ -190,15 +190,16 @@ Synthesis before placement, slow corner, ideal 2.5 ns clock, `make synth-unit UN
 
 In the `mcb_filter_top` netlist `flt_req_ready` arrives 260.7 ps after the clock from the update slot's full flag, so the proxy's request pick no longer waits on the snoop engine's retry pick. The worst paths of the 4,096-set filter run from the RAM row select to `flt_lk_presence` (+867.5 ps), from `se_up_addr` to `flt_req_ready` (+871.8 ps) and from the RAM row select to `flt_lk_hit` (+894.1 ps). The tracker's worst path runs from `trk_dat_in_txnid` through the WriteData match to the WriteBack send queue (21 stages, +618.5 ps on this version). The snoop engine's figure is for the version before this one, and its worst path ends at the 19 enables of a line-buffer RAM column, driven unbuffered from `lrx_dat_hdr` (1.17 ns of the path is that fan-out, which placement buffers). The snoop engine as changed in this version, timed with the filter's answer arriving 1.1 ns after the clock, has +656.5 ps, and the fabric port +759.9 ps. The `mcb_filter` rows were measured on earlier versions and not run again. The newest `mcb_filter_top` row was synthesized with one presence bit, so its netlist has no U path, and its three worst paths are the lookup's (from `lk_set_s2` to `flt_lk_presence` and `flt_lk_hit`) and the proxy address into the write buffer, none of them through the compare of the waiting update. In the `mcb_fabric_port` netlist `trk_dat_in_txnid` arrives 574.5 ps after the clock. Every row but `mcb_csr`, `mcb_link_rx` and the newest `mcb_filter_top` row was timed with a minimum output delay of 50 ps, before it was set to 0, and without recovery and removal. The proxy alone was not synthesized as a unit on this version, and its figures come from the top below. `make synth` prints cells and area, RAM macros by type, setup, register-to-register and hold slack, recovery and removal slack (marked as before placement, where the reset is unbuffered, so only indicative), the worst three paths, the largest cell types and the cells per submodule (exact for kept modules, and estimated for logic flattened into its parent by charging it to the register it feeds). `make synth-time` times an existing netlist again.
 
-A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 135 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock, `make synth SYN_TOP=mcb_bridge_2s`:
+A whole top is synthesized with its units kept as modules of their own (every module above about 1,000 NAND2 equivalents, 135 in the 2S top), so ABC maps each of them in its own run. The netlist is then timed as one design, including the paths between units. Slow corner, ideal 2.5 ns clock, `make synth` (4S) and `make synth SYN_TOP=mcb_bridge_2s` (2S, not run again on this version):
 
 | Top | Cells | Area | RAM macros | Register-to-register WNS | Setup WNS and TNS, all endpoints | Hold WNS |
 |---|---|---|---|---|---|---|
-| 2S, this version | 963,031 (102,824 registers and macros) | 237,904 um2 | 256 x fakeram7_256x34, 103 x fakeram7_64x28, 33 x fakeram7_128x64 | -79.3 ps | -81,485.3 ps, -87,930.5 ps over 265 endpoints | +54.9 ps |
-| 2S, the version before the closed filter set and the WriteBack recheck change | 956,165 (102,427 registers and macros) | 237,016 um2 | as above | -68.4 ps | -79,241.5 ps, -82,062.3 ps over 169 endpoints | +54.9 ps |
-| 4S | not finished | | | | | |
+| 2S, an earlier version | 963,031 (102,824 registers and macros) | 237,904 um2 | 256 x fakeram7_256x34, 103 x fakeram7_64x28, 33 x fakeram7_128x64 | -79.3 ps | -81,485.3 ps, -87,930.5 ps over 265 endpoints | +54.9 ps |
+| 2S, the version before that | 956,165 (102,427 registers and macros) | 237,016 um2 | as above | -68.4 ps | -79,241.5 ps, -82,062.3 ps over 169 endpoints | +54.9 ps |
+| 4S, this version | 1,451,840 (175,475 registers and macros) | 342,142 um2 | 371 x fakeram7_128x64, 271 x fakeram7_64x28 | +45.1 ps | +45.1 ps, 0 over 0 endpoints | +54.9 ps |
+| 4S, the version before the `apb_pready` flop and the pick change | 1,451,214 (175,474 registers and macros) | 342,190 um2 | 371 x fakeram7_128x64, 271 x fakeram7_64x28 | -133.9 ps | -112,860.9 ps, -141,579.0 ps over 446 endpoints | +54.9 ps |
 
-The worst setup path of both 2S runs is the synchronized reset to `apb_pready` (2 stages): before placement the reset's inverter drives 14,199 loads unbuffered, so its 64 ns delay is an artifact that placement's buffering removes, and the same net gives the indicative recovery figure (-86,626.7 ps on this version). The register-to-register figures miss 400 MHz. Their worst three paths are:
+The 4S run of this version meets 400 MHz at every endpoint before placement (`make synth`, Yosys 7,454 s and OpenSTA 302 s on a machine shared with layouts and CI). Its worst paths run from the fabric port's error unit (`u_fabric.u_die_in/u_error/early_release_q[0]`) into the tracker's remote-snoop credit counters (`u_tracker/u_rsnp/credit_pend_q`, +45.1 ps, 47 stages). In the run before, and in both 2S runs, the worst setup path was the synchronized reset to `apb_pready` (-112,860.9 ps in 4S), because `apb_pready` was the reset net itself, which drives every clear pin unbuffered before placement. It now comes from its own flop, an inverted copy of the synchronizer's last stage, so the reset net feeds clear pins only and is timed by recovery and removal, which stay indicative before placement. The register-to-register paths that missed in the run before (-133.9 ps from the filter's write-buffer compare through the snoop engine's filter-miss answer and the fabric port's RSP merge into the proxy's CompAck pick, -98.2 ps and -36.2 ps from the snoop engine's answer stage into the proxy's WriteData and held picks) ended in the search of a rotating pick, which no longer depends on the pick's take. The 2S top was not synthesized again on this version.
 
 | Version | Slack | Stages | Start | End |
 |---|---|---|---|---|
@@ -309,14 +310,42 @@ Results of `make pnr-unit UNIT=<module>`, slack in ps:
 | `mcb_bridge_events` | 472 | 0 | 24.1 | +1,384.3 | +36.2 * | +1,447.1 | +38.9 * | +41.0 | 0 | 0 | 328 s | pass |
 | `mcb_bridge_rx_route` | 6,586 | 0 | 549.0 | +766.9 | +31.9 * | +1,142.7 | +32.8 * | +31.9 | 0 | 0 | 1,897 s | pass |
 | `mcb_bridge_tx_route` | 3,213 | 0 | 312.8 | +826.5 | +32.0 * | +1,146.7 | +31.6 * | +31.6 | 0 | 0 | 1,589 s | pass |
+| `mcb_csr` | 18,717 | 0 | 2,144.0 | +273.6 | +69.5 * | +892.1 | +35.6 * | +45.3 | 0 | 0 | 8,165 s | pass |
 
-The hold figures marked * are the worst of hold and removal, because those
-three runs were made before the report separated the two checks. In the two
-route units that worst path runs from `rst_n` to a reset pin. The worst setup
-path of each of the three runs from an input port to an output port (in the
-receive route from `lrx_dat_hdr` to `se_lrx_dat_data`, in the transmit route
-from `trk_ltx_dat_link` to `ltx_dat_data`). The runtimes were measured on a
-machine shared with other jobs.
+The hold figures marked * are the worst of hold and removal, because these
+runs were made before the report separated the two checks. In the two route
+units that worst path runs from `rst_n` to a reset pin. The worst setup path
+of each of the route units and `mcb_bridge_events` runs from an input port to
+an output port (in the receive route from `lrx_dat_hdr` to `se_lrx_dat_data`,
+in the transmit route from `trk_ltx_dat_link` to `ltx_dat_data`), and that of
+`mcb_csr` from `apb_paddr` to `apb_prdata`. The `mcb_csr` and
+`mcb_reset_sync` runs were made on the version before `apb_pready` got its own
+flop in the reset synchronizer. The runtimes were measured on a machine shared
+with other jobs.
+
+The other units did not finish a layout on this version. Every one of them
+needs tens of thousands of hold buffers at the clock tree step, because each
+flopped input bit must be delayed past the clock tree's insertion delay
+against the 50 ps minimum input delay (`cts__design__instance__count__hold_buffer`
+in `4_1_cts.json`):
+
+| Unit | Instances after the clock tree | Hold buffers | Setup and hold WS after the clock tree | How far it got |
+|---|---|---|---|---|
+| `mcb_fabric_port` | 47,689 | 17,145 | +137.3 ps, +20.0 ps | its first detailed route was killed when the machine ran out of memory, and the second was still in its first pass (10,791 violations at 20 %) when this version was committed |
+| `mcb_snoop_engine` | 52,487 | 19,362 | +422.6 ps, +20.0 ps | its first detailed route was killed when the machine ran out of memory, and the second run was stopped at global route to make room for other jobs |
+| `mcb_link_rx` | 71,514 | 23,377 | +682.1 ps, +20.0 ps | stopped at global route to make room for other jobs |
+| `mcb_link_tx` | 93,168 | 39,255 | +24.1 ps, +20.0 ps | stopped at global route to make room for other jobs |
+| `mcb_out_tracker` | | 29,026 | | failed: detailed placement could not place its hold buffers at 40 % core utilization (DPL-0036) |
+
+The stage figures are the flow's worst over both corners, not the sign-off
+check. `mcb_filter_top` and `mcb_in_proxy` were not laid out. Synthesized at
+the layout parameters (`make synth-unit`, before placement), `mcb_filter_top`
+has 93,622 cells, `mcb_in_proxy` 63,324 and `mcb_link_tx` 55,097, all above
+the 40,000 cells that one block should hold. They are still listed whole in
+`MCB_PNR_UNITS`, because their sub-units are not settled in this version, so
+`make pnr` fails on them. `make pnr` as a whole was not run, and none of the
+layouts above was run again after the last change to the RTL, the flow
+settings or the checker.
 
 `make gates` synthesizes `mcb_bridge_2s` at the layout sizes with the flow
 and config of `make synth` and simulates the netlist in Icarus with the ASAP7
@@ -339,17 +368,6 @@ A copy of the netlist with `die_dat_out_data[5]` inverted fails
 `test_writeback` at edge 215, and one with `irq` forced to X fails the start
 from X.
 
-The other units (`mcb_csr`, `mcb_fabric_port`, `mcb_link_tx`, `mcb_link_rx`,
-`mcb_snoop_engine`, `mcb_out_tracker`, `mcb_filter_top`, `mcb_in_proxy`)
-have no finished layout on this version, and `make pnr` as a whole was not
-run. None of the layouts above was run again after the last
-change to the RTL, the flow settings or the checker. Synthesized at the
-layout parameters (`make synth-unit`, before placement), `mcb_filter_top` has
-93,622 cells, `mcb_in_proxy` 63,324 and `mcb_link_tx` 55,097, all above the
-40,000 cells that one block should hold.
-They are still listed whole in `MCB_PNR_UNITS`, because their sub-units are
-not settled in this version.
-
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason. Failing tests run in CI as expected failures that must end in the failure recorded with them. This version is not a release: its 2S top missed 400 MHz by 79.3 ps before placement on the version before, one link-pair fault point takes L + 13 against the replay bound of L + 12, coverage is not built, and `make pnr` has not passed (see Layout).
@@ -368,7 +386,8 @@ Targets and checks not met or not measured:
 - Recovery and removal of the synchronized reset are timed only before placement, where the reset is one unbuffered net to every flop, so the figures are only indicative (`mcb_csr`: recovery -3,304.8 ps). The synchronized reset of a full top was not timed on this version. `make pnr` checks recovery and removal of each placed unit, but only the units in the Layout table have finished.
 
 - Of this version's changes the fabric port, both link units, the filter with its slots (256 sets) and the tracker's same-line store, and the tracker as a whole, were synthesized as units (see the unit table). The proxy's remote-phase socket drop (a line compare of every entry against a leaving local snoop), its victim veto and closed-set flags, the RELEASE flag in its snoop lookup CAM and the grant-decided term of its snoop-table home mask, and the snoop engine's per-socket presence spare have neither cell counts nor slack.
-- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. `make synth` of the full 4S build and the whole of `make pnr` are not run.
+- 400 MHz on the 2S top: missed by 79.3 ps register to register before placement (`make synth SYN_TOP=mcb_bridge_2s`, see Measured results), on a path from the fabric port's error unit into the tracker's remote-snoop line-buffer pick, and by 68.4 ps on the version before this one, on a path from the proxy's activation stage through the grant table into its request pick. Neither path has been cut yet. The 2S top was not synthesized again on this version, whose 4S top meets 400 MHz before placement. The whole of `make pnr` was not run, and it fails on the units listed in the Layout part.
+- `make pnr` fails. Five units pass their layout (`mcb_reset_sync`, `mcb_bridge_events`, both route units and `mcb_csr`), the gate-level check passes step by step, and the other units did not finish (see Layout). `mcb_out_tracker` fails at detailed placement after 29,026 hold buffers, `mcb_fabric_port`, `mcb_snoop_engine`, `mcb_link_rx` and `mcb_link_tx` met setup and hold after the clock tree step but were not routed to the end, and `mcb_filter_top` (93,622 cells) and `mcb_in_proxy` (63,324 cells) are above 40,000 cells at the layout sizes and have no sub-unit split yet. Each unit needs 17,000 to 39,000 hold buffers for its flopped inputs against the 50 ps minimum input delay, which is most of the layout's cells and runtime.
 - No test covers SNP at full rate from three links.
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
 - Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
