@@ -399,7 +399,7 @@ Targets and checks not met or not measured:
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. On this 8-core machine, in a worktree of this version with C++ objects taken from a compiler cache, `make lint`, `make elab` and `make formal` passed, and `make test` with six workers (482 cases, sharing the machine with `make mutants` and other simulations) gave 475 passed, 5 expected failures that ended as recorded, and 2 failures of `test_bridge_2s_crowded_load.py`: seed 1 passed although listed as an expected failure, and seed 2 met the die snoop answer limit of the case. The entries were corrected afterwards, and that file and `test_bridge_4s_snoop_target_down.py` (whose sweep timing was corrected during the run) were run again: 4 passed and 1 expected failure that ended as recorded. `make mutants` killed 27 rows, with M27 surviving under its waiver. `.ci/run` itself was not run as one piece, and no top was synthesized on this version.
+- CI time on a 2-core machine is not measured for this version. `.ci/run` passed on a clean clone of this version's RTL with an empty HOME, on this 8-core machine while a 4S synthesis and unit layouts ran beside it: 111 min 39 s and 23,142 CPU-seconds, with `make test` 476 passed and 6 expected failures that ended as recorded (67 min), `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows with M27 surviving under its waiver (41 min). The commit that landed differs from the one CI ran only in this README.
 
 Mutants and other weaknesses:
 
