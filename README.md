@@ -392,7 +392,7 @@ Targets and checks not met or not measured:
 - The fabric port's `trk_dat_in_txnid` arrived 574.5 ps after the clock in an earlier `mcb_fabric_port` netlist, later than the 500 ps input delay under which the tracker's worst path, which starts at `trk_dat_in_txnid` (+618.5 ps on this version), was timed. The arrival was not read again on this version, and the path across the two units is not timed.
 - Requests for a link that is DISABLED or in INIT take at most 32 tracker entries, so they cannot fill the tracker. The same-line store behind them has 8 slots shared by all lines, so a ninth same-line request waiting for such a link holds `die_req_in` for every link until that link is UP or DOWN and a slot frees (`test_bridge_4s_link_wait_more.py::test_store_full_beside_disabled_link`).
 - A local-home snoop that waits for a grant's RELEASE can wait while up to 255 proxy filter requests are taken (the bound the specification states), because the RELEASE takes its turn in the proxy's rotating filter pick. Giving such a RELEASE priority is not built.
-- WriteBacks at the home: a WriteBack stream from one socket reaches about a third of the rate of a read stream (see its row under Measured results), because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
+- WriteBacks at the home: a WriteBack stream from one socket is far slower than sequential remote reads (see the WriteBack stream row under Measured results), because the proxy presents a WriteBack only into an empty die REQ path while no allocation is in flight. A redesign that clears the sender's presence at activation and presents WriteBacks between reads was reviewed (rows C1, C3 and C5 of `doc/design_review.rst`) and not merged, because those cases lose or duplicate a WriteBack's data.
 - The proxy's size is not measured on this version. The common FIFO's store now takes 8,466 cells for the 548-bit CompData queue (11,338 before). The per-entry payload has not been moved into a register file.
 - `make model`: three of the six runs do not finish within 300 s on a loaded machine and pass with a longer limit (see Measured results). They have not been timed on an idle machine.
 - `make formal`: the link proof is bounded at 23 steps and reaches no sequence wrap within that depth, k-induction does not close on it, and it checks safety only. The CRC is replaced by a constant, which assumes that every corrupted flit fails its CRC, and the tracker proof relies on bitwuzla, because yices did not finish its induction step in 600 s. The tracker proof's base case at depth 10 does not reach a same-line request stored in the cycle its line's stored request takes an entry: a planted fault that drops that case (the new slot then follows no entry) leaves the proof undecided, with a failing induction step, rather than failing in the base case, so it is not a row of `dv/formal/faults.tsv`.
