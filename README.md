@@ -72,7 +72,7 @@ yices must be on the PATH, and a missing one fails the run. Worker and job count
 the cores the run may use. The 2S testbench is built without module inlining
 and with VPI access to the testbench top and a few checker signals only, which
 halves its C++ and its simulation time (about 14 CPU-minutes to build). CI
-time is given under Measured results.
+time is given under Known issues.
 
 Each testbench (the 2S and 4S top levels, the link pair, each filter configuration
 and each common-module configuration)
@@ -399,7 +399,7 @@ Targets and checks not met or not measured:
 - `make coverage` is not built, so line, branch and cover-point figures are not known.
 - A WriteBack completed at the bridge from a beat with `dirty` = 0 is tested on a DOWN link only with the link DOWN before the WriteBack arrives (`test_bridge_2s_wb_down.py`). A link that goes DOWN while the Comp waits in the tracker is not tested, and a Comp already in the die output register when the link goes DOWN keeps `err` = 0.
 - The 36 handshake-stability assertions, the slot checker, the back-invalidation checker's `a_back_inv_recorded` and `a_answer_in_history`, the proxy checker's `a_victim_idle`, the filter checker's `a_req_mark_op`, `a_no_victim_aligned` and `a_no_victim_kept`, the tracker checker's `a_wbev_live_until_die_comp`, the three new U and RELEASE assertions, the link receiver checker's `a_rsp_offered` and `a_rsp_tag_window`, and the bridge checker's `a_lrx_rsp_wait` have not been shown to fire on a planted fault.
-- CI time on a 2-core machine is not measured for this version. `.ci/run` passed on a clean clone of this version's RTL with an empty HOME, on this 8-core machine while a 4S synthesis and unit layouts ran beside it: 111 min 39 s and 23,142 CPU-seconds, with `make test` 476 passed and 6 expected failures that ended as recorded (67 min), `make lint`, `make elab` and `make formal` passed, and `make mutants` killed 27 rows with M27 surviving under its waiver (41 min). The commit that landed differs from the one CI ran only in this README.
+- CI time misses the half hour that CI aims at. `.ci/run` passed on a clean clone of this version with an empty HOME in 86 min 37 s and 9,209 CPU-seconds on two cores (`taskset -c 0,1`), with `make test` 476 passed and 6 expected failures that ended as recorded (63 min) and `make mutants` 27 rows killed with M27 surviving under its waiver (22 min). The same run on the other six cores of this 8-core machine, beside the first, passed in 45 min 12 s and 9,204 CPU-seconds (`make test` 24 min, `make mutants` 19 min). `make lint`, `make elab` and `make formal` passed in both. The commit that landed differs from the one CI ran only in this README.
 
 Mutants and other weaknesses:
 
